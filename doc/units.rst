@@ -1,0 +1,95 @@
+Unit interfaces
+===============
+
+The units of ``jv_top`` talk over the signals below. Field layouts of the packed buses are in ``rtl/jv_defs.vh``. A cycle named t is the cycle in which a signal is high. Unless a signal is marked combinational, it is driven from a register.
+
+Issue to rename
+---------------
+
+``iq_valid[c]`` and ``iq_uop[c]`` present the head entry of context c's issue queue, already decoded: opcode, illegal bit, resolved rounding mode, captured trap enable, register numbers, scalar, tag and load number. Rename pulses ``iq_pop[c]`` (combinational) in the cycle it renames that entry, and the next entry is presented from the next cycle. An op written on the port in cycle t is at the head in cycle t+1 when the queue was empty.
+
+``ld_note_valid[c]``, ``ld_note_seq[c]`` and ``ld_note_live[c]`` are combinational in the cycle t in which an LD is written on context c's port. ``ld_note_seq`` is the LD's number in the context's load order (five bits, wrapping), and ``ld_note_live`` is high when the LD entered the queue and low when it was dropped at a full queue or discarded during a trap. Accepted LDs carry the same number in ``iq_uop`` and on the dispatch bus.
+
+Dispatch
+--------
+
+``disp_valid`` and ``disp_bus`` are combinational from rename in its rename cycle R. The scheduler captures FMA ops (FMAW.VV, FMAW.VF, FMA.VV) and convert ops (CVT.N, CVT.W, MOV), the memory path captures LD and ST, each at the end of R, and the op may be selected from R+1. Illegal ops are not dispatched. The bus carries the context, reorder index, opcode, resolved rounding mode, the new destination registers ``pd0`` and ``pd1``, the source registers ``pa0``, ``pa1``, ``pb``, ``pc0`` and ``pc1``, the scalar, the load number and the tag. Fields an op does not use are don't-care.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - pd0 / pd1
+     - sources
+   * - FMAW.VV
+     - vd / vd+1
+     - pa0 = va, pb = vb, pc0 = vc, pc1 = vc+1
+   * - FMAW.VF
+     - vd / vd+1
+     - pa0 = va, pc0 = vc, pc1 = vc+1, scalar
+   * - FMA.VV
+     - vd
+     - pa0 = va, pb = vb, pc0 = vc
+   * - CVT.N
+     - vd
+     - pa0 = va, pa1 = va+1
+   * - CVT.W
+     - vd / vd+1
+     - pa0 = va
+   * - MOV
+     - vd
+     - pa0 = va
+   * - LD
+     - vd
+     - load number
+   * - ST
+     - 
+     - pa0 = va
+
+``fma_room[c]``, ``cvt_room[c]``, ``ld_room[c]`` and ``st_room[c]`` are high when the named per-context queue has at least one free entry, counting every op captured up to the previous cycle. Rename dispatches an op only when its queue has room. The destination halves of a dispatched op become not ready when the op is captured.
+
+Completion
+----------
+
+Four ports report element groups done to the reorder buffers: ``fma_done`` and ``cvt_done`` from the scheduler, ``ld_done`` and ``st_done`` from the memory path. Each is a valid bit and a bundle of context, reorder index, group, flags, an exception bit and a lane. For FMA and convert groups the exception bit and lane are the overflow and lowest overflowing lane. For a load beat they are the fault and the lowest faulting slot of that beat. An event in cycle D marks the group done from D+1, so the entry can commit in D+1.
+
+- ``fma_done`` is high in the FMA writeback cycle.
+- ``cvt_done`` is high in the cycle the group leaves the convert unit.
+- ``ld_done`` is high in the cycle the beat is written to the register file.
+- ``st_done`` is high in the cycle the second half of the store has been read (both beats are then in the output buffer). It reports group 1 only, and rename treats an ST as done on its group-1 event.
+
+``cvt_pending[c]`` is high while a convert result of context c waits in a write buffer. Rename does not commit context c while it is high.
+
+Reorder state and rollback
+--------------------------
+
+``rob_head[c]`` and ``rob_head_valid[c]`` give the reorder index of the oldest entry of context c. ``rob_empty[c]`` is high when the buffer holds no entry.
+
+A trap of context c is decided in cycle T. ``flush[c]`` pulses in cycle T+1. In T+1 every unit suppresses every register write, ready-bit set, done report, store read and landing-RAM write of context c, and at the end of T+1 it drops every queue entry, pipeline stage and buffer entry of context c. Rename itself rolls back at the end of T and ignores done events for entries it no longer holds. The trap record is on the trap port from T+1.
+
+Register file ports
+-------------------
+
+Port p = 2 x bank + half of ``jv_vrf`` has ``rd_en``, ``rd_row``, ``wr_en``, ``wr_row`` and ``wr_data``, driven by the scheduler, and ``rd_data``, valid the cycle after ``rd_en``. A port is never read and written at the same row in one cycle.
+
+FMA and convert pipelines
+-------------------------
+
+The scheduler drives ``fma_in_*`` two cycles after the select of an FMAW group (three for an FMA.VV group or after a conflict read cycle), and the FMA unit returns the group on ``fma_out_*`` five cycles later, in the writeback cycle. The scheduler drives ``cvt_in_*`` two cycles after the select of a convert group, and the convert unit returns it on ``cvt_out_*`` two cycles later. The execution tag carries the context, reorder index, group and destination register. Both units drop groups of a context in its ``flush`` cycle.
+
+Memory path and scheduler
+-------------------------
+
+``ld_wr_req``, ``ld_wr_pd``, ``ld_wr_half``, ``ld_wr_data`` and ``ld_wr_aged`` ask for one load-beat write, held until ``ld_wr_gnt`` (combinational) is high. In a cycle with request and grant the beat is written, its ready bit is set and the memory path reports ``ld_done``. ``ld_wr_aged`` is high once the request has waited eight cycles.
+
+``st_rd_req``, ``st_rd_pd``, ``st_rd_half`` and ``st_rd_aged`` ask for one store read, held until ``st_rd_gnt`` (combinational). The read port is driven in the grant cycle and ``st_rd_data`` is valid the next cycle.
+
+Counter events
+--------------
+
+``ev_accept``, ``ev_discard``, ``ev_afull`` and ``err_overflow`` come from ``jv_issue``, ``ev_fma_slot``, ``ev_cvt_group`` and ``ev_fma_lost`` from ``jv_sched``, and ``err_ldproto`` from ``jv_vmem``. Each is one bit per context, high for one cycle per counted event. ``jv_csr`` also takes the retire and trap ports and ``flush``.
+
+Observation points
+------------------
+
+The testbench monitors bind to ``jv_top`` and read only these wires: ``disp_valid`` and ``disp_bus`` (rename), ``fma_in_valid`` and ``fma_in_tag`` (an FMA group enters the lanes), ``fma_out_valid`` and ``fma_out_tag`` (FMA writeback), ``cvt_in_valid`` and ``cvt_in_tag`` (a convert group enters, two cycles after its select), the four completion ports, ``cvt_pending``, ``rob_head``, ``rob_head_valid``, ``flush`` and the register-file ports.
