@@ -1,0 +1,20 @@
+# one 400 MHz clock; ASAP7 times are in picoseconds
+proc jv_setting {name default} {
+  if {[info exists ::env($name)]} {
+    return $::env($name)
+  }
+  return $default
+}
+
+set clock_period [jv_setting CLOCK_PERIOD 2500]
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# operands reach the block late from the register-file macros and crossbar
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -clock clk -max [jv_setting INPUT_DELAY_MAX 900] $data_inputs
+set_input_delay -clock clk -min [jv_setting INPUT_DELAY_MIN 50] $data_inputs
+set_output_delay -clock clk -max [jv_setting OUTPUT_DELAY_MAX 900] [all_outputs]
+set_output_delay -clock clk -min [jv_setting OUTPUT_DELAY_MIN 0] [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
