@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# draws one-line faults for a unit and appends them to the mutant table; rows are never redrawn
+# usage: dv/mutants/draw.sh UNIT COUNT TEST [FILE ...]   (default files: rtl/UNIT.v and rtl/UNIT_*.v)
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+unit=$1
+count=$2
+test=$3
+shift 3
+files=("$@")
+if [ ${#files[@]} -eq 0 ]; then
+  files=(rtl/${unit}.v)
+  for file in rtl/${unit}_*.v; do [ -f "$file" ] && files+=("$file"); done
+fi
+table=dv/mutants/mutants.tsv
+control='valid|ready|state|count|cnt|ptr|credit|gnt|grant|req|flush|trap|head|tail|full|empty|busy|pend|done|sel|en_|_en|ack|room|live|idle|age|err'
+
+# operators in a fixed order: the first one that occurs on the drawn line is applied once
+old_ops=('==' '!=' '&&' '||' '>=' ' < ' ' + ' ' - ' "1'b1" "1'b0" ' & ' ' | ' ' ^ ' '~')
+new_ops=('!=' '==' '||' '&&' '>' ' >= ' ' - ' ' + ' "1'b0" "1'b1" ' | ' ' & ' ' & ' '')
+
+grep -q "^# id" "$table" 2> /dev/null || printf '# id\tunit\tfile\tline\told\tnew\ttest\n' > "$table"
+if grep -q -P "^[0-9]+\t$unit\t" "$table"; then
+  echo "mutants of $unit were already drawn"
+  exit 1
+fi
+
+candidates() {
+  local class=$1
+  for file in "${files[@]}"; do
+    awk -v f="$file" '
+      /^\s*(\/\/|`|module|endmodule|input|output|parameter|localparam|wire|reg|integer|genvar)/ { next }
+      /(==|!=|&&|\|\||>=| < | \+ | - |1'"'"'b[01]| & | \| | \^ |~)/ { print f ":" NR }
+    ' "$file"
+  done | while IFS=: read -r file line; do
+    text=$(sed -n "${line}p" "$file")
+    if [[ "$class" == control ]] && echo "$text" | grep -qiE "$control"; then echo "$file:$line"; fi
+    if [[ "$class" == data ]] && ! echo "$text" | grep -qiE "$control"; then echo "$file:$line"; fi
+  done
+}
+
+next_id=$(( $(grep -c -P '^[0-9]+\t' "$table" || true) + 1 ))
+half=$(( (count + 1) / 2 ))
+drawn=$(candidates control | shuf -n "$half" --random-source=<(yes "$unit-control") || true)
+short=$(( count - $(echo -n "$drawn" | grep -c . || true) ))
+{
+  [ -n "$drawn" ] && echo "$drawn"
+  candidates data | shuf -n "$short" --random-source=<(yes "$unit-data")
+} | while IFS=: read -r file line; do
+  text=$(sed -n "${line}p" "$file" | sed -E 's/^\s+//')
+  for k in "${!old_ops[@]}"; do
+    old=${old_ops[$k]}
+    new=${new_ops[$k]}
+    if [[ "$text" == *"$old"* ]]; then
+      mutated=${text/"$old"/"$new"}
+      printf '%d\t%s\t%s\t%d\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$text" "$mutated" "$test" >> "$table"
+      next_id=$((next_id + 1))
+      break
+    fi
+  done
+done
