@@ -8,7 +8,7 @@ Issue to rename
 
 ``iq_valid[c]`` and ``iq_uop[c]`` present the head entry of context c's issue queue, already decoded: opcode, illegal bit, resolved rounding mode, captured trap enable, register numbers, scalar, tag and load number. Rename pulses ``iq_pop[c]`` (combinational) in the cycle it renames that entry, and the next entry is presented from the next cycle. An op written on the port in cycle t is at the head in cycle t+1 when the queue was empty.
 
-``ld_note_valid[c]``, ``ld_note_seq[c]`` and ``ld_note_live[c]`` are combinational in the cycle t in which an LD is written on context c's port. ``ld_note_seq`` is the LD's number in the context's load order (five bits, wrapping), and ``ld_note_live`` is high when the LD entered the queue and low when it was dropped at a full queue or discarded during a trap. Accepted LDs carry the same number in ``iq_uop`` and on the dispatch bus.
+``ld_note_valid[c]``, ``ld_note_seq[c]`` and ``ld_note_live[c]`` are combinational in the cycle t in which an LD is written on context c's port. ``ld_note_seq`` is the LD's number in the context's load order (five bits, wrapping), and ``ld_note_live`` is high when the LD entered the queue and is legal, and low when it is illegal (it is never dispatched), was dropped at a full queue or was discarded during a trap. Accepted LDs carry the same number in ``iq_uop`` and on the dispatch bus.
 
 Dispatch
 --------
@@ -75,7 +75,7 @@ Port p = 2 x bank + half of ``jv_vrf`` has ``rd_en``, ``rd_row``, ``wr_en``, ``w
 FMA and convert pipelines
 -------------------------
 
-The scheduler drives ``fma_in_*`` two cycles after the select of an FMAW group (three for an FMA.VV group or after a conflict read cycle), and the FMA unit returns the group on ``fma_out_*`` five cycles later, in the writeback cycle. The scheduler drives ``cvt_in_*`` two cycles after the select of a convert group, and the convert unit returns it on ``cvt_out_*`` two cycles later. The execution tag carries the context, reorder index, group and destination register. Both units drop groups of a context in its ``flush`` cycle.
+The scheduler drives ``fma_in_*`` two cycles after the select of an FMAW group (three for an FMA.VV group or after a conflict read cycle), and the FMA unit returns the group on ``fma_out_*`` five cycles later, in the writeback cycle. The scheduler drives ``cvt_in_*`` two cycles after the select of a convert group, and the convert unit returns it on ``cvt_out_*`` two cycles later. The execution tag carries the context, reorder index, group and destination register. Both units drop groups of a context in its ``flush`` cycle. In a cycle in which the FMA unit returns no group, ``fma_out_flags``, ``fma_out_ovf`` and ``fma_out_ovf_lane`` are zero, and ``fma_out_ovf_lane`` is zero for a group without overflow.
 
 Memory path and scheduler
 -------------------------

@@ -51,6 +51,7 @@ module jv_issue (
   wire    [        CTX_N-1:0] trapped;
   wire    [        CTX_N-1:0] full;
   wire    [        CTX_N-1:0] accept;
+  wire    [        CTX_N-1:0] op_illegal;
   wire    [        CTX_N-1:0] discard;
   wire    [        CTX_N-1:0] drop;
   wire    [        CTX_N-1:0] is_load;
@@ -82,6 +83,7 @@ module jv_issue (
           ((opcode == `JV_OPC_CVT_W) && vd[0]);
       assign rm_reserved = (rm_field > `JV_RM_RMM) && (rm_field != `JV_RM_DYN);
       assign illegal = opcode[`JV_OPC_W-1] || rm_reserved || pair_odd;
+      assign op_illegal[c] = illegal;
 
       // dyn and the trap enable come from the configuration of the write cycle
       always @* begin
@@ -169,7 +171,8 @@ module jv_issue (
   // load order notes
   assign ld_note_valid = write & is_load;
   assign ld_note_seq   = ld_seq_reg;
-  assign ld_note_live  = ld_note_valid & accept;
+  // an illegal load is never dispatched, so its beats are dropped at its own position
+  assign ld_note_live  = ld_note_valid & accept & ~op_illegal;
 
   // events
   assign ev_accept     = accept;

@@ -50,6 +50,8 @@ module jv_issue_chk (
       wire [LDSEQ_W-1:0] seq = ld_note_seq[c*LDSEQ_W+:LDSEQ_W];
       wire write = rst_n && issue_wr_en[c];
       wire is_load = issue_op[c*OP_W+:`JV_OPC_W] == `JV_OPC_LD;
+      wire [`JV_RM_W-1:0] op_rm = issue_op[c*OP_W+4+:`JV_RM_W];
+      wire illegal = (op_rm == 3'd5) || (op_rm == 3'd6);
       wire pop = iq_pop[c] && iq_valid[c];
       wire violation;
       reg [2:0] afull_writes_reg;
@@ -161,7 +163,7 @@ module jv_issue_chk (
 
       a_note_live :
       assert property (@(posedge clk) disable iff (!rst_n) ld_note_live[c] ==
-          (ld_note_valid[c] && ev_accept[c]))
+          (ld_note_valid[c] && ev_accept[c] && !illegal))
       else $error("issue ctx %0d: load note live", c);
 
       a_note_seq :

@@ -386,7 +386,7 @@ class Bench {
       if (note) {
         unsigned seq = (d.ld_note_seq >> (5 * c)) & 31;
         if (seq != model.ldseq[c]) mismatch("ld_note_seq", c, seq, model.ldseq[c]);
-        bool live = model.accept(in, c);
+        bool live = model.accept(in, c) && !model.decode(in, c).illegal;
         if (bit(d.ld_note_live, c) != live)
           mismatch("ld_note_live", c, bit(d.ld_note_live, c), live);
       }
