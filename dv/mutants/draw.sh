@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # draws one-line faults for a unit and appends them to the mutant table; rows are never redrawn
 # usage: dv/mutants/draw.sh UNIT COUNT TEST [FILE ...]   (default files: rtl/UNIT.v and rtl/UNIT_*.v)
-set -euo pipefail
+set -eu
 cd "$(dirname "$0")/../.."
 
 unit=$1
@@ -21,10 +21,9 @@ old_ops=('==' '!=' '&&' '||' '>=' ' < ' ' + ' ' - ' "1'b1" "1'b0" ' & ' ' | ' ' 
 new_ops=('!=' '==' '||' '&&' '>' ' >= ' ' - ' ' + ' "1'b0" "1'b1" ' | ' ' & ' ' & ' '')
 
 grep -q "^# id" "$table" 2> /dev/null || printf '# id\tunit\tfile\tline\told\tnew\ttest\n' > "$table"
-if grep -q -P "^[0-9]+\t$unit\t" "$table"; then
-  echo "mutants of $unit were already drawn"
-  exit 1
-fi
+# a later draw for the same unit only adds rows, on lines not drawn before
+drawn_before=$(grep -c -P "^[0-9]+\t$unit\t" "$table" || true)
+taken=$(grep -P "^[0-9]+\t$unit\t" "$table" | cut -f3,4 | tr '\t' ':' || true)
 
 candidates() {
   local class=$1
@@ -34,19 +33,20 @@ candidates() {
       /(==|!=|&&|\|\||>=| < | \+ | - |1'"'"'b[01]| & | \| | \^ |~)/ { print f ":" NR }
     ' "$file"
   done | while IFS=: read -r file line; do
+    echo "$taken" | grep -q -x "$file:$line" && continue
     text=$(sed -n "${line}p" "$file")
     if [[ "$class" == control ]] && echo "$text" | grep -qiE "$control"; then echo "$file:$line"; fi
     if [[ "$class" == data ]] && ! echo "$text" | grep -qiE "$control"; then echo "$file:$line"; fi
   done
 }
 
-next_id=$(( $(grep -c -P '^[0-9]+\t' "$table" || true) + 1 ))
+next_id=$(( $(cut -f1 "$table" | grep -E '^[0-9]+$' | sort -n | tail -n 1) + 1 ))
 half=$(( (count + 1) / 2 ))
-drawn=$(candidates control | shuf -n "$half" --random-source=<(yes "$unit-control") || true)
+drawn=$(candidates control | shuf -n "$half" --random-source=<(yes "$unit-control-$drawn_before") || true)
 short=$(( count - $(echo -n "$drawn" | grep -c . || true) ))
 {
   [ -n "$drawn" ] && echo "$drawn"
-  candidates data | shuf -n "$short" --random-source=<(yes "$unit-data")
+  candidates data | shuf -n "$short" --random-source=<(yes "$unit-data-$drawn_before")
 } | while IFS=: read -r file line; do
   text=$(sed -n "${line}p" "$file" | sed -E 's/^\s+//')
   for k in "${!old_ops[@]}"; do

@@ -23,11 +23,16 @@ while IFS=$'\t' read -r id unit file line old new test; do
   mkdir -p "$copy"
   git ls-files -co --exclude-standard | grep -v "^build/" | tar -cf - -T - | tar -xf - -C "$copy"
 
+  # a line that moved since the draw is found again by its text
   actual=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
   if [ "$actual" != "$old" ]; then
-    echo "m$id $unit $file:$line: line gone"
-    broken=$((broken + 1))
-    continue
+    moved=$(awk -v old="$old" '{ text = $0; sub(/^[ \t]+/, "", text) } text == old { print NR }' "$copy/$file")
+    if [ "$(echo "$moved" | grep -c .)" -ne 1 ]; then
+      echo "m$id $unit $file:$line: line gone"
+      broken=$((broken + 1))
+      continue
+    fi
+    line=$moved
   fi
   OLD="$old" NEW="$new" LINE="$line" python3 -c '
 import os, sys
@@ -45,12 +50,15 @@ open(path, "w").write("\n".join(lines))
   if [ "$status" -eq 124 ]; then
     verdict="timeout (not a kill)"
     survived=$((survived + 1))
-  elif [ -z "$closing" ]; then
+  elif grep -q -E '%Error: Exiting due to|error: |FAIL build' "$log"; then
     verdict="no build"
     broken=$((broken + 1))
   elif [ "$status" -ne 0 ]; then
     verdict="killed"
     killed=$((killed + 1))
+  elif [ -z "$closing" ]; then
+    verdict="no result line (not a kill)"
+    survived=$((survived + 1))
   elif grep -q -P "^$id\t" "$waivers" 2> /dev/null; then
     verdict="survived (waived: $(grep -P "^$id\t" "$waivers" | cut -f2))"
   else

@@ -231,6 +231,12 @@ int main(int argc, char** argv) {
       if (group.ovf) check(top->out_ovf_lane == group.ovf_lane, "ovf lane", cycle, detail.str());
     }
 
+    // an idle output carries no flags
+    if (!due) {
+      check(top->out_flags == 0 && top->out_ovf == 0 && top->out_ovf_lane == 0, "idle flags",
+            cycle, "");
+    }
+
     // retire the group in writeback; a squashed group is sent again later
     if (due) {
       if (due->killed) {
