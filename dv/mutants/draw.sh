@@ -42,11 +42,11 @@ candidates() {
 
 next_id=$(( $(cut -f1 "$table" | grep -E '^[0-9]+$' | sort -n | tail -n 1) + 1 ))
 half=$(( (count + 1) / 2 ))
-drawn=$(candidates control | shuf -n "$half" --random-source=<(yes "$unit-control-$drawn_before") || true)
+drawn=$(candidates control | shuf -n "$half" --random-source=<(yes "$next_id-$unit-control") || true)
 short=$(( count - $(echo -n "$drawn" | grep -c . || true) ))
 {
   [ -n "$drawn" ] && echo "$drawn"
-  candidates data | shuf -n "$short" --random-source=<(yes "$unit-data-$drawn_before")
+  candidates data | shuf -n "$short" --random-source=<(yes "$next_id-$unit-data")
 } | while IFS=: read -r file line; do
   text=$(sed -n "${line}p" "$file" | sed -E 's/^\s+//')
   for k in "${!old_ops[@]}"; do
