@@ -1,0 +1,238 @@
+`include "jv_defs.vh"
+
+module jv_sched_chk (
+    input wire                                          clk,
+    input wire                                          rst_n,
+    input wire                                          disp_valid,
+    // only a few fields of each bundle are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                        `JV_DISP_W-1:0] disp_bus,
+    input wire [                        `JV_XTAG_W-1:0] fma_in_tag,
+    input wire [                        `JV_XTAG_W-1:0] cvt_in_tag,
+    input wire [                        `JV_DONE_W-1:0] fma_done,
+    input wire [                        `JV_DONE_W-1:0] cvt_done,
+    input wire [                        `JV_XTAG_W-1:0] fma_out_tag,
+    input wire [                        `JV_XTAG_W-1:0] cvt_out_tag,
+    input wire [                      7*`JV_BANK_W-1:0] resv_bank,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [                         `JV_CTX_N-1:0] flush,
+    input wire [            `JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight,
+    input wire [                         `JV_CTX_N-1:0] fma_room,
+    input wire [                         `JV_CTX_N-1:0] cvt_room,
+    input wire [                        `JV_PORT_N-1:0] vrf_rd_en,
+    input wire [              `JV_PORT_N*`JV_ROW_W-1:0] vrf_rd_row,
+    input wire [                        `JV_PORT_N-1:0] vrf_wr_en,
+    input wire [              `JV_PORT_N*`JV_ROW_W-1:0] vrf_wr_row,
+    input wire                                          fma_in_valid,
+    input wire                                          fma_out_valid,
+    input wire                                          cvt_in_valid,
+    input wire                                          cvt_out_valid,
+    input wire                                          ld_wr_req,
+    input wire                                          ld_wr_aged,
+    input wire                                          ld_wr_gnt,
+    input wire                                          st_rd_req,
+    input wire                                          st_rd_aged,
+    input wire                                          st_rd_gnt,
+    input wire                                          fma_done_valid,
+    input wire                                          cvt_done_valid,
+    input wire [                         `JV_CTX_N-1:0] cvt_pending,
+    input wire [                      2*`JV_PREG_N-1:0] ready_reg,
+    input wire [`JV_CTX_N*($clog2(`JV_UQ_DEPTH)+1)-1:0] fma_queue_count,
+    input wire [`JV_CTX_N*($clog2(`JV_UQ_DEPTH)+1)-1:0] cvt_queue_count,
+    input wire [                         `JV_CTX_N-1:0] fma_grant,
+    input wire [                         `JV_CTX_N-1:0] cvt_grant,
+    input wire                                          fma_slot_busy,
+    input wire [                         `JV_CTX_W-1:0] fma_slot_ctx,
+    input wire [                                   1:0] fma_pipe_valid,
+    input wire [                       2*`JV_CTX_W-1:0] fma_pipe_ctx,
+    input wire [                                   3:0] cvt_pipe_valid,
+    input wire [                       4*`JV_CTX_W-1:0] cvt_pipe_ctx,
+    input wire [                                   6:0] resv_valid,
+    input wire [                       7*`JV_CTX_W-1:0] resv_ctx,
+    input wire [                      2*`JV_PORT_N-1:0] buffer_valid,
+    input wire [            2*`JV_PORT_N*`JV_CTX_W-1:0] buffer_ctx,
+    input wire [                        `JV_PORT_N-1:0] buffer_insert,
+    input wire [                        `JV_PORT_N-1:0] drain,
+    input wire [                        `JV_PORT_N-1:0] fma_write,
+    input wire [                        `JV_PORT_N-1:0] cvt_write,
+    input wire [                        `JV_PORT_N-1:0] load_write
+);
+
+  localparam CTX_N = `JV_CTX_N;
+  localparam CTX_W = `JV_CTX_W;
+  localparam PORT_N = `JV_PORT_N;
+  localparam ROW_W = `JV_ROW_W;
+  localparam BANK_W = `JV_BANK_W;
+  localparam CNT_W = $clog2(`JV_UQ_DEPTH) + 1;
+  localparam AGED_BOUND = 16;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // ready bit of the half behind a port and row
+  function automatic logic half_ready(input logic [2*`JV_PREG_N-1:0] bits, input int port,
+                                      input logic [ROW_W-1:0] row);
+    int index;
+    index = 2 * (4 * int'(row) + port / 2) + port % 2;
+    return index < 2 * `JV_PREG_N && bits[index];
+  endfunction
+
+  // ready bits that the writes of this cycle set
+  logic [2*`JV_PREG_N-1:0] write_mask;
+  always_comb begin
+    write_mask = '0;
+    for (int port = 0; port < PORT_N; port++) begin
+      if (vrf_wr_en[port] && vrf_wr_row[port*ROW_W+:ROW_W] < `JV_ROW_N) begin
+        write_mask[2*(4*int'(vrf_wr_row[port*ROW_W+:ROW_W])+port/2)+port%2] = 1'b1;
+      end
+    end
+  end
+
+  wire [CTX_W-1:0] disp_ctx = disp_bus[`JV_DISP_CTX];
+  wire [`JV_UOPC_W-1:0] disp_opc = disp_bus[`JV_DISP_OPC];
+  wire disp_fma = disp_valid && disp_opc <= `JV_UOPC_FMA_VV;
+  wire disp_cvt = disp_valid && disp_opc >= `JV_UOPC_CVT_N && disp_opc <= `JV_UOPC_MOV;
+
+  // selects
+  a_one_fma_select :
+  assert property (disable iff (!rst_n) $onehot0(fma_grant));
+  a_one_cvt_select :
+  assert property (disable iff (!rst_n) $onehot0(cvt_grant));
+  a_fma_slot_free :
+  assert property (disable iff (!rst_n) fma_grant != '0 |-> !fma_slot_busy || flush[fma_slot_ctx]);
+  a_done_at_write :
+  assert property (disable iff (!rst_n) fma_done_valid |-> fma_write != '0);
+  a_ready_set_by_write :
+  assert property (disable iff (!rst_n) (ready_reg & ~$past(ready_reg) & ~$past(write_mask)) == '0);
+  a_capture_of_written :
+  assert property (disable iff (!rst_n)
+    disp_valid && disp_opc != `JV_UOPC_ST |-> (write_mask[{disp_bus[`JV_DISP_PD0], 1'b0}+:2]) == '0);
+
+  // writeback slots: the unit's output lands exactly in its reserved slot
+  a_resv_origin :
+  assert property (disable iff (!rst_n) fma_out_valid |-> resv_valid[0] &&
+    {6'd0, resv_bank[0+:BANK_W]} == fma_out_tag[`JV_XTAG_PD] % 8'd4 &&
+    resv_ctx[0+:CTX_W] == fma_out_tag[`JV_XTAG_CTX]);
+  a_resv_delivered :
+  assert property (disable iff (!rst_n)
+    resv_valid[0] && !flush[resv_ctx[0+:CTX_W]] |-> fma_out_valid);
+  a_no_double_book :
+  assert property (disable iff (!rst_n) (fma_write & (cvt_write | drain | load_write)) == '0);
+  a_cvt_direct_free :
+  assert property (disable iff (!rst_n) (cvt_write & (drain | load_write)) == '0);
+  a_cvt_shadow :
+  assert property (disable iff (!rst_n) cvt_out_valid |-> cvt_pipe_valid[3] &&
+    cvt_pipe_ctx[3*CTX_W+:CTX_W] == cvt_out_tag[`JV_XTAG_CTX]);
+  a_cvt_shadow_delivered :
+  assert property (disable iff (!rst_n)
+    cvt_pipe_valid[3] && !flush[cvt_pipe_ctx[3*CTX_W+:CTX_W]] |-> cvt_out_valid);
+
+  // memory path grants and aged requests
+  a_ld_gnt :
+  assert property (disable iff (!rst_n) ld_wr_gnt |-> ld_wr_req);
+  a_st_gnt :
+  assert property (disable iff (!rst_n) st_rd_gnt |-> st_rd_req);
+
+  int ld_aged_wait;
+  int st_aged_wait;
+  always_ff @(posedge clk) begin
+    ld_aged_wait <= (!rst_n || !(ld_wr_req && ld_wr_aged) || ld_wr_gnt) ? 0 : ld_aged_wait + 1;
+    st_aged_wait <= (!rst_n || !(st_rd_req && st_rd_aged) || st_rd_gnt) ? 0 : st_aged_wait + 1;
+  end
+
+  a_ld_aged_served :
+  assert property (disable iff (!rst_n) ld_aged_wait < AGED_BOUND);
+  a_st_aged_served :
+  assert property (disable iff (!rst_n) st_aged_wait < AGED_BOUND);
+
+  // register-file ports
+  genvar port;
+  generate
+    for (port = 0; port < PORT_N; port = port + 1) begin : g_port
+      wire [ROW_W-1:0] read_row = vrf_rd_row[port*ROW_W+:ROW_W];
+      wire [ROW_W-1:0] write_row = vrf_wr_row[port*ROW_W+:ROW_W];
+      wire [CTX_W-1:0] old_ctx = buffer_ctx[port*2*CTX_W+:CTX_W];
+      wire [CTX_W-1:0] young_ctx = buffer_ctx[port*2*CTX_W+CTX_W+:CTX_W];
+
+      a_same_row :
+      assert property (disable iff (!rst_n)
+        !(vrf_rd_en[port] && vrf_wr_en[port] && read_row == write_row));
+      a_write_not_ready :
+      assert property (disable iff (!rst_n) vrf_wr_en[port] |-> !half_ready(
+          ready_reg, port, write_row
+      ));
+      a_read_ready :
+      assert property (disable iff (!rst_n) vrf_rd_en[port] |-> half_ready(
+          ready_reg, port, read_row
+      ));
+
+      // write buffer: two entries, filled in order
+      a_buffer_order :
+      assert property (disable iff (!rst_n) buffer_valid[2*port+1] |-> buffer_valid[2*port]);
+      a_buffer_overflow :
+      assert property (disable iff (!rst_n)
+        buffer_insert[port] && buffer_valid[2*port+1] |->
+          drain[port] || flush[old_ctx] || flush[young_ctx]);
+      a_drain_not_flushed :
+      assert property (disable iff (!rst_n) drain[port] |-> !flush[old_ctx]);
+    end
+  endgenerate
+
+  // per-context queues, pending flag and flush
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin : g_ctx
+      wire [CNT_W-1:0] fma_count = fma_queue_count[ctx*CNT_W+:CNT_W];
+      wire [CNT_W-1:0] cvt_count = cvt_queue_count[ctx*CNT_W+:CNT_W];
+      logic held;
+      logic in_flight;
+
+      always_comb begin
+        held = 1'b0;
+        for (int slot = 0; slot < 2 * PORT_N; slot++) begin
+          held |= buffer_valid[slot] && buffer_ctx[slot*CTX_W+:CTX_W] == ctx;
+        end
+        in_flight = fma_slot_busy && fma_slot_ctx == ctx;
+        for (int stage = 0; stage < 2; stage++) begin
+          in_flight |= fma_pipe_valid[stage] && fma_pipe_ctx[stage*CTX_W+:CTX_W] == ctx;
+        end
+        for (int stage = 0; stage < 4; stage++) begin
+          in_flight |= cvt_pipe_valid[stage] && cvt_pipe_ctx[stage*CTX_W+:CTX_W] == ctx;
+        end
+        for (int offset = 0; offset < 7; offset++) begin
+          in_flight |= resv_valid[offset] && resv_ctx[offset*CTX_W+:CTX_W] == ctx;
+        end
+      end
+
+      a_weight :
+      assert property (disable iff (!rst_n) csr_weight[ctx*`JV_WEIGHT_W+:`JV_WEIGHT_W] != '0);
+      a_fma_overflow :
+      assert property (disable iff (!rst_n)
+        disp_fma && disp_ctx == ctx |-> fma_room[ctx] && fma_count < `JV_UQ_DEPTH);
+      a_cvt_overflow :
+      assert property (disable iff (!rst_n)
+        disp_cvt && disp_ctx == ctx |-> cvt_room[ctx] && cvt_count < `JV_UQ_DEPTH);
+      a_fma_underflow :
+      assert property (disable iff (!rst_n) fma_grant[ctx] |-> fma_count != '0);
+      a_cvt_underflow :
+      assert property (disable iff (!rst_n) cvt_grant[ctx] |-> cvt_count != '0);
+      a_pending_held :
+      assert property (disable iff (!rst_n) cvt_pending[ctx] |-> held);
+
+      // nothing of a context survives its flush cycle
+      a_flush_quiet :
+      assert property (disable iff (!rst_n) flush[ctx] |->
+        !(fma_done_valid && fma_done[`JV_DONE_CTX] == ctx) &&
+        !(cvt_done_valid && cvt_done[`JV_DONE_CTX] == ctx) &&
+        !(fma_in_valid && fma_in_tag[`JV_XTAG_CTX] == ctx) &&
+        !(cvt_in_valid && cvt_in_tag[`JV_XTAG_CTX] == ctx) &&
+        !fma_grant[ctx] && !cvt_grant[ctx]);
+      a_flush_empty :
+      assert property (disable iff (!rst_n) flush[ctx] |=>
+        fma_count == '0 && cvt_count == '0 && !held && !in_flight && !cvt_pending[ctx]);
+    end
+  endgenerate
+
+endmodule
+
+bind jv_sched jv_sched_chk u_jv_sched_chk (.*);

@@ -1,0 +1,420 @@
+`include "jv_defs.vh"
+
+module jv_sched (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              disp_valid,
+    input  wire [            `JV_DISP_W-1:0] disp_bus,
+    output wire [             `JV_CTX_N-1:0] fma_room,
+    output wire [             `JV_CTX_N-1:0] cvt_room,
+    input  wire [             `JV_CTX_N-1:0] flush,
+    input  wire [`JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight,
+    input  wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
+    input  wire [             `JV_CTX_N-1:0] rob_head_valid,
+    output wire [            `JV_PORT_N-1:0] vrf_rd_en,
+    output reg  [  `JV_PORT_N*`JV_ROW_W-1:0] vrf_rd_row,
+    input  wire [ `JV_PORT_N*`JV_HALF_W-1:0] vrf_rd_data,
+    output reg  [            `JV_PORT_N-1:0] vrf_wr_en,
+    output reg  [  `JV_PORT_N*`JV_ROW_W-1:0] vrf_wr_row,
+    output reg  [ `JV_PORT_N*`JV_HALF_W-1:0] vrf_wr_data,
+    output wire                              fma_in_valid,
+    output wire [            `JV_XTAG_W-1:0] fma_in_tag,
+    output wire [              `JV_RM_W-1:0] fma_in_rm,
+    output wire [              `JV_VLEN-1:0] fma_in_a,
+    output wire [              `JV_VLEN-1:0] fma_in_b,
+    output wire [              `JV_VLEN-1:0] fma_in_c,
+    input  wire                              fma_out_valid,
+    input  wire [            `JV_XTAG_W-1:0] fma_out_tag,
+    input  wire [              `JV_VLEN-1:0] fma_out_result,
+    input  wire [            `JV_FLAG_W-1:0] fma_out_flags,
+    input  wire                              fma_out_ovf,
+    input  wire [            `JV_LANE_W-1:0] fma_out_ovf_lane,
+    output wire                              cvt_in_valid,
+    output wire [            `JV_XTAG_W-1:0] cvt_in_tag,
+    output wire [            `JV_CVTK_W-1:0] cvt_in_kind,
+    output wire [              `JV_RM_W-1:0] cvt_in_rm,
+    output wire [              `JV_VLEN-1:0] cvt_in_data,
+    input  wire                              cvt_out_valid,
+    input  wire [            `JV_XTAG_W-1:0] cvt_out_tag,
+    input  wire [            `JV_CVTK_W-1:0] cvt_out_kind,
+    input  wire [              `JV_VLEN-1:0] cvt_out_result,
+    input  wire [            `JV_FLAG_W-1:0] cvt_out_flags,
+    input  wire                              cvt_out_ovf,
+    input  wire [            `JV_LANE_W-1:0] cvt_out_ovf_lane,
+    input  wire                              ld_wr_req,
+    input  wire [            `JV_PREG_W-1:0] ld_wr_pd,
+    input  wire                              ld_wr_half,
+    input  wire [            `JV_HALF_W-1:0] ld_wr_data,
+    input  wire                              ld_wr_aged,
+    output wire                              ld_wr_gnt,
+    input  wire                              st_rd_req,
+    input  wire [            `JV_PREG_W-1:0] st_rd_pd,
+    input  wire                              st_rd_half,
+    input  wire                              st_rd_aged,
+    output wire                              st_rd_gnt,
+    output wire [            `JV_HALF_W-1:0] st_rd_data,
+    output wire                              fma_done_valid,
+    output wire [            `JV_DONE_W-1:0] fma_done,
+    output wire                              cvt_done_valid,
+    output wire [            `JV_DONE_W-1:0] cvt_done,
+    output wire [             `JV_CTX_N-1:0] cvt_pending,
+    output wire [             `JV_CTX_N-1:0] ev_fma_slot,
+    output wire [             `JV_CTX_N-1:0] ev_cvt_group,
+    output wire [             `JV_CTX_N-1:0] ev_fma_lost
+);
+
+  localparam CTX_N = `JV_CTX_N;
+  localparam CTX_W = `JV_CTX_W;
+  localparam PREG_N = `JV_PREG_N;
+  localparam PREG_W = `JV_PREG_W;
+  localparam BANK_N = `JV_BANK_N;
+  localparam BANK_W = `JV_BANK_W;
+  localparam PORT_N = `JV_PORT_N;
+  localparam PORT_W = BANK_W + 1;
+  localparam ROW_N = `JV_ROW_N;
+  localparam ROW_W = `JV_ROW_W;
+  localparam HALF_W = `JV_HALF_W;
+  localparam CNT_W = $clog2(`JV_UQ_DEPTH) + 1;
+  localparam RESV_N = 7;
+  localparam RESV_AHEAD = 4;
+
+  function automatic [BANK_N-1:0] port_banks;
+    input [PORT_N-1:0] ports;
+    integer bank;
+    begin
+      for (bank = 0; bank < BANK_N; bank = bank + 1) begin
+        port_banks[bank] = ports[2*bank] | ports[2*bank+1];
+      end
+    end
+  endfunction
+
+  function automatic [HALF_W-1:0] port_data;
+    input [PORT_N*HALF_W-1:0] data;
+    input [PORT_W-1:0] port;
+    begin
+      case (port)
+        3'd0: port_data = data[0*HALF_W+:HALF_W];
+        3'd1: port_data = data[1*HALF_W+:HALF_W];
+        3'd2: port_data = data[2*HALF_W+:HALF_W];
+        3'd3: port_data = data[3*HALF_W+:HALF_W];
+        3'd4: port_data = data[4*HALF_W+:HALF_W];
+        3'd5: port_data = data[5*HALF_W+:HALF_W];
+        3'd6: port_data = data[6*HALF_W+:HALF_W];
+        default: port_data = data[7*HALF_W+:HALF_W];
+      endcase
+    end
+  endfunction
+
+  // memory path requests and the bank halves their aged forms reserve
+  wire [PORT_W-1:0] ld_port = {ld_wr_pd[BANK_W-1:0], ld_wr_half};
+  wire [PORT_W-1:0] st_port = {st_rd_pd[BANK_W-1:0], st_rd_half};
+  wire [      PORT_N-1:0] ld_block_port = (ld_wr_req & ld_wr_aged) ?
+                                          ({{(PORT_N - 1) {1'b0}}, 1'b1} << ld_port) :
+                                          {PORT_N{1'b0}};
+  wire [      PORT_N-1:0] st_block_port = (st_rd_req & st_rd_aged) ?
+                                          ({{(PORT_N - 1) {1'b0}}, 1'b1} << st_port) :
+                                          {PORT_N{1'b0}};
+
+  // ready bits, two per physical register
+  reg [2*PREG_N-1:0] ready_reg;
+  reg [2*PREG_N-1:0] ready_next;
+
+  // fma side
+  wire [BANK_N-1:0] cvt_block_wr_bank;
+  wire [PORT_N-1:0] fma_rd_en_next;
+  wire [PORT_N-1:0] fma_hold_port;
+  wire [PORT_N-1:0] cvt_rd_en_next;
+  wire [PORT_N*ROW_W-1:0] fma_rd_row_next;
+  wire [RESV_N-1:0] resv_valid;
+  // the state below is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RESV_N*BANK_W-1:0] resv_bank;
+  wire [RESV_N*CTX_W-1:0] resv_ctx;
+  wire [CTX_N*CNT_W-1:0] fma_queue_count;
+  wire [CTX_N-1:0] fma_grant;
+  wire fma_slot_busy;
+  wire [CTX_W-1:0] fma_slot_ctx;
+  wire [1:0] fma_pipe_valid;
+  wire [2*CTX_W-1:0] fma_pipe_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jv_sched_fma u_fma (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .csr_weight    (csr_weight),
+      .rob_head      (rob_head),
+      .rob_head_valid(rob_head_valid),
+      .disp_valid    (disp_valid),
+      .disp_bus      (disp_bus),
+      .fma_room      (fma_room),
+      .ready         (ready_reg),
+      .block_rd_bank (port_banks(st_block_port)),
+      .block_wr_bank (port_banks(ld_block_port) | cvt_block_wr_bank),
+      .claim_port    (cvt_rd_en_next),
+      .hold_port     (fma_hold_port),
+      .rd_en_next    (fma_rd_en_next),
+      .rd_row_next   (fma_rd_row_next),
+      .rd_data       (vrf_rd_data),
+      .fma_in_valid  (fma_in_valid),
+      .fma_in_tag    (fma_in_tag),
+      .fma_in_rm     (fma_in_rm),
+      .fma_in_a      (fma_in_a),
+      .fma_in_b      (fma_in_b),
+      .fma_in_c      (fma_in_c),
+      .resv_valid    (resv_valid),
+      .resv_bank     (resv_bank),
+      .resv_ctx      (resv_ctx),
+      .queue_count   (fma_queue_count),
+      .grant         (fma_grant),
+      .slot_busy     (fma_slot_busy),
+      .slot_ctx      (fma_slot_ctx),
+      .pipe_valid    (fma_pipe_valid),
+      .pipe_ctx      (fma_pipe_ctx),
+      .ev_fma_slot   (ev_fma_slot),
+      .ev_fma_lost   (ev_fma_lost)
+  );
+
+  // fma writeback, dropped in its context's flush cycle
+  wire [       CTX_W-1:0] wb_ctx = fma_out_tag[`JV_XTAG_CTX];
+  wire [      PREG_W-1:0] wb_pd = fma_out_tag[`JV_XTAG_PD];
+  wire                    wb_valid = fma_out_valid & ~flush[wb_ctx];
+
+  // convert side
+  wire [PORT_N*ROW_W-1:0] cvt_rd_row_next;
+  wire [    2*PORT_N-1:0] buffer_count;
+  wire                    arrive_valid;
+  wire [             1:0] arrive_halves;
+  wire [             1:0] arrive_direct;
+  wire [      PORT_N-1:0] direct_next;
+  // the state below is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ CTX_N*CNT_W-1:0] cvt_queue_count;
+  wire [       CTX_N-1:0] cvt_grant;
+  wire [             3:0] cvt_pipe_valid;
+  wire [     4*CTX_W-1:0] cvt_pipe_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jv_sched_cvt u_cvt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .disp_valid      (disp_valid),
+      .disp_bus        (disp_bus),
+      .cvt_room        (cvt_room),
+      .ready           (ready_reg),
+      .hold_port       (fma_hold_port),
+      .block_rd_port   (st_block_port),
+      .block_wr_port   (ld_block_port),
+      .resv_ahead_valid(resv_valid[RESV_AHEAD]),
+      .resv_ahead_bank (resv_bank[RESV_AHEAD*BANK_W+:BANK_W]),
+      .buffer_count    (buffer_count),
+      .wb_valid        (wb_valid),
+      .wb_pd           (wb_pd),
+      .wb_ctx          (wb_ctx),
+      .wb_result       (fma_out_result),
+      .rd_data         (vrf_rd_data),
+      .rd_en_next      (cvt_rd_en_next),
+      .rd_row_next     (cvt_rd_row_next),
+      .cvt_in_valid    (cvt_in_valid),
+      .cvt_in_tag      (cvt_in_tag),
+      .cvt_in_kind     (cvt_in_kind),
+      .cvt_in_rm       (cvt_in_rm),
+      .cvt_in_data     (cvt_in_data),
+      .cvt_out_valid   (cvt_out_valid),
+      .arrive_valid    (arrive_valid),
+      .arrive_halves   (arrive_halves),
+      .arrive_direct   (arrive_direct),
+      .direct_next     (direct_next),
+      .block_wr_bank   (cvt_block_wr_bank),
+      .queue_count     (cvt_queue_count),
+      .grant           (cvt_grant),
+      .pipe_valid      (cvt_pipe_valid),
+      .pipe_ctx        (cvt_pipe_ctx),
+      .ev_cvt_group    (ev_cvt_group)
+  );
+
+  // a narrowed group sits in the low half of the result whichever half it writes
+  wire [PREG_W-1:0] arrive_pd = cvt_out_tag[`JV_XTAG_PD];
+  wire [ROW_W-1:0] arrive_row = arrive_pd[PREG_W-1:BANK_W];
+  wire arrive_narrow = cvt_out_kind == `JV_CVTK_NARROW;
+  wire [    2*HALF_W-1:0] arrive_data = arrive_narrow ?
+                                        {cvt_out_result[0+:HALF_W], cvt_out_result[0+:HALF_W]} :
+                                        cvt_out_result;
+  reg [PORT_N-1:0] buffer_insert;
+  reg [PORT_N-1:0] cvt_write;
+  wire [PORT_N-1:0] drain;
+  wire [PORT_N*ROW_W-1:0] drain_row;
+  wire [PORT_N*HALF_W-1:0] drain_data;
+  // the state below is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*PORT_N-1:0] buffer_valid;
+  wire [2*PORT_N*CTX_W-1:0] buffer_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  integer port;
+  integer taken_port;
+  integer write_port;
+  integer read_port;
+  integer set_port;
+
+  always @* begin
+    for (port = 0; port < PORT_N; port = port + 1) begin
+      cvt_write[port] = arrive_valid & (arrive_pd[BANK_W-1:0] == port[PORT_W-1:1]) &
+                        arrive_halves[port[0]] & arrive_direct[port[0]];
+      buffer_insert[port] = arrive_valid & (arrive_pd[BANK_W-1:0] == port[PORT_W-1:1]) &
+                            arrive_halves[port[0]] & ~arrive_direct[port[0]];
+    end
+  end
+
+  jv_sched_wbuf u_wbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .insert(buffer_insert),
+      .insert_ctx(cvt_out_tag[`JV_XTAG_CTX]),
+      .insert_row(arrive_row),
+      .insert_data({4{arrive_data}}),
+      .fma_next_bank(resv_valid[1] ? ({{(BANK_N - 1) {1'b0}}, 1'b1} << resv_bank[BANK_W+:BANK_W]) :
+                                     {BANK_N{1'b0}}),
+      .direct_next(direct_next),
+      .block_port(ld_block_port),
+      .drain(drain),
+      .drain_row(drain_row),
+      .drain_data(drain_data),
+      .count(buffer_count),
+      .entry_valid(buffer_valid),
+      .entry_ctx(buffer_ctx),
+      .cvt_pending(cvt_pending)
+  );
+
+  // write ports: fma writeback, convert result, write buffer, load beat
+  reg [PORT_N-1:0] fma_write;
+  reg [PORT_N-1:0] load_write;
+  reg [PORT_N-1:0] port_taken;
+
+  always @* begin
+    for (taken_port = 0; taken_port < PORT_N; taken_port = taken_port + 1) begin
+      fma_write[taken_port]  = wb_valid & (wb_pd[BANK_W-1:0] == taken_port[PORT_W-1:1]);
+      port_taken[taken_port] = fma_write[taken_port] | cvt_write[taken_port] | drain[taken_port];
+    end
+  end
+
+  assign ld_wr_gnt = ld_wr_req & ~port_taken[ld_port];
+
+  always @* begin
+    for (write_port = 0; write_port < PORT_N; write_port = write_port + 1) begin
+      load_write[write_port] = ld_wr_gnt & (ld_port == write_port[PORT_W-1:0]);
+      vrf_wr_en[write_port]  = port_taken[write_port] | load_write[write_port];
+      if (fma_write[write_port]) begin
+        vrf_wr_row[write_port*ROW_W+:ROW_W] = wb_pd[PREG_W-1:BANK_W];
+        vrf_wr_data[write_port*HALF_W+:HALF_W] = fma_out_result[write_port[0]*HALF_W+:HALF_W];
+      end else if (cvt_write[write_port]) begin
+        vrf_wr_row[write_port*ROW_W+:ROW_W] = arrive_row;
+        vrf_wr_data[write_port*HALF_W+:HALF_W] = arrive_data[write_port[0]*HALF_W+:HALF_W];
+      end else if (drain[write_port]) begin
+        vrf_wr_row[write_port*ROW_W+:ROW_W] = drain_row[write_port*ROW_W+:ROW_W];
+        vrf_wr_data[write_port*HALF_W+:HALF_W] = drain_data[write_port*HALF_W+:HALF_W];
+      end else begin
+        vrf_wr_row[write_port*ROW_W+:ROW_W] = ld_wr_pd[PREG_W-1:BANK_W];
+        vrf_wr_data[write_port*HALF_W+:HALF_W] = ld_wr_data;
+      end
+    end
+  end
+
+  // read ports: registered fma and convert reads, then a store in a port they leave idle
+  reg  [      PORT_N-1:0] rd_en_reg;
+  reg  [PORT_N*ROW_W-1:0] rd_row_reg;
+  reg  [PORT_N*ROW_W-1:0] rd_row_next;
+  reg  [      PORT_W-1:0] st_port_reg;
+  wire [      PORT_N-1:0] st_read;
+
+  always @* begin
+    for (read_port = 0; read_port < PORT_N; read_port = read_port + 1) begin
+      rd_row_next[read_port*ROW_W+:ROW_W] = fma_rd_en_next[read_port] ?
+                                       fma_rd_row_next[read_port*ROW_W+:ROW_W] :
+                                       cvt_rd_row_next[read_port*ROW_W+:ROW_W];
+      vrf_rd_row[read_port*ROW_W+:ROW_W] = st_read[read_port] ? st_rd_pd[PREG_W-1:BANK_W] :
+                                                      rd_row_reg[read_port*ROW_W+:ROW_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_en_reg   <= {PORT_N{1'b0}};
+      rd_row_reg  <= {(PORT_N * ROW_W) {1'b0}};
+      st_port_reg <= {PORT_W{1'b0}};
+    end else begin
+      rd_en_reg  <= fma_rd_en_next | cvt_rd_en_next;
+      rd_row_reg <= rd_row_next;
+      if (st_rd_gnt) begin
+        st_port_reg <= st_port;
+      end
+    end
+  end
+
+  assign st_rd_gnt  = st_rd_req & ~rd_en_reg[st_port];
+  assign st_read    = st_rd_gnt ? ({{(PORT_N - 1) {1'b0}}, 1'b1} << st_port) : {PORT_N{1'b0}};
+  assign vrf_rd_en  = rd_en_reg | st_read;
+  assign st_rd_data = port_data(vrf_rd_data, st_port_reg);
+
+  // ready bits: every register-file write sets its half, a capture clears the destination
+  wire [`JV_UOPC_W-1:0] disp_opc = disp_bus[`JV_DISP_OPC];
+  wire [PREG_W-1:0] disp_pd0 = disp_bus[`JV_DISP_PD0];
+  wire [PREG_W-1:0] disp_pd1 = disp_bus[`JV_DISP_PD1];
+  wire clear_pd0 = disp_valid & (disp_opc != `JV_UOPC_ST);
+  wire                  clear_pd1 = disp_valid & (disp_opc == `JV_UOPC_FMAW_VV |
+                                                  disp_opc == `JV_UOPC_FMAW_VF |
+                                                  disp_opc == `JV_UOPC_CVT_W);
+
+  integer row;
+
+  always @* begin
+    ready_next = ready_reg;
+    for (set_port = 0; set_port < PORT_N; set_port = set_port + 1) begin
+      for (row = 0; row < ROW_N; row = row + 1) begin
+        if (vrf_wr_en[set_port] && vrf_wr_row[set_port*ROW_W+:ROW_W] == row[ROW_W-1:0]) begin
+          ready_next[2*(BANK_N*row+(set_port>>1))+(set_port&1)] = 1'b1;
+        end
+      end
+    end
+
+    // a new destination cannot be in flight, so the clear wins
+    if (clear_pd0) begin
+      ready_next[{disp_pd0, 1'b0}+:2] = 2'b00;
+    end
+    if (clear_pd1) begin
+      ready_next[{disp_pd1, 1'b0}+:2] = 2'b00;
+    end
+  end
+
+  // architectural registers hold data from reset, and a free register is cleared before use
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg <= {(2 * PREG_N) {1'b1}};
+    end else begin
+      ready_reg <= ready_next;
+    end
+  end
+
+  // completion reports
+  assign fma_done_valid = wb_valid;
+  assign fma_done = {
+    fma_out_ovf_lane,
+    fma_out_ovf,
+    fma_out_flags,
+    fma_out_tag[`JV_XTAG_GRP],
+    fma_out_tag[`JV_XTAG_ROB],
+    fma_out_tag[`JV_XTAG_CTX]
+  };
+  assign cvt_done_valid = arrive_valid;
+  assign cvt_done = {
+    cvt_out_ovf_lane,
+    cvt_out_ovf,
+    cvt_out_flags,
+    cvt_out_tag[`JV_XTAG_GRP],
+    cvt_out_tag[`JV_XTAG_ROB],
+    cvt_out_tag[`JV_XTAG_CTX]
+  };
+
+endmodule
