@@ -1,0 +1,32 @@
+# Joinville-VPU build and test entry points
+
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+RTL_F     := rtl/jv.f
+SIM_F     := dv/sim.f
+TOP       := jv_top
+BUILD     := build
+VERILATOR ?= verilator
+NPROC     := $(shell nproc)
+
+.PHONY: all lint test elab synth model clean
+
+all: lint test elab
+
+lint:
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/jv_lint.vlt -f $(RTL_F) dv/models/fakeregfile_64x64.v --top-module $(TOP)
+	slang -q -Irtl -f $(RTL_F) dv/models/fakeregfile_64x64.v --top $(TOP)
+
+test:
+	bash dv/run_all.sh
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+
+synth:
+	bash syn/run_synth.sh $(TOP)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
+-Irtl
+dv/models/fakeregfile_64x64.v

@@ -1,0 +1,71 @@
+#!/usr/bin/env bash
+# builds the top-level testbench once and runs every test of tests.txt in parallel
+set -u
+cd "$(dirname "$0")/../.."
+
+build=build/tb
+list=dv/tb/tests.txt
+known=dv/tb/known_failures.txt
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$build/logs"
+rm -f "$build"/logs/*.log "$build"/logs/*.rc
+
+rtl=(rtl/jv_*.v)
+[ -f rtl/jv.f ] && rtl=(-f rtl/jv.f)
+sim=(-Irtl dv/models/fakeregfile_64x64.v)
+[ -f dv/sim.f ] && sim=(-f dv/sim.f)
+model=()
+for f in dv/model/*.cpp; do
+  case "$f" in *_test.cpp) ;; *) model+=("$f") ;; esac
+done
+
+tests=$(grep -v '^\s*#' "$list" | awk 'NF >= 2 { print $1, $2 }')
+count=$(echo "$tests" | grep -c .)
+
+if [ -z "${TB_PREBUILT:-}" ] && ! verilator --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style --top-module jv_top --prefix Vjv_top -Mdir "$build/obj" -o Vjv_tb \
+    "${sim[@]}" "${rtl[@]}" dv/checkers/*.sv dv/tb/*.cpp "${model[@]}" \
+    -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/tb -I$PWD/sw" > "$build/logs/build.log" 2>&1; then
+  grep -E '%Error|error:' "$build/logs/build.log" | head -n 20
+  echo "FAIL build: see $build/logs/build.log"
+  echo "0 passed, $count failed"
+  exit 1
+fi
+
+run_one() {
+  timeout 900 "$1/obj/Vjv_tb" +test="$2" +seed="$3" +verilator+rand+reset+2 +verilator+seed+"$3" \
+    > "$1/logs/$2.$3.log" 2>&1
+  echo $? > "$1/logs/$2.$3.rc"
+}
+export -f run_one
+echo "$tests" | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2"' "$build"
+
+passed=0
+failed=0
+expected=0
+while read -r name seed; do
+  log="$build/logs/$name.$seed.log"
+  rc=$(cat "$build/logs/$name.$seed.rc" 2> /dev/null || echo 1)
+  reason=$(awk -v a="$name/$seed" -v b="$name" '$1 == a || $1 == b { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
+  if [ "$rc" = 0 ] && grep -q "^RESULT $name $seed PASS" "$log"; then
+    if [ -n "$reason" ]; then
+      echo "XPASS $name/$seed: listed as a known failure but passed"
+      failed=$((failed + 1))
+    else
+      echo "PASS  $name/$seed"
+      passed=$((passed + 1))
+    fi
+  else
+    first=$(grep -m 1 -E '^ERROR|%Error|RESULT' "$log" || echo "exit $rc, no result line")
+    if [ -n "$reason" ]; then
+      echo "XFAIL $name/$seed: $reason"
+      expected=$((expected + 1))
+    else
+      echo "FAIL  $name/$seed: $first"
+      failed=$((failed + 1))
+    fi
+  fi
+done <<< "$tests"
+
+echo "$passed passed, $failed failed, $expected expected failures"
+[ "$failed" -eq 0 ]

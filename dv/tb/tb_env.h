@@ -1,0 +1,510 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "jv_model.h"
+
+class Vjv_top;
+class VerilatedContext;
+
+namespace tb {
+
+constexpr int kCtx = 4;
+constexpr int kArchRegs = 32;
+constexpr int kPhysRegs = 160;
+constexpr int kRobEntries = 16;
+constexpr int kMaxLoadsOwed = 31;
+
+enum Opcode {
+  OPC_FMAW_VV = 0,
+  OPC_FMAW_VF = 1,
+  OPC_FMA_VV = 2,
+  OPC_CVT_N = 3,
+  OPC_CVT_W = 4,
+  OPC_MOV = 5,
+  OPC_LD = 6,
+  OPC_ST = 7
+};
+
+enum RoundingMode { RM_RNE = 0, RM_RTZ = 1, RM_RDN = 2, RM_RUP = 3, RM_RMM = 4, RM_DYN = 7 };
+
+enum FlagBit { FLAG_NX = 1, FLAG_UF = 2, FLAG_OF = 4, FLAG_DZ = 8, FLAG_NV = 16 };
+
+enum Profile { PROF_NORMAL, PROF_WIDE, PROF_BIG, PROF_TINY };
+
+class Rng {
+ public:
+  explicit Rng(uint64_t seed = 1) : engine_(seed) {}
+  void seed(uint64_t seed) { engine_.seed(seed); }
+  uint64_t next() { return engine_(); }
+  unsigned below(unsigned n) { return n ? unsigned(engine_() % n) : 0; }
+  int range(int lo, int hi) { return lo + int(below(unsigned(hi - lo + 1))); }
+  bool chance(double p) { return p >= 1.0 || (p > 0.0 && double(engine_() >> 11) * 0x1.0p-53 < p); }
+
+ private:
+  std::mt19937_64 engine_;
+};
+
+uint64_t mix_hash(uint64_t a, uint64_t b = 0, uint64_t c = 0, uint64_t d = 0);
+
+struct Vec512 {
+  uint32_t w[16];
+  uint16_t bf16(int i) const { return uint16_t(w[i / 2] >> (16 * (i % 2))); }
+  void set_bf16(int i, uint16_t v) {
+    w[i / 2] = (w[i / 2] & ~(0xffffu << (16 * (i % 2)))) | (uint32_t(v) << (16 * (i % 2)));
+  }
+};
+
+uint16_t gen_bf16(Rng& rng, Profile profile);
+Vec512 gen_vec(Rng& rng, Profile profile);
+Vec512 splat_bf16(uint16_t v);
+Vec512 splat_f32(uint32_t v);
+
+// one op of a core's stream
+struct ScriptOp {
+  jv::Op op{};
+  int64_t at = -1;          // earliest write cycle; -1 for any
+  bool force = false;       // write exactly at `at` even while the core handles a trap
+  bool dump = false;        // register dump store, also compared with Model::reg
+  bool has_data = false;    // LD: beats come from `data` instead of the generator
+  Vec512 data{};
+  uint16_t fault[2] = {0, 0};
+  bool wrong_last = false;  // LD: TLAST on beat 0 instead of beat 1
+  int64_t beat_at = -1;     // LD: earliest cycle of its first beat
+};
+
+jv::Op make_op(unsigned opcode, unsigned vd, unsigned va, unsigned vb, unsigned vc,
+               unsigned rm = RM_RNE, unsigned scalar = 0);
+ScriptOp fmaw_vv(unsigned vd, unsigned va, unsigned vb, unsigned vc, unsigned rm = RM_RNE);
+ScriptOp fmaw_vf(unsigned vd, unsigned va, uint16_t scalar, unsigned vc, unsigned rm = RM_RNE);
+ScriptOp fma_vv(unsigned vd, unsigned va, unsigned vb, unsigned vc, unsigned rm = RM_RNE);
+ScriptOp cvt_n(unsigned vd, unsigned va, unsigned rm = RM_RNE);
+ScriptOp cvt_w(unsigned vd, unsigned va);
+ScriptOp mov(unsigned vd, unsigned va);
+ScriptOp load(unsigned vd);
+ScriptOp load(unsigned vd, const Vec512& data);
+ScriptOp store(unsigned va);
+uint64_t encode_op(const jv::Op& op);
+bool op_illegal(const jv::Op& op);
+
+struct CoreConfig {
+  double write_prob = 1.0;   // chance of a write in a cycle in which the core may write
+  bool break_contract = false;
+  int see_delay = 0;         // cycles before the core sees trap_valid
+  int ack_delay_min = 0;     // extra cycles from seeing the trap to the acknowledge
+  int ack_delay_max = 0;
+  bool manual_ack = false;   // the test pulses trap_ack itself
+  bool replay = false;       // after the acknowledge, write again every op that followed the trapping one
+};
+
+struct Core {
+  int ctx = 0;
+  CoreConfig cfg;
+  std::deque<ScriptOp> script;
+  int afull_writes = 0;
+  int64_t trap_rise = -1;
+  int64_t ack_at = -1;
+  unsigned next_tag = 0;
+  int64_t writes = 0;
+  int64_t trap_writes = 0;   // writes while trap_valid was high
+  int64_t last_write = -1;
+  std::deque<ScriptOp> history;
+};
+
+struct GroupEvent {
+  int unit;  // 0 fma_in, 1 fma_out, 2 cvt_in
+  int64_t cycle;
+  int ctx;
+  unsigned tag;
+  int group;
+};
+
+struct LoadOwed {
+  int ctx;
+  jv::Beat beat[2];
+  int next;
+  int64_t earliest;
+  bool wrong_last;
+  bool live;  // accepted and not squashed, so its beats are written to the register file
+  unsigned tag;
+};
+
+struct StoreExpect {
+  jv::Beat beat[2];
+  uint16_t known;
+  unsigned tag;
+};
+
+struct Packet {
+  uint32_t word[2][8];
+  int64_t cycle;             // beat 1
+  int64_t first_cycle = -1;  // beat 0
+};
+
+struct ApbTxn {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t wdata = 0;
+  unsigned strb = 0xf;
+  bool check = true;
+  std::function<void(uint32_t, bool, int64_t)> done;
+};
+
+// an entry the rename mirror expects in a context's reorder buffer
+struct RobEntry {
+  bool live = false;
+  jv::Op op{};
+  int pd[2] = {-1, -1};
+  int src[5] = {-1, -1, -1, -1, -1};  // pa0, pa1, pb, pc0, pc1
+  int64_t disp_cycle = -1;
+  int64_t last_done = -1;
+  int64_t last_beat = -1;
+  bool dump = false;
+  uint64_t seq = 0;
+  uint32_t ld_data[2][8] = {};
+};
+
+enum PhysState { PHYS_FREE, PHYS_MAPPED, PHYS_PENDING };
+
+struct Abort {};
+
+struct Renamable {
+  ScriptOp op;
+  unsigned rm = 0;
+  unsigned ldseq = 0;
+  uint32_t ld_data[2][8] = {};
+};
+
+struct ApbRecord {
+  unsigned cause, tag, element, flags;
+};
+
+class Env {
+ public:
+  Env(VerilatedContext* context, Vjv_top* top, const std::string& name, uint64_t seed);
+
+  // time
+  int64_t cycle = 0;
+  void step();
+  void run(int64_t cycles);
+  bool run_until(const std::function<bool()>& done, int64_t timeout, const char* what);
+  void reset(int cycles);
+  bool drain(int64_t timeout = 400000);
+  bool quiet() const;
+  void dump_regs(unsigned ctx_mask = 0xf);
+  void final_checks();
+
+  // apb
+  void apb_write(uint32_t addr, uint32_t data, unsigned strb = 0xf);
+  void apb_read(uint32_t addr, std::function<void(uint32_t, bool, int64_t)> done = nullptr);
+  uint32_t apb_read_wait(uint32_t addr, bool* slverr = nullptr);
+  void apb_write_wait(uint32_t addr, uint32_t data, unsigned strb = 0xf, bool* slverr = nullptr);
+  void set_ctrl(int ctx, unsigned weight, bool trap_en, unsigned rm);
+  void set_weights(unsigned w0, unsigned w1, unsigned w2, unsigned w3);
+  bool apb_idle() const { return apb_queue_.empty() && apb_phase_ == 0; }
+  bool apb_start_in_reset = false;
+
+  // reporting
+  void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  void measure(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  int errors = 0;
+  std::string name;
+  uint64_t seed;
+  Rng rng;
+
+  // agents
+  Core core[kCtx];
+  bool contract_break_ok[kCtx] = {};  // core_contract assertion expected for this context
+  int64_t max_cycles = 3000000;
+  int64_t hang_cycles = 30000;
+  void push(int ctx, const ScriptOp& op) { core[ctx].script.push_back(op); }
+  void manual_ack(int ctx) { manual_ack_[ctx] = true; }
+
+  // load-store unit
+  double load_gap_prob = 0.0;
+  double store_ready_prob = 1.0;
+  bool load_random_order = true;
+  bool load_hold[kCtx] = {};
+  Profile load_profile[kCtx] = {PROF_NORMAL, PROF_NORMAL, PROF_NORMAL, PROF_NORMAL};
+  size_t loads_owed(int ctx) const { return owed_[ctx].size(); }
+  int beats_owed(int ctx) const;
+  bool store_mid_packet() const { return store_beat0_valid_ >= 0; }
+  bool load_beat_pending() const;
+
+  // observed state
+  bool trap_valid(int ctx) const { return (port_trap_valid_ >> ctx) & 1; }
+  bool afull(int ctx) const { return (port_afull_ >> ctx) & 1; }
+  bool rst_n() const { return rst_n_; }
+  unsigned ctrl_weight[kCtx] = {1, 1, 1, 1};
+  bool ctrl_trap_en[kCtx] = {};
+  unsigned ctrl_rm[kCtx] = {};
+
+  // statistics
+  int64_t traps[kCtx] = {};
+  int64_t retired[kCtx] = {};
+  std::vector<int64_t> retire_cycles[kCtx];
+  std::vector<int64_t> flush_cycles[kCtx];
+  std::vector<ApbRecord> trap_records[kCtx];
+  int64_t fma_in_count = 0;
+  int64_t fma_in_first = -1;
+  int64_t fma_in_last = -1;
+  int64_t fma_slots[kCtx] = {};
+  int64_t cvt_in_count[kCtx] = {};
+  std::vector<std::pair<int64_t, int>> slot_events;  // cycle, context; one per slot
+  int64_t last_fma_in[kCtx] = {-1, -1, -1, -1};
+  int64_t late_writes = 0;
+  int load_latency_worst = -1;   // load beat accepted to its register write
+  int load_stall_worst = 0;      // consecutive cycles with a load beat valid and not ready
+  int64_t ld_done_count[kCtx] = {};  // scripted ops written after their planned cycle
+  int cvt_checked = 0;
+  int cvt_worst = -1;
+  int cvt_late = 0;
+  int cvt_excused = 0;
+  bool convert_strict = false;  // the bound holds for every chained group, with no allowance
+  int trap_latency_worst = -1;
+  int trap_latency_count = 0;
+  int rob_peak[kCtx] = {};
+  int regs_peak[kCtx] = {};
+  int free_min = kPhysRegs;
+  int64_t free_empty_cycles = 0;
+  int contract_hits[kCtx] = {};      // core_contract assertion reports
+  int contract_reached[kCtx] = {};   // writes made with afull high
+  int64_t dropped[kCtx] = {};
+  int64_t accepted[kCtx] = {};
+  int64_t ambiguous[kCtx] = {};      // written in a trap cycle: squashed or discarded
+  int64_t discarded[kCtx] = {};
+  int64_t ldproto_beats[kCtx] = {};
+  int64_t last_ldproto_cycle[kCtx] = {-1, -1, -1, -1};
+  int64_t afull_cycles[kCtx] = {};
+  int64_t load_beats_accepted = 0;
+  int64_t store_beats_sent = 0;
+
+  // per-op logs of cycle and tag, cleared at reset
+  std::vector<std::pair<int64_t, unsigned>> write_log[kCtx];   // every write on the issue port
+  std::vector<std::pair<int64_t, unsigned>> disp_log[kCtx];    // rename cycle of every dispatched op
+  std::vector<std::pair<int64_t, unsigned>> retire_log[kCtx];
+  std::vector<std::pair<int64_t, int>> trap_latency_log[kCtx];  // trap_valid rise, latency as checked
+  std::vector<Packet> store_log[kCtx];                          // every store packet, in stream order
+  bool check_convert_latency = true;
+  bool check_trap_latency = true;
+  int free_count() const;
+  int rob_count(int ctx) const;
+  int held_count(int ctx) const;
+
+  // monitor entry points, called from the bound checker
+  void on_disp(int ctx, int rob, int opcode, int rm, int pd0, int pd1, int pa0, int pa1, int pb,
+               int pc0, int pc1, int ldseq, int scalar, int tag);
+  void on_xtag(int unit, int ctx, int rob, int group, int pd);
+  void on_done(int port, int ctx, int rob, int group, int flags, int exc, int lane);
+  void on_vrf_write(int port, int row, const uint32_t* data);
+  void on_vrf_read(int port, int row);
+  void on_state(int head, int head_valid, int flush, int pending, int accept);
+  void on_fail(const char* what, int ctx);
+
+  jv::Model model;
+
+ private:
+  struct PendingWrite {
+    bool valid = false;
+    ScriptOp op;
+    unsigned rm_csr = 0;
+    bool trap_en = false;
+    bool trap_valid = false;
+    bool ev_accept = false;
+    unsigned ldseq = 0;
+    LoadOwed* owed = nullptr;
+    jv::Beat beat[2];
+  };
+  struct Xtag {
+    int unit, ctx, rob, group, pd;
+  };
+  struct Done {
+    int port, ctx, rob, group, flags, exc, lane;
+  };
+  struct Disp {
+    int ctx, rob, opcode, rm, pd0, pd1, pa0, pa1, pb, pc0, pc1, ldseq, scalar, tag;
+  };
+
+  void drive();
+  void sample();
+  void process();
+  void reset_agents();
+  void init_mirror();
+  void drive_cores();
+  void drive_load();
+  void replay(int ctx);
+  void drive_apb();
+  void resolve_writes();
+  void handle_flush(int ctx);
+  void handle_retire(int ctx, unsigned tag, unsigned flags);
+  void handle_trap(int ctx);
+  void handle_disp(const Disp& d);
+  void handle_xtag(const Xtag& x);
+  void handle_done(const Done& d);
+  void handle_store_beat();
+  void handle_load_beat();
+  void handle_apb();
+  void record_writes();
+  void apply_apb_write(const ApbTxn& txn);
+  bool ctx_quiet(int ctx) const;
+  bool trap_moving(int ctx) const;
+  void compare_stores(int ctx);
+  bool expected_reg(uint32_t addr, uint32_t* value, bool* slverr, std::string* what);
+  void make_beats(int ctx, const ScriptOp& op, jv::Beat* beat);
+
+  VerilatedContext* context_;
+  Vjv_top* top_;
+  bool rst_n_ = false;
+  int64_t reset_end_ = 0;
+ public:
+  int64_t reset_end() const { return reset_end_; }
+  std::vector<GroupEvent> group_events;
+  std::vector<int> free_at_flush;
+
+ private:
+  bool manual_ack_[kCtx] = {};
+
+  // inputs driven this cycle
+  bool wr_en_[kCtx] = {};
+  ScriptOp wr_op_[kCtx];
+  bool ack_[kCtx] = {};
+
+  // outputs sampled this cycle
+  unsigned port_afull_ = 0xf;
+  unsigned port_trap_valid_ = 0;
+  unsigned prev_trap_valid_ = 0;
+  int64_t trap_change_[kCtx] = {};
+  bool load_ready_ = false;
+  bool store_valid_ = false;
+  bool store_ready_ = false;
+  bool apb_ready_ = false;
+  uint32_t apb_rdata_ = 0;
+  bool apb_slverr_ = false;
+  unsigned retire_valid_ = 0;
+  uint32_t retire_tag_ = 0;
+  uint32_t retire_flags_ = 0;
+  unsigned trap_cause_ = 0;
+  uint32_t trap_tag_ = 0;
+  uint32_t trap_element_ = 0;
+  uint32_t trap_flags_ = 0;
+  uint32_t store_word_[8] = {};
+  int store_tid_ = 0;
+  bool store_last_ = false;
+
+  // monitor events this cycle
+  std::vector<Xtag> xtags_;
+  std::vector<Done> dones_;
+  struct VrfWrite {
+    int port, row;
+    uint32_t data[8];
+  };
+  std::vector<VrfWrite> vrf_writes_;
+  std::vector<Disp> disps_;
+  unsigned flush_mask_ = 0;
+  unsigned accept_mask_ = 0;
+  unsigned head_ = 0;
+  unsigned head_valid_ = 0;
+  unsigned prev_head_ = 0;
+  unsigned prev_head_valid_ = 0;
+  int64_t oldest_since_[kCtx] = {};
+  int64_t prev_oldest_since_[kCtx] = {};
+  bool state_seen_ = false;
+
+  // writes waiting one cycle for the flush that would squash them
+  PendingWrite pending_[kCtx];
+
+  // load-store unit
+  std::deque<LoadOwed> owed_[kCtx];
+  int64_t load_count_[kCtx] = {};
+  bool load_valid_ = false;
+  int load_ctx_ = 0;
+  int store_beat0_valid_ = -1;
+  int64_t store_beat0_cycle_ = -1;
+  uint32_t store_beat0_[8] = {};
+  std::deque<StoreExpect> store_expect_[kCtx];
+  std::deque<Packet> store_got_[kCtx];
+
+  // apb
+  std::deque<ApbTxn> apb_queue_;
+  int apb_phase_ = 0;
+  ApbTxn apb_cur_;
+
+  // rename mirror
+  std::deque<Renamable> renamable_[kCtx];
+  std::deque<int> rob_order_[kCtx];
+  RobEntry rob_[kCtx][kRobEntries];
+  int cmap_[kCtx][kArchRegs];
+  int smap_[kCtx][kArchRegs];
+  PhysState phys_[kPhysRegs];
+  int phys_owner_[kPhysRegs];
+  int64_t phys_free_since_[kPhysRegs];
+  int64_t fma_wb_[kPhysRegs];
+  bool accrued_unknown_[kCtx] = {};
+  bool ctx_quiet_prev_[kCtx] = {};
+  int64_t ctx_quiet_change_[kCtx] = {};
+  int64_t last_drop_cycle_[kCtx] = {-100, -100, -100, -100};
+  bool drop_seen_[kCtx] = {};
+  bool ldproto_seen_[kCtx] = {};
+  bool apb_setup_now_ = false;
+  int sim_errors_ = 0;
+  std::deque<int64_t> beat_times_[kCtx];
+  int load_stall_run_ = 0;
+  RobEntry committing_[kCtx];
+  bool committing_valid_[kCtx] = {};
+  int64_t committing_since_[kCtx] = {};
+  uint64_t disp_seq_ = 0;
+  uint64_t last_fma_key_[kCtx] = {};
+  uint64_t last_cvt_key_[kCtx] = {};
+  int64_t last_cvt_select_[kCtx] = {};
+  int64_t cvt_select_at_[64] = {};
+  struct CvtWrite {
+    int ctx;
+    int row;
+    int64_t select;
+    int64_t written;
+  };
+  std::deque<CvtWrite> cvt_writes_[8];
+  bool buffer_could_be_full(int port, int64_t t) const;
+  int64_t read_busy_cycle_[64] = {};
+  unsigned read_busy_[64] = {};
+  bool ctrl_write_pending_ = false;
+  ApbTxn ctrl_write_;
+  void apply_ctrl(const ApbTxn& txn);
+  bool trace_ = false;
+  void trace_cycle();
+  int64_t disp_count_ = 0;
+  int64_t done_count_ = 0;
+  int64_t vrf_write_count_ = 0;
+  int64_t store_packets_ = 0;
+  int64_t progress_ = 0;
+  int64_t weight_change_ = -100;
+};
+
+extern Env* g_env;
+
+// commit-cycle shift of contexts 1 to 3 between the trap-isolation runs without and with a trap in context 0
+struct IsolationShift {
+  int64_t earliest = 0;
+  int64_t latest = 0;
+};
+IsolationShift isolation_shift(Env& e, const unsigned* weight, bool backlogged);
+
+// tests kept in other files register themselves here
+struct TestEntry {
+  const char* name;
+  void (*run)(Env&);
+  const char* plusarg;  // for the unit checkers, for example to expect a broken core contract
+};
+std::vector<TestEntry>& registered_tests();
+struct TestRegistrar {
+  TestRegistrar(const char* name, void (*run)(Env&), const char* plusarg = nullptr) {
+    registered_tests().push_back(TestEntry{name, run, plusarg});
+  }
+};
+
+}  // namespace tb

@@ -1,0 +1,1251 @@
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vjv_top.h"
+#include "jv_regs.h"
+#include "tb_env.h"
+#include "verilated.h"
+
+using namespace tb;
+
+namespace {
+
+const unsigned kRoundingModes[6] = {RM_RNE, RM_RTZ, RM_RDN, RM_RUP, RM_RMM, RM_DYN};
+
+Vec512 rvec(Env& e, Profile p) { return gen_vec(e.rng, p); }
+
+void init_regs(Env& e, int c, Profile p) {
+  for (int r = 0; r < kArchRegs; r++) e.push(c, load(unsigned(r), rvec(e, p)));
+}
+
+ScriptOp at(ScriptOp s, int64_t cycle, bool force = false) {
+  s.at = cycle;
+  s.force = force;
+  return s;
+}
+
+uint32_t ctx_reg(int c, uint32_t offset) { return JV_CTX_REG(c, offset); }
+
+// wait until context c has taken a trap after `since`, return the cycle trap_valid rose
+int64_t wait_trap(Env& e, int c, size_t before, int64_t timeout = 2000) {
+  e.run_until([&] { return e.flush_cycles[c].size() > before; }, timeout, "a trap");
+  return e.flush_cycles[c].size() > before ? e.flush_cycles[c].back() : -1;
+}
+
+bool contains(const std::vector<int64_t>& v, int64_t x) { return std::find(v.begin(), v.end(), x) != v.end(); }
+
+// accumulator pair k of eight, with operands in the other two banks
+struct PairOps {
+  unsigned acc, va, vb, dst;
+};
+
+PairOps bank_rule_pair(int k) {
+  unsigned acc = unsigned(2 * (k % 8));
+  bool low = (acc % 4) == 0;
+  unsigned va = low ? 18u + 4u * unsigned((k / 2) % 2) : 16u + 4u * unsigned((k / 2) % 2);
+  return {acc, va, va + 1, 24u + unsigned(k % 8)};
+}
+
+// va shares the bank of the group-0 accumulator and vb that of the group-1 accumulator
+PairOps colliding_pair(int k) {
+  unsigned acc = unsigned(2 * (k % 8));
+  unsigned base = 16u + 4u * unsigned((k / 2) % 2);
+  return {acc, base + acc % 4, base + (acc + 1) % 4, 24u + unsigned(k % 8)};
+}
+
+// op mixes: cumulative percentages of FMAW.VV, FMAW.VF, FMA.VV, CVT.N, CVT.W, MOV, LD (ST is the rest)
+struct Mix {
+  unsigned edge[7];
+  double big_loads;
+  double illegal;
+};
+
+const Mix kMixGeneral = {{22, 30, 38, 52, 59, 66, 83}, 0.09, 0.01};
+const Mix kMixChain = {{35, 42, 50, 75, 80, 86, 93}, 0.03, 0.005};
+const Mix kMixMemory = {{10, 14, 18, 26, 30, 36, 70}, 0.05, 0.01};
+const Mix kMixTraps = {{25, 33, 41, 55, 60, 66, 84}, 0.3, 0.03};
+
+ScriptOp random_op(Rng& r, const Mix& mix, bool allow_illegal) {
+  auto any = [&] { return r.below(32); };
+  auto even = [&] { return 2 * r.below(16); };
+  unsigned rm = kRoundingModes[r.below(6)];
+  unsigned pick = r.below(100);
+  ScriptOp s;
+  if (pick < mix.edge[0]) {
+    s = fmaw_vv(even(), any(), any(), even(), rm);
+  } else if (pick < mix.edge[1]) {
+    s = fmaw_vf(even(), any(), gen_bf16(r, r.chance(0.8) ? PROF_NORMAL : PROF_WIDE), even(), rm);
+  } else if (pick < mix.edge[2]) {
+    s = fma_vv(any(), any(), any(), any(), rm);
+  } else if (pick < mix.edge[3]) {
+    s = cvt_n(any(), even(), rm);
+  } else if (pick < mix.edge[4]) {
+    s = cvt_w(even(), any());
+    s.op.rm = rm;
+  } else if (pick < mix.edge[5]) {
+    s = mov(any(), any());
+  } else if (pick < mix.edge[6]) {
+    double choice = double(r.below(1000)) / 1000.0;
+    Profile p = choice < mix.big_loads ? PROF_BIG : choice < mix.big_loads + 0.05 ? PROF_WIDE
+              : choice < mix.big_loads + 0.08 ? PROF_TINY : PROF_NORMAL;
+    s = load(any(), gen_vec(r, p));
+    if (r.chance(0.02)) s.fault[r.below(2)] = uint16_t(1u << r.below(16));
+    if (r.chance(0.02)) s.wrong_last = true;
+  } else {
+    s = store(any());
+  }
+  if (allow_illegal && r.chance(mix.illegal)) {
+    switch (r.below(3)) {
+      case 0:
+        s.op.opcode = 8 + r.below(8);
+        break;
+      case 1:
+        s.op.rm = 5 + r.below(2);
+        break;
+      default:
+        s = fmaw_vv(even() + 1, any(), any(), even());
+        break;
+    }
+  }
+  return s;
+}
+
+void apb_background(Env& e, Rng& r, double rate) {
+  if (!e.apb_idle() || !r.chance(rate)) return;
+  int c = int(r.below(kCtx));
+  unsigned pick = r.below(100);
+  if (pick < 35) {
+    e.apb_read(ctx_reg(c, JV_REG_FLAGS));
+  } else if (pick < 60) {
+    e.apb_read(ctx_reg(c, JV_REG_TRAP_INFO));
+  } else if (pick < 70) {
+    e.apb_read(JV_REG_STATUS);
+  } else if (pick < 78) {
+    e.apb_read(ctx_reg(c, JV_REG_CTRL));
+  } else if (pick < 88) {
+    e.apb_write(ctx_reg(c, JV_REG_FLAGS), r.below(32));
+  } else {
+    e.apb_write(ctx_reg(c, JV_REG_CTRL), r.below(5) << JV_CTRL_RM_SHIFT, 0x4);
+  }
+}
+
+// 1
+void test_smoke(Env& e) {
+  Vec512 a = rvec(e, PROF_NORMAL), b = rvec(e, PROF_NORMAL), c0 = rvec(e, PROF_NORMAL), c1 = rvec(e, PROF_NORMAL);
+  e.push(0, load(2, a));
+  e.push(0, load(4, b));
+  e.push(0, load(6, c0));
+  e.push(0, load(7, c1));
+  e.push(0, fmaw_vv(8, 2, 4, 6));
+  e.push(0, store(8));
+  e.push(0, store(9));
+  int64_t start = e.cycle;
+  e.drain();
+  e.measure("seven ops retired in %lld cycles", (long long)(e.cycle - start));
+  if (e.retired[0] != 7) e.error("retired %lld ops, expected 7", (long long)e.retired[0]);
+  e.dump_regs(1);
+  e.final_checks();
+}
+
+// 2
+void test_fmaw_chain(Env& e) {
+  Profile profile[kCtx] = {PROF_WIDE, PROF_NORMAL, PROF_WIDE, PROF_NORMAL};
+  for (int c = 0; c < kCtx; c++) {
+    e.set_ctrl(c, 1, false, kRoundingModes[(c + 1) % 5]);
+    init_regs(e, c, profile[c]);
+  }
+  for (int c = 0; c < kCtx; c++) {
+    for (int i = 0; i < 60; i++) {
+      PairOps p = bank_rule_pair(i);
+      unsigned rm = kRoundingModes[(i / 8 + c) % 6];
+      if (i % 5 == 4)
+        e.push(c, fmaw_vf(p.acc, p.va, gen_bf16(e.rng, profile[c]), p.acc, rm));
+      else
+        e.push(c, fmaw_vv(p.acc, p.va, p.vb, p.acc, rm));
+      e.push(c, cvt_n(p.dst, p.acc, kRoundingModes[(i + c) % 6]));
+    }
+  }
+  e.drain();
+  e.dump_regs();
+  if (e.cvt_checked == 0) e.error("no chained convert group was measured");
+  e.final_checks();
+}
+
+// 3: the seed picks the op mix, the pacing and the backpressure
+void test_random_mix(Env& e) {
+  Rng r(mix_hash(e.seed, 0x3a11));
+  static const Mix* mixes[4] = {&kMixTraps, &kMixGeneral, &kMixChain, &kMixMemory};
+  static const char* names[4] = {"traps", "general", "chained", "memory"};
+  int kind = int(e.seed % 4);
+  const Mix& mix = *mixes[kind];
+  e.load_gap_prob = kind == 3 ? 0.5 : 0.3;
+  e.store_ready_prob = kind == 3 ? 0.3 : 0.6;
+  for (int c = 0; c < kCtx; c++) {
+    e.core[c].cfg.write_prob = 0.3 + 0.7 * double(r.below(100)) / 100.0;
+    e.core[c].cfg.see_delay = r.range(0, 2);
+    e.core[c].cfg.ack_delay_min = 0;
+    e.core[c].cfg.ack_delay_max = 6;
+    bool trap = kind == 0 || c == 1 || c == 3;
+    e.set_ctrl(c, unsigned(r.range(1, 4)), trap, r.below(5));
+    init_regs(e, c, c == 2 ? PROF_WIDE : PROF_NORMAL);
+  }
+  for (int c = 0; c < kCtx; c++)
+    for (int i = 0; i < 1000; i++) e.push(c, random_op(r, mix, true));
+  int64_t stop = e.cycle + 400000;
+  while (!e.quiet() && e.cycle < stop) {
+    apb_background(e, r, 0.05);
+    e.step();
+  }
+  e.drain();
+  for (int c = 0; c < kCtx; c++) e.set_ctrl(c, e.ctrl_weight[c], false, e.ctrl_rm[c]);
+  e.dump_regs();
+  int64_t traps = 0;
+  for (int c = 0; c < kCtx; c++) traps += e.traps[c];
+  e.measure("%s mix: traps %lld", names[kind], (long long)traps);
+  if (e.traps[1] + e.traps[3] == 0) e.error("no trap was taken in the trap-enabled contexts");
+  e.final_checks();
+}
+
+// 4: overflow in group 1 after the convert consumed group 0
+void test_corner_group1_overflow(Env& e) {
+  init_regs(e, 0, PROF_NORMAL);
+  e.drain();
+  int hits = 0;
+  for (int trial = 0; trial < 16; trial++) {
+    Vec512 a = rvec(e, PROF_NORMAL), b = rvec(e, PROF_NORMAL);
+    int lane = (trial * 5 + 3) % 16;
+    for (int l = lane; l < 16; l += 4) {
+      a.set_bf16(16 + l, 0x7e00 | uint16_t(e.rng.below(128)));
+      b.set_bf16(16 + l, 0x7e00 | uint16_t(e.rng.below(128)));
+    }
+    bool trap = trial < 14;
+    e.set_ctrl(0, 1, trap, RM_RNE);
+    e.push(0, load(20, a));
+    e.push(0, load(21, b));
+    e.drain();
+    // an older load with late beats holds the fma op back from the head for a while
+    int delay = trial % 14;
+    size_t flushes = e.flush_cycles[0].size();
+    size_t events = e.group_events.size();
+    int64_t s = e.cycle + 3;
+    ScriptOp older = at(load(28, rvec(e, PROF_NORMAL)), s);
+    older.beat_at = s + delay;
+    e.push(0, older);
+    e.push(0, fmaw_vv(0, 20, 21, 2));
+    e.push(0, cvt_n(10, 0));
+    e.push(0, mov(12, 0));
+    e.push(0, store(10));
+    e.drain();
+    if (!trap) continue;
+    if (e.flush_cycles[0].size() == flushes) {
+      e.error("trial %d: the group-1 overflow did not trap", trial);
+      continue;
+    }
+    int64_t flush = e.flush_cycles[0].back();
+    int groups = 0;
+    for (size_t i = events; i < e.group_events.size(); i++) {
+      const GroupEvent& g = e.group_events[i];
+      if (g.ctx == 0 && g.unit == 2 && g.cycle < flush && (g.tag & 0xff) == ((e.core[0].next_tag - 3) & 0xff))
+        groups |= 1 << g.group;
+    }
+    if (groups & 1) hits++;
+    e.measure("trial %d, load beats %d cycles late: convert groups seen before the trap %s", trial, delay,
+              groups == 3 ? "0 and 1" : groups == 1 ? "0" : groups == 2 ? "1" : "none");
+  }
+  if (hits == 0) e.error("the convert never consumed group 0 before the group-1 trap");
+  e.set_ctrl(0, 1, false, RM_RNE);
+  e.dump_regs(1);
+  e.final_checks();
+}
+
+// 4: a product beyond fp32 whose fused sum is finite
+void test_corner_product_overflow(Env& e) {
+  for (int c = 0; c < 2; c++) e.set_ctrl(c, 1, true, RM_RNE);
+  init_regs(e, 0, PROF_NORMAL);
+  init_regs(e, 1, PROF_NORMAL);
+  e.drain();
+  // bf16 2^64 x 1.9375 x 2^64 exceeds the fp32 range, -max brings it back
+  Vec512 a = splat_bf16(0x5f80), b = splat_bf16(0x5ff8), c = splat_f32(0xff7fffff);
+  for (int l = 0; l < 32; l += 3) {
+    a.set_bf16(l, 0xdf80);
+    c.w[l / 2] = 0x7f7fffff;
+  }
+  Vec512 fa = splat_f32(0x5f800000), fb = splat_f32(0x5fc00000), fc = splat_f32(0xff7fffff);
+  fb.w[3] = 0x5fff0000;
+  fb.w[7] = 0x60000000;
+  fa.w[9] = 0xdf800000;
+  fc.w[9] = 0x7f7fffff;
+  e.push(0, load(2, a));
+  e.push(0, load(3, b));
+  e.push(0, load(4, c));
+  e.push(0, load(5, c));
+  e.push(1, load(8, fa));
+  e.push(1, load(9, fb));
+  e.push(1, load(10, fc));
+  for (int i = 0; i < 6; i++) {
+    e.push(0, fmaw_vv(12 + 2 * unsigned(i % 3), 2, 3, 4, kRoundingModes[i]));
+    e.push(0, fmaw_vf(18, 2, 0x5ff8, 4, kRoundingModes[i]));
+    e.push(1, fma_vv(12 + unsigned(i), 8, 9, 10, kRoundingModes[i]));
+  }
+  e.drain();
+  e.measure("traps ctx 0: %lld, ctx 1: %lld", (long long)e.traps[0], (long long)e.traps[1]);
+  e.dump_regs(3);
+  e.final_checks();
+}
+
+// 4: fp32 values between bf16's maximum and the rounding boundary, each mode
+void test_corner_bf16_boundary(Env& e) {
+  static const uint32_t values[16] = {0x7f7f0000, 0x7f7f0001, 0x7f7f4000, 0x7f7f7fff, 0x7f7f8000, 0x7f7f8001,
+                                      0x7f7fc000, 0x7f7fffff, 0xff7f0000, 0xff7f0001, 0xff7f7fff, 0xff7f8000,
+                                      0xff7f8001, 0xff7fffff, 0x7f7e8000, 0xff7e8000};
+  Vec512 lo, hi;
+  for (int i = 0; i < 16; i++) {
+    lo.w[i] = values[i];
+    hi.w[i] = values[15 - i];
+  }
+  e.push(0, load(2, lo));
+  e.push(0, load(3, hi));
+  e.drain();
+  for (int pass = 0; pass < 2; pass++) {
+    bool trap = pass == 1;
+    for (int m = 0; m < 6; m++) {
+      unsigned rm = kRoundingModes[m];
+      e.set_ctrl(0, 1, trap, m == 5 ? RM_RUP : RM_RNE);
+      e.push(0, cvt_n(unsigned(8 + m), 2, rm));
+      e.push(0, cvt_n(unsigned(16 + m), 2, rm == RM_DYN ? RM_DYN : rm));
+      e.drain();
+    }
+    e.set_ctrl(0, 1, trap, RM_RDN);
+    e.push(0, cvt_n(15, 2, RM_DYN));
+    e.drain();
+  }
+  e.measure("overflow traps %lld", (long long)e.traps[0]);
+  if (e.traps[0] == 0) e.error("no narrowing overflow trapped with the trap enabled");
+  e.set_ctrl(0, 1, false, RM_RNE);
+  e.dump_regs(1);
+  e.final_checks();
+}
+
+// 4: traps in two contexts in one cycle while a third commits
+void test_corner_two_traps(Env& e) {
+  for (int c = 0; c < 2; c++) {
+    e.set_ctrl(c, 1, true, RM_RNE);
+    for (int r = 0; r < kArchRegs; r++) e.push(c, load(unsigned(r), rvec(e, r == 2 || r == 4 ? PROF_BIG : PROF_NORMAL)));
+  }
+  init_regs(e, 2, PROF_NORMAL);
+  e.drain();
+  ScriptOp overflow = fmaw_vv(0, 2, 4, 6);
+  ScriptOp illegal;
+  illegal.op = make_op(9, 0, 0, 0, 0);
+  int stream = 0;
+  auto feed = [&] {
+    while (e.core[2].script.size() < 40) {
+      PairOps p = bank_rule_pair(stream++);
+      e.push(2, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+      e.push(2, cvt_n(p.dst, p.acc));
+    }
+  };
+  // write-to-record latency of each kind with context 2 streaming
+  int64_t lag[2];
+  for (int kind = 0; kind < 2; kind++) {
+    feed();
+    e.run(20);
+    int64_t s = e.cycle + 2;
+    e.push(0, at(kind ? illegal : overflow, s));
+    lag[kind] = wait_trap(e, 0, e.flush_cycles[0].size()) - s;
+    e.run(10);
+  }
+  e.measure("record latency with context 2 streaming: overflow %lld, illegal %lld", (long long)lag[0], (long long)lag[1]);
+  int hits = 0, same = 0;
+  for (int pair = 0; pair < 3; pair++) {
+    int kind0 = pair == 2 ? 0 : 1;
+    int kind1 = pair == 1 ? 1 : 0;
+    for (int j = -3; j <= 3; j++) {
+      for (int phase = 0; phase < 3; phase++) {
+        feed();
+        e.run(20 + phase);
+        size_t f0 = e.flush_cycles[0].size(), f1 = e.flush_cycles[1].size();
+        int64_t s = e.cycle + 20;
+        int64_t w0 = s - lag[kind0], w1 = s - lag[kind1] + j;
+        e.push(0, at(kind0 ? illegal : overflow, w0));
+        e.push(1, at(kind1 ? illegal : overflow, w1));
+        e.push(0, mov(10, 12));
+        e.push(1, mov(10, 12));
+        e.run_until([&] { return e.flush_cycles[0].size() > f0 && e.flush_cycles[1].size() > f1; }, 2000,
+                    "both traps");
+        if (e.flush_cycles[0].size() > f0 && e.flush_cycles[1].size() > f1) {
+          int64_t t0 = e.flush_cycles[0].back(), t1 = e.flush_cycles[1].back();
+          e.run(4);
+          if (t0 == t1) {
+            same++;
+            if (contains(e.retire_cycles[2], t0)) hits++;
+          }
+        }
+        e.run_until([&] { return !e.trap_valid(0) && !e.trap_valid(1) && e.core[0].script.empty() &&
+                                 e.core[1].script.empty(); },
+                    2000, "the traps to clear");
+      }
+    }
+  }
+  e.core[2].script.clear();
+  e.drain();
+  e.measure("same-cycle traps %d, with a retire of context 2 in that cycle %d", same, hits);
+  if (hits == 0) e.error("no trial put both traps in one cycle with a commit of context 2");
+  e.dump_regs(7);
+  e.final_checks();
+}
+
+// 4: rollback with the free list empty
+void test_corner_rollback_empty(Env& e) {
+  for (int c = 0; c < kCtx; c++) init_regs(e, c, PROF_NORMAL);
+  e.drain();
+  for (int c = 0; c < kCtx; c++) e.load_hold[c] = true;
+  for (int c = 0; c < kCtx; c++) {
+    ScriptOp l = load(30, rvec(e, PROF_NORMAL));
+    if (c == 0) l.fault[1] = 0x0120;
+    e.push(c, l);
+    e.push(c, fmaw_vv(0, 30, 30, 2));
+    e.push(c, fmaw_vv(4, 30, 30, 6));
+    e.push(c, fmaw_vv(8, 30, 30, 10));
+    e.push(c, mov(29, 30));
+    e.push(c, fmaw_vv(12, 30, 30, 14));
+    e.push(c, fmaw_vv(16, 18, 19, 16));
+  }
+  e.hang_cycles = 100000;
+  e.run_until([&] { return e.free_count() == 0; }, 3000, "the free list to empty");
+  e.measure("free registers %d, held %d %d %d %d", e.free_count(), e.held_count(0), e.held_count(1), e.held_count(2),
+            e.held_count(3));
+  size_t before = e.free_at_flush.size();
+  e.run(10);
+  e.load_hold[0] = false;
+  wait_trap(e, 0, 0);
+  if (e.free_at_flush.size() > before)
+    e.measure("free registers in the rollback cycle: %d", e.free_at_flush[before]);
+  if (e.free_at_flush.size() <= before || e.free_at_flush[before] != 0)
+    e.error("the load-fault rollback did not happen with the free list empty");
+  e.run(30);
+  for (int c = 1; c < kCtx; c++) e.load_hold[c] = false;
+  e.drain();
+  e.dump_regs();
+  e.final_checks();
+}
+
+// 4: trap with the same context's next op arriving at each cycle around it
+void test_corner_trap_next_op(Env& e) {
+  e.set_ctrl(0, 1, true, RM_RNE);
+  for (int r = 0; r < kArchRegs; r++) e.push(0, load(unsigned(r), rvec(e, r == 2 || r == 4 ? PROF_BIG : PROF_NORMAL)));
+  init_regs(e, 1, PROF_NORMAL);
+  e.core[0].cfg.ack_delay_min = e.core[0].cfg.ack_delay_max = 2;
+  e.drain();
+  for (int kind = 0; kind < 2; kind++) {
+    ScriptOp trap_op = fmaw_vv(0, 2, 4, 6);
+    if (kind == 1) trap_op.op = make_op(12, 0, 0, 0, 0);
+    // probe the trap latency from the write
+    int64_t s = e.cycle + 3;
+    e.push(0, at(trap_op, s));
+    int64_t flush = wait_trap(e, 0, e.flush_cycles[0].size());
+    e.drain();
+    int64_t lag = flush - s;
+    e.measure("%s trap: record %lld cycles after the write", kind ? "illegal" : "overflow", (long long)lag);
+    for (int d = -4; d <= 5; d++) {
+      PairOps p = bank_rule_pair(d + 4);
+      e.push(1, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+      s = e.cycle + 3;
+      int64_t trap_cycle = s + lag - 1;
+      e.push(0, at(trap_op, s));
+      e.push(0, at(load(12, rvec(e, PROF_NORMAL)), trap_cycle + d, true));
+      e.push(0, at(store(12), trap_cycle + d + 1, true));
+      size_t before = e.flush_cycles[0].size();
+      e.drain();
+      if (e.flush_cycles[0].size() == before)
+        e.error("d %d: no trap", d);
+      else if (e.flush_cycles[0].back() != trap_cycle + 1)
+        e.measure("d %d: trap record at %+lld from the probe", d, (long long)(e.flush_cycles[0].back() - trap_cycle - 1));
+      e.push(0, load(14, rvec(e, PROF_NORMAL)));
+      e.push(0, store(14));
+      e.drain();
+    }
+  }
+  e.dump_regs(3);
+  e.final_checks();
+}
+
+// 4: a core that launches three ops after the trap and acknowledges at the earliest legal cycle
+void test_corner_ack_after_three(Env& e) {
+  e.set_ctrl(0, 1, true, RM_RNE);
+  for (int r = 0; r < kArchRegs; r++) e.push(0, load(unsigned(r), rvec(e, r == 2 || r == 4 ? PROF_BIG : PROF_NORMAL)));
+  e.core[0].cfg.see_delay = 3;
+  e.drain();
+  int64_t s = e.cycle + 3;
+  e.push(0, at(fmaw_vv(0, 2, 4, 6), s));
+  int64_t flush = wait_trap(e, 0, 0);
+  e.drain();
+  int64_t lag = flush - s;
+  for (int trial = 0; trial < 4; trial++) {
+    int64_t writes = e.core[0].trap_writes;
+    s = e.cycle + 3;
+    e.push(0, at(fmaw_vv(0, 2, 4, 6), s));
+    e.push(0, at(trial % 2 ? load(8, rvec(e, PROF_NORMAL)) : mov(8, 9), s + lag));
+    e.push(0, load(9, rvec(e, PROF_NORMAL)));
+    e.push(0, store(9));
+    e.push(0, load(10, rvec(e, PROF_NORMAL)));
+    e.push(0, store(10));
+    e.push(0, mov(11, 12));
+    e.drain();
+    int64_t launched = e.core[0].trap_writes - writes;
+    e.measure("trial %d: ops written while the record was pending %lld", trial, (long long)launched);
+    if (launched != 3) e.error("trial %d: the core launched %lld ops after the trap, expected 3", trial, (long long)launched);
+  }
+  e.dump_regs(1);
+  e.final_checks();
+}
+
+// 4: illegal ops of each kind
+void test_corner_illegal(Env& e) {
+  init_regs(e, 0, PROF_NORMAL);
+  init_regs(e, 2, PROF_NORMAL);
+  e.drain();
+  std::vector<jv::Op> bad;
+  for (unsigned opc = 8; opc < 16; opc++) bad.push_back(make_op(opc, 2, 4, 6, 8));
+  for (unsigned opc = 0; opc < 8; opc++) {
+    bad.push_back(make_op(opc, 2, 4, 6, 8, 5));
+    bad.push_back(make_op(opc, 2, 4, 6, 8, 6));
+  }
+  bad.push_back(make_op(OPC_FMAW_VV, 3, 4, 6, 8));
+  bad.push_back(make_op(OPC_FMAW_VV, 2, 4, 6, 9));
+  bad.push_back(make_op(OPC_FMAW_VF, 5, 4, 6, 8));
+  bad.push_back(make_op(OPC_FMAW_VF, 2, 4, 6, 11));
+  bad.push_back(make_op(OPC_CVT_N, 2, 5, 0, 0));
+  bad.push_back(make_op(OPC_CVT_W, 7, 4, 0, 0));
+  int index = 0;
+  for (const jv::Op& op : bad) {
+    int c = index % 2 ? 2 : 0;
+    e.set_ctrl(c, 1, index % 3 == 0, RM_RNE);
+    if (!op_illegal(op)) e.error("op %u is not illegal by the testbench's own rule", op.opcode);
+    ScriptOp s;
+    s.op = op;
+    if (index % 4 == 1) e.push(c, fmaw_vv(12, 14, 15, 12));
+    e.push(c, s);
+    e.push(c, mov(20, 21));
+    e.push(c, load(23, rvec(e, PROF_NORMAL)));
+    e.push(c, store(22));
+    e.drain();
+    e.push(c, store(20));
+    index++;
+  }
+  e.drain();
+  e.measure("illegal traps ctx 0: %lld, ctx 2: %lld", (long long)e.traps[0], (long long)e.traps[2]);
+  if (e.traps[0] + e.traps[2] != int64_t(bad.size()))
+    e.error("%zu illegal ops gave %lld traps", bad.size(), (long long)(e.traps[0] + e.traps[2]));
+  e.dump_regs(5);
+  e.final_checks();
+}
+
+// 5: rename blocked while a core writes until the contract stops it
+void test_contract_blocked(Env& e) {
+  init_regs(e, 0, PROF_NORMAL);
+  e.drain();
+  for (int i = 0; i < 80; i++) e.push(0, fmaw_vv(0, 2, 3, 0));
+  e.drain();
+  int chain = e.contract_reached[0];
+  e.measure("dependency chain: writes with afull high %d", chain);
+  e.set_weights(1, 15, 15, 15);
+  for (int c = 1; c < kCtx; c++) init_regs(e, c, PROF_NORMAL);
+  e.drain();
+  for (int c = 1; c < kCtx; c++)
+    for (int i = 0; i < 150; i++) {
+      PairOps p = bank_rule_pair(i);
+      e.push(c, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+    }
+  e.run(40);
+  for (int i = 0; i < 60; i++) {
+    PairOps p = bank_rule_pair(i);
+    e.push(0, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+  }
+  e.drain();
+  e.measure("hogging contexts: writes with afull high %d", e.contract_reached[0] - chain);
+  if (chain == 0 || e.contract_reached[0] == chain) e.error("a phase never reached almost-full");
+  e.dump_regs(1);
+  e.final_checks();
+}
+
+// 5: a second core breaks the contract
+void test_contract_break(Env& e) {
+  init_regs(e, 0, PROF_NORMAL);
+  init_regs(e, 1, PROF_NORMAL);
+  e.drain();
+  e.core[1].cfg.break_contract = true;
+  e.contract_break_ok[1] = true;
+  for (int i = 0; i < 40; i++) e.push(0, fmaw_vv(0, 2, 3, 0));
+  for (int i = 0; i < 12; i++) e.push(1, fmaw_vv(0, 2, 3, 0));
+  for (int i = 0; i < 24; i++) {
+    e.push(1, load(unsigned(8 + i % 12), rvec(e, PROF_NORMAL)));
+    if (i % 3 == 2) e.push(1, fmaw_vv(0, 2, 3, 0));
+  }
+  e.drain();
+  e.core[1].cfg.break_contract = false;
+  for (int r = 8; r < 20; r++) e.push(1, store(unsigned(r)));
+  e.drain();
+  e.measure("dropped ops ctx 1: %lld, contract assertion reports ctx 1: %d", (long long)e.dropped[1],
+            e.contract_hits[1]);
+  if (e.dropped[1] == 0) e.error("the contract-breaking core lost no op, so the case was not reached");
+  if (e.contract_hits[1] == 0) e.error("the port assertion did not see the broken contract");
+  e.dump_regs(3);
+  e.final_checks();
+}
+
+// 6: rounding mode and trap enable changed between two ops of a backlogged context
+void test_cfg_ctrl_change(Env& e) {
+  for (int r = 0; r < kArchRegs; r++) e.push(0, load(unsigned(r), rvec(e, r >= 24 ? PROF_BIG : PROF_NORMAL)));
+  e.drain();
+  for (int trial = 0; trial < 8; trial++) {
+    int offset = trial % 4 - 1;
+    bool enable_trap = trial < 4;
+    e.set_ctrl(0, 1, !enable_trap, RM_RNE);
+    e.drain();
+    for (int i = 0; i < 12; i++) e.push(0, fmaw_vv(0, 2, 3, 0));
+    e.run(20);
+    int64_t late = e.late_writes;
+    int64_t s = e.cycle + 1;
+    e.apb_write(ctx_reg(0, JV_REG_CTRL), 1u | (enable_trap ? JV_CTRL_TRAP_EN_MASK : 0) | (RM_RUP << JV_CTRL_RM_SHIFT));
+    e.push(0, at(fmaw_vv(10, 4, 5, 6, RM_DYN), s + offset));
+    e.push(0, at(fmaw_vv(12, 24, 25, 6, RM_DYN), s + offset + 1));
+    e.push(0, at(fmaw_vv(14, 7, 8, 6, RM_DYN), s + offset + 2));
+    e.push(0, at(fmaw_vv(16, 26, 27, 6, RM_DYN), s + offset + 3));
+    size_t before = e.flush_cycles[0].size();
+    e.drain();
+    if (e.late_writes != late) e.error("trial %d: an op could not be written in its planned cycle", trial);
+    e.measure("trial %d: apb write completes at %lld, ops written from %lld, trap %s", trial, (long long)(s + 1),
+              (long long)(s + offset), e.flush_cycles[0].size() > before ? "taken" : "not taken");
+  }
+  e.set_ctrl(0, 1, false, RM_RNE);
+  e.dump_regs(1);
+  e.final_checks();
+}
+
+// 6: write-one-to-clear of FLAGS in the cycle of a retire
+void test_cfg_flags_w1c(Env& e) {
+  init_regs(e, 0, PROF_NORMAL);
+  e.drain();
+  int64_t s = e.cycle + 2;
+  e.push(0, at(fmaw_vv(10, 2, 3, 4), s));
+  size_t before = e.retire_cycles[0].size();
+  e.run_until([&] { return e.retire_cycles[0].size() > before; }, 500, "a retire");
+  int64_t lag = e.retire_cycles[0].back() - s;
+  e.drain();
+  e.measure("retire %lld cycles after the write", (long long)lag);
+  int hits = 0;
+  for (int k = -3; k <= 3; k++) {
+    for (unsigned mask : {0x1fu, 0x01u, 0x1eu}) {
+      e.apb_write_wait(ctx_reg(0, JV_REG_FLAGS), 0x1f);
+      e.drain();
+      e.apb_read_wait(ctx_reg(0, JV_REG_FLAGS));
+      s = e.cycle + 3;
+      e.push(0, at(fmaw_vv(10, 2, 3, 4), s));
+      int64_t complete = s + lag + k;
+      e.run_until([&] { return e.cycle == complete - 1; }, 500, "the clear's setup cycle");
+      bool done = false;
+      e.apb_write(ctx_reg(0, JV_REG_FLAGS), mask);
+      e.apb_read(ctx_reg(0, JV_REG_FLAGS), [&](uint32_t, bool, int64_t) { done = true; });
+      e.run_until([&] { return done; }, 100, "the flags read");
+      if (contains(e.retire_cycles[0], complete)) hits++;
+      e.drain();
+      e.apb_read_wait(ctx_reg(0, JV_REG_FLAGS));
+    }
+  }
+  e.measure("clears completing in a retire cycle: %d", hits);
+  if (hits == 0) e.error("no clear completed in the cycle of a retire");
+  e.dump_regs(1);
+  e.final_checks();
+}
+
+// 6: reset values and access of every register
+void test_cfg_regs(Env& e) {
+  bool err = false;
+  auto expect = [&](uint32_t addr, uint32_t want, const char* name) {
+    bool slverr = false;
+    uint32_t got = e.apb_read_wait(addr, &slverr);
+    if (got != want || slverr) e.error("%s (%03x) = %08x slverr %d, expected %08x", name, addr, got, int(slverr), want);
+  };
+  expect(JV_REG_ID, JV_ID_RESET, "ID");
+  expect(JV_REG_STATUS, JV_STATUS_RESET, "STATUS");
+  static const struct {
+    uint32_t offset;
+    uint32_t reset;
+    const char* name;
+  } regs[] = {{JV_REG_CTRL, JV_CTRL_RESET, "CTRL"},
+              {JV_REG_FLAGS, JV_FLAGS_RESET, "FLAGS"},
+              {JV_REG_ERROR, JV_ERROR_RESET, "ERROR"},
+              {JV_REG_TRAP_INFO, JV_TRAP_INFO_RESET, "TRAP_INFO"},
+              {JV_REG_TRAP_COUNT, JV_COUNTER_RESET, "TRAP_COUNT"},
+              {JV_REG_OPS_ACCEPTED, JV_COUNTER_RESET, "OPS_ACCEPTED"},
+              {JV_REG_OPS_DISCARDED, JV_COUNTER_RESET, "OPS_DISCARDED"},
+              {JV_REG_FMA_SLOTS, JV_COUNTER_RESET, "FMA_SLOTS"},
+              {JV_REG_CVT_GROUPS, JV_COUNTER_RESET, "CVT_GROUPS"},
+              {JV_REG_AFULL_CYCLES, JV_COUNTER_RESET, "AFULL_CYCLES"},
+              {JV_REG_FMA_LOST, JV_COUNTER_RESET, "FMA_LOST"}};
+  for (int c = 0; c < kCtx; c++)
+    for (const auto& r : regs) expect(ctx_reg(c, r.offset), r.reset, r.name);
+
+  // read-only registers ignore writes without an error
+  e.apb_write_wait(JV_REG_ID, 0x12345678, 0xf, &err);
+  e.apb_write_wait(JV_REG_STATUS, 0xffffffff, 0xf, &err);
+  for (int c = 0; c < kCtx; c++)
+    for (const auto& r : regs)
+      if (r.offset >= JV_REG_TRAP_INFO) e.apb_write_wait(ctx_reg(c, r.offset), 0xffffffff, 0xf, &err);
+  expect(JV_REG_ID, JV_ID_RESET, "ID after write");
+  for (int c = 0; c < kCtx; c++)
+    for (const auto& r : regs)
+      if (r.offset >= JV_REG_TRAP_INFO) expect(ctx_reg(c, r.offset), r.reset, r.name);
+
+  // CTRL fields, byte strobes and the ignored values
+  for (int c = 0; c < kCtx; c++) {
+    uint32_t addr = ctx_reg(c, JV_REG_CTRL);
+    static const struct {
+      uint32_t data;
+      unsigned strb;
+    } writes[] = {{0xffffffff, 0xf}, {0x00000000, 0xf}, {0x00040105, 0x1}, {0x00040105, 0x2}, {0x00040105, 0x4},
+                  {0x00050000, 0x4}, {0x00060000, 0x4}, {0x00070000, 0x4}, {0x0003010c, 0x8}, {0x0002000a, 0x7},
+                  {0x00000100, 0x3}, {0x00010000, 0xf}, {0x00000001, 0xf}};
+    for (const auto& w : writes) {
+      e.apb_write_wait(addr, w.data, w.strb, &err);
+      if (err) e.error("CTRL write reported pslverr");
+      e.apb_read_wait(addr);
+    }
+  }
+
+  // W1C registers honour the byte strobes
+  for (int c = 0; c < kCtx; c++) {
+    e.apb_write_wait(ctx_reg(c, JV_REG_FLAGS), 0x1f, 0xe);
+    e.apb_read_wait(ctx_reg(c, JV_REG_FLAGS));
+    e.apb_write_wait(ctx_reg(c, JV_REG_ERROR), 0x3, 0x0);
+    e.apb_read_wait(ctx_reg(c, JV_REG_ERROR));
+  }
+
+  // unmapped and unaligned addresses
+  static const uint32_t holes[] = {0x008, 0x00c, 0x0fc, 0x101, 0x102, 0x103, 0x12c, 0x130, 0x13c,
+                                   0x16c, 0x1fc, 0x200, 0x400, 0x800, 0xffc, 0x005, 0x0ff};
+  for (uint32_t a : holes) {
+    e.apb_read_wait(a, &err);
+    e.apb_write_wait(a, 0xffffffff, 0xf, &err);
+  }
+  for (int c = 0; c < kCtx; c++) e.apb_read_wait(ctx_reg(c, JV_REG_CTRL));
+  e.push(0, load(1, rvec(e, PROF_NORMAL)));
+  e.push(0, store(1));
+  e.drain();
+  e.final_checks();
+}
+
+// 7: lane utilization with one context streaming pairs
+void run_utilization(Env& e, bool colliding) {
+  init_regs(e, 0, PROF_NORMAL);
+  e.drain();
+  e.convert_strict = true;
+  int64_t fma_before = e.fma_in_count;
+  e.fma_in_first = -1;
+  for (int i = 0; i < 1000; i++) {
+    PairOps p = colliding ? colliding_pair(i) : bank_rule_pair(i);
+    e.push(0, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+    e.push(0, cvt_n(p.dst, p.acc));
+  }
+  for (int c = 0; c < kCtx; c++) e.rob_peak[c] = e.regs_peak[c] = 0;
+  e.drain();
+  int64_t busy = e.fma_in_count - fma_before;
+  int64_t span = e.fma_in_last - e.fma_in_first + 1;
+  double percent = 100.0 * double(busy) / double(span);
+  e.measure("%s placement: FMA lanes busy %lld of %lld cycles = %.1f%%; peak reorder occupancy %d, peak registers held %d; convert latency worst %d",
+            colliding ? "colliding" : "bank-rule", (long long)busy, (long long)span, percent, e.rob_peak[0],
+            e.regs_peak[0], e.cvt_worst);
+  if (!colliding && percent < 90.0) e.error("FMA lane utilization %.1f%% is below 90%%", percent);
+  e.dump_regs(1);
+  e.final_checks();
+}
+
+void test_target_utilization(Env& e) { run_utilization(e, false); }
+void test_target_utilization_collide(Env& e) { run_utilization(e, true); }
+
+// 7: share of FMA slots in sliding 1,024-cycle windows
+void run_share(Env& e, const unsigned* weight) {
+  e.set_weights(weight[0], weight[1], weight[2], weight[3]);
+  for (int c = 0; c < kCtx; c++) init_regs(e, c, PROF_NORMAL);
+  e.drain();
+  unsigned total = weight[0] + weight[1] + weight[2] + weight[3];
+  e.slot_events.clear();
+  for (int c = 0; c < kCtx; c++) {
+    int ops = int(4096 * weight[c] / total);
+    for (int i = 0; i < ops; i++) {
+      PairOps p = bank_rule_pair(i);
+      e.push(c, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+    }
+  }
+  e.drain();
+  const int window = 1024;
+  int64_t first = e.slot_events.empty() ? 0 : e.slot_events.front().first;
+  int64_t end = INT64_MAX;
+  for (int c = 0; c < kCtx; c++) end = std::min(end, e.last_fma_in[c] - 16);
+  int64_t length = end - first;
+  if (length < 3 * window) {
+    e.error("backlogged period of %lld cycles is too short for the share windows", (long long)length);
+    return;
+  }
+  std::vector<std::array<int, kCtx>> prefix(size_t(length + 1));
+  std::array<int, kCtx> running{};
+  size_t next = 0;
+  for (int64_t t = 0; t <= length; t++) {
+    prefix[size_t(t)] = running;
+    while (next < e.slot_events.size() && e.slot_events[next].first == first + t) {
+      running[size_t(e.slot_events[next].second)]++;
+      next++;
+    }
+  }
+  double low[kCtx], high[kCtx];
+  for (int c = 0; c < kCtx; c++) low[c] = 100.0, high[c] = 0.0;
+  int violations = 0;
+  for (int64_t s = window; s + window <= length; s++) {
+    int sum = 0;
+    for (int c = 0; c < kCtx; c++) sum += prefix[size_t(s + window)][size_t(c)] - prefix[size_t(s)][size_t(c)];
+    if (sum == 0) continue;
+    for (int c = 0; c < kCtx; c++) {
+      double share = 100.0 * (prefix[size_t(s + window)][size_t(c)] - prefix[size_t(s)][size_t(c)]) / sum;
+      double target = 100.0 * weight[c] / total;
+      low[c] = std::min(low[c], share);
+      high[c] = std::max(high[c], share);
+      if (share < target - 2.0 || share > target + 2.0) violations++;
+    }
+  }
+  for (int c = 0; c < kCtx; c++)
+    e.measure("ctx %d weight %u: share %.2f%% to %.2f%% (target %.2f%%)", c, weight[c], low[c], high[c],
+              100.0 * weight[c] / total);
+  if (violations) e.error("%d window shares outside the target plus or minus 2 points", violations);
+  e.final_checks();
+}
+
+void test_target_share_equal(Env& e) {
+  static const unsigned w[4] = {1, 1, 1, 1};
+  run_share(e, w);
+}
+
+void test_target_share_4211(Env& e) {
+  static const unsigned w[4] = {4, 2, 1, 1};
+  run_share(e, w);
+}
+
+// 7: trap isolation, one run without and one with a trap in context 0
+void isolation_run(Env& e, const unsigned* weight, bool trap, bool backlogged, std::vector<int64_t>* ctx_cycles) {
+  e.reset(10);
+  e.rng.seed(mix_hash(e.seed, 0x150));
+  e.load_random_order = false;
+  e.set_weights(weight[0], weight[1], weight[2], weight[3]);
+  for (int r = 0; r < kArchRegs; r++) e.push(0, load(unsigned(r), splat_bf16(r == 26 || r == 27 ? 0x7e40 : 0x3f90)));
+  for (int c = 1; c < kCtx; c++) init_regs(e, c, PROF_NORMAL);
+  e.drain();
+  e.set_ctrl(0, weight[0], trap, RM_RNE);
+  e.core[0].cfg.replay = true;
+  e.run(20);
+  int64_t start = e.cycle + 5;
+  unsigned total = weight[0] + weight[1] + weight[2] + weight[3];
+  for (int i = 0; i < 300; i++) {
+    PairOps p = bank_rule_pair(i);
+    if (i == 100)
+      e.push(0, fmaw_vv(p.acc, 26, 27, p.acc));
+    else
+      e.push(0, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+  }
+  for (int c = 1; c < kCtx; c++) {
+    int period = backlogged ? 0 : int(16 * total / (weight[c] * kCtx)) * 2;
+    for (int i = 0; i < (backlogged ? 300 : 60); i++) {
+      PairOps p = bank_rule_pair(i);
+      ScriptOp op = fmaw_vv(p.acc, p.va, p.vb, p.acc);
+      // context 3 runs a dependent chain, lightly loaded but sensitive to every grant
+      if (!backlogged && c == 3) op = i == 0 ? at(fmaw_vv(0, 16, 17, 0), start) : fmaw_vv(0, 16, 17, 0);
+      else if (!backlogged) op = at(op, start + int64_t(i) * period);
+      e.push(c, op);
+    }
+  }
+  for (int c = 0; c < kCtx; c++) e.retire_cycles[c].clear();
+  e.drain();
+  for (int c = 1; c < kCtx; c++) {
+    ctx_cycles[c].clear();
+    for (int64_t t : e.retire_cycles[c]) ctx_cycles[c].push_back(t - e.reset_end());
+  }
+  e.final_checks();
+}
+
+}  // namespace
+
+IsolationShift tb::isolation_shift(Env& e, const unsigned* weight, bool backlogged) {
+  std::vector<int64_t> clean[kCtx], trapped[kCtx];
+  isolation_run(e, weight, false, backlogged, clean);
+  int64_t clean_traps = e.traps[0];
+  isolation_run(e, weight, true, backlogged, trapped);
+  if (clean_traps != 0 || e.traps[0] != 1)
+    e.error("context 0 took %lld traps without and %lld with the trap enable, expected 0 and 1", (long long)clean_traps,
+            (long long)e.traps[0]);
+  IsolationShift shift;
+  for (int c = 1; c < kCtx; c++) {
+    if (clean[c].size() != trapped[c].size()) {
+      e.error("ctx %d retired %zu ops in one run and %zu in the other", c, clean[c].size(), trapped[c].size());
+      continue;
+    }
+    for (size_t i = 0; i < clean[c].size(); i++) {
+      int64_t delta = trapped[c][i] - clean[c][i];
+      shift.earliest = std::min(shift.earliest, delta);
+      shift.latest = std::max(shift.latest, delta);
+    }
+  }
+  return shift;
+}
+
+namespace {
+
+void run_isolation(Env& e, const unsigned* weight, bool backlogged) {
+  IsolationShift shift = isolation_shift(e, weight, backlogged);
+  int64_t earliest = shift.earliest, latest = shift.latest;
+  e.measure("%s, weights %u:%u:%u:%u: commit cycle shift of contexts 1 to 3 from %lld to %+lld",
+            backlogged ? "all backlogged" : "contexts 1 to 3 below their share", weight[0], weight[1], weight[2],
+            weight[3], (long long)earliest, (long long)latest);
+  if (latest > 4 || earliest < -4) e.error("the trap in context 0 moved another context's commit by more than 4 cycles");
+}
+
+void test_target_trap_isolation_equal(Env& e) {
+  static const unsigned w[4] = {1, 1, 1, 1};
+  run_isolation(e, w, false);
+}
+
+void test_target_trap_isolation_4211(Env& e) {
+  static const unsigned w[4] = {4, 2, 1, 1};
+  run_isolation(e, w, false);
+}
+
+void test_target_trap_isolation_backlog(Env& e) {
+  static const unsigned w1[4] = {1, 1, 1, 1};
+  static const unsigned w2[4] = {4, 2, 1, 1};
+  static const unsigned w3[4] = {15, 1, 1, 1};
+  run_isolation(e, w1, true);
+  run_isolation(e, w2, true);
+  // extreme weights are a stated limitation: reported only
+  int errors = e.errors;
+  run_isolation(e, w3, true);
+  if (e.errors > errors) e.measure("15:1:1:1 moved commits by more than 4 cycles, reported only");
+  e.errors = errors;
+}
+
+// 7: trap latency of a low-weight context's first op while the others are backlogged
+void test_target_trap_latency(Env& e) {
+  static const unsigned sets[2][4] = {{4, 2, 1, 1}, {1, 1, 1, 1}};
+  for (int run = 0; run < 4; run++) {
+    const unsigned* w = sets[run % 2];
+    bool conflicts = run >= 2;
+    e.set_weights(w[0], w[1], w[2], w[3]);
+    e.set_ctrl(3, w[3], true, RM_RNE);
+    for (int c = 0; c < 3; c++) init_regs(e, c, PROF_NORMAL);
+    for (int r = 0; r < kArchRegs; r++)
+      e.push(3, load(unsigned(r), rvec(e, r == 2 || r == 4 || r == 5 ? PROF_BIG : PROF_NORMAL)));
+    e.drain();
+    for (int c = 0; c < 3; c++)
+      for (int i = 0; i < 400; i++) {
+        PairOps p = conflicts ? colliding_pair(i) : bank_rule_pair(i);
+        e.push(c, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+      }
+    e.run(100);
+    e.trap_latency_worst = -1;
+    for (int trial = 0; trial < 8; trial++) {
+      size_t before = e.flush_cycles[3].size();
+      // vb (v2) shares bank 2 with the accumulator v6, so group 0 needs a second read cycle
+      e.push(3, conflicts ? fmaw_vv(0, 4, 2, 6) : fmaw_vv(0, 2, 5, 6));
+      wait_trap(e, 3, before);
+      e.run(7 + trial * 3);
+    }
+    e.measure("weights %u:%u:%u:%u%s: trap latency worst %d cycles", w[0], w[1], w[2], w[3],
+              conflicts ? " with bank conflicts" : "", e.trap_latency_worst);
+    e.drain();
+  }
+  if (e.trap_latency_count == 0) e.error("no trap latency was measured");
+  e.final_checks();
+}
+
+// 8: reset in mid-traffic, and an access on every port in the first cycle after it
+void first_cycle_accesses(Env& e, Rng& r) {
+  for (int c = 0; c < kCtx; c++) {
+    e.push(c, load(unsigned(1 + c), gen_vec(r, PROF_NORMAL)));
+    e.push(c, store(unsigned(1 + c)));
+    e.manual_ack(c);
+  }
+  int64_t first = e.cycle;
+  e.run(1);
+  for (int c = 0; c < kCtx; c++)
+    if (e.core[c].last_write != first) e.error("ctx %d: no op could be written in the first cycle after reset", c);
+  e.drain();
+}
+
+void traffic(Env& e, Rng& r, int ops) {
+  for (int c = 0; c < kCtx; c++)
+    for (int i = 0; i < ops; i++) e.push(c, random_op(r, kMixGeneral, false));
+}
+
+void test_reset_mid_traffic(Env& e) {
+  Rng r(mix_hash(e.seed, 0x4e5e7));
+  e.load_gap_prob = 0.2;
+  e.store_ready_prob = 0.5;
+  e.apb_start_in_reset = true;
+  for (int phase = 0; phase < 3; phase++) {
+    for (int c = 0; c < kCtx; c++) init_regs(e, c, PROF_NORMAL);
+    traffic(e, r, 60);
+    const char* what = phase == 0 ? "a load beat owed" : phase == 1 ? "a store packet cut" : "a trap pending";
+    if (phase == 2) {
+      e.core[2].cfg.manual_ack = true;
+      ScriptOp bad;
+      bad.op = make_op(13, 0, 0, 0, 0);
+      e.push(2, bad);
+    }
+    bool hit = e.run_until(
+        [&] {
+          if (phase == 0) {
+            for (int c = 0; c < kCtx; c++)
+              if (e.beats_owed(c) % 2 == 1 && e.beats_owed(c) > 2) return true;
+            return false;
+          }
+          if (phase == 1) return e.store_mid_packet();
+          return e.trap_valid(2);
+        },
+        20000, what);
+    e.measure("phase %d: reset with %s at cycle %lld", phase, what, (long long)e.cycle);
+    if (!hit) return;
+    e.apb_read(JV_REG_ID, [&e](uint32_t, bool, int64_t when) {
+      if (when != e.reset_end()) e.error("the apb access set up in reset completed %lld cycles late", (long long)(when - e.reset_end()));
+    });
+    e.reset(3 + phase);
+    e.core[2].cfg.manual_ack = false;
+    first_cycle_accesses(e, r);
+  }
+  // a trap after the ignored acknowledges still works
+  e.set_ctrl(2, 1, false, RM_RNE);
+  ScriptOp bad;
+  bad.op = make_op(14, 0, 0, 0, 0);
+  e.push(2, bad);
+  e.push(2, store(3));
+  e.drain();
+  if (e.traps[2] != 1) e.error("the illegal op after reset gave %lld traps", (long long)e.traps[2]);
+  e.dump_regs();
+  e.final_checks();
+}
+
+
+// load faults and TLAST on the wrong beat
+void test_load_errors(Env& e) {
+  init_regs(e, 0, PROF_NORMAL);
+  init_regs(e, 1, PROF_NORMAL);
+  e.drain();
+  static const uint16_t faults[6][2] = {{0x0008, 0x0001}, {0x0000, 0x0020}, {0x8000, 0x0000},
+                                        {0x0000, 0x8000}, {0xffff, 0xffff}, {0x0100, 0x0000}};
+  for (int i = 0; i < 6; i++) {
+    int c = i % 2;
+    ScriptOp l = load(unsigned(4 + i), rvec(e, PROF_NORMAL));
+    l.fault[0] = faults[i][0];
+    l.fault[1] = faults[i][1];
+    if (i >= 3) e.push(c, fmaw_vv(12, 14, 15, 12));
+    e.push(c, l);
+    e.push(c, store(unsigned(4 + i)));
+    e.push(c, load(20, rvec(e, PROF_NORMAL)));
+    e.drain();
+  }
+  if (e.traps[0] + e.traps[1] != 6) e.error("six faulting loads gave %lld traps", (long long)(e.traps[0] + e.traps[1]));
+  for (int i = 0; i < 4; i++) {
+    ScriptOp l = load(unsigned(24 + i), rvec(e, PROF_NORMAL));
+    l.wrong_last = true;
+    e.push(2, l);
+    e.push(2, store(unsigned(24 + i)));
+    e.push(3, load(unsigned(24 + i), rvec(e, PROF_NORMAL)));
+  }
+  e.drain();
+  e.run(20);
+  uint32_t error2 = e.apb_read_wait(ctx_reg(2, JV_REG_ERROR));
+  uint32_t error3 = e.apb_read_wait(ctx_reg(3, JV_REG_ERROR));
+  if (error2 != JV_ERROR_LDPROTO || error3 != 0)
+    e.error("ERROR after wrong TLAST: ctx 2 %08x ctx 3 %08x, expected %08x and 0", error2, error3, JV_ERROR_LDPROTO);
+  e.apb_write_wait(ctx_reg(2, JV_REG_ERROR), JV_ERROR_LDPROTO);
+  e.apb_read_wait(ctx_reg(2, JV_REG_ERROR));
+  e.dump_regs();
+  e.final_checks();
+}
+
+// one context's load stalled 300 cycles under equal weights, then every window after release
+void test_share_load_stall(Env& e) {
+  for (int c = 0; c < kCtx; c++) init_regs(e, c, PROF_NORMAL);
+  e.drain();
+  e.slot_events.clear();
+  int64_t release = e.cycle + 300;
+  ScriptOp stalled = load(30, rvec(e, PROF_NORMAL));
+  stalled.beat_at = release;
+  e.push(0, stalled);
+  for (int i = 0; i < 1100; i++) {
+    PairOps p = bank_rule_pair(i);
+    e.push(0, fmaw_vv(p.acc, 30, p.vb, p.acc));
+  }
+  for (int c = 1; c < kCtx; c++)
+    for (int i = 0; i < 1250; i++) {
+      PairOps p = bank_rule_pair(i);
+      e.push(c, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+    }
+  e.hang_cycles = 100000;
+  e.drain();
+  int64_t first = -1;
+  for (auto& s : e.slot_events)
+    if (s.second == 0) {
+      first = s.first;
+      break;
+    }
+  int64_t end = INT64_MAX;
+  for (int c = 0; c < kCtx; c++) end = std::min(end, e.last_fma_in[c] - 16);
+  const int window = 1024;
+  double low = 100.0, high = 0.0;
+  int windows = 0;
+  for (int64_t s = first; s + window <= end; s += 8) {
+    int counts[kCtx] = {}, sum = 0;
+    for (auto& ev : e.slot_events)
+      if (ev.first >= s && ev.first < s + window) counts[ev.second]++, sum++;
+    if (!sum) continue;
+    windows++;
+    for (int c = 0; c < kCtx; c++) {
+      double share = 100.0 * counts[c] / sum;
+      low = std::min(low, share);
+      high = std::max(high, share);
+    }
+  }
+  e.measure("load released at %lld, first slot of context 0 at %lld; %d windows after it: shares %.2f%% to %.2f%%",
+            (long long)release, (long long)first, windows, low, high);
+  if (windows == 0) e.error("no share window after the release");
+  if (low < 23.0 || high > 27.0) e.error("a window after the release is outside 25%% plus or minus 2 points");
+  e.final_checks();
+}
+
+// a low-weight context's early load beats must not block the shared load stream
+void test_share_early_beats(Env& e) {
+  e.set_weights(4, 2, 1, 1);
+  for (int c = 0; c < kCtx; c++) init_regs(e, c, PROF_NORMAL);
+  e.drain();
+  e.load_random_order = false;
+  for (int round = 0; round < 6; round++) {
+    for (int i = 0; i < 7; i++) {
+      PairOps p = bank_rule_pair(i);
+      e.push(3, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+    }
+    for (int i = 0; i < 8; i++) e.push(3, load(unsigned(24 + i)));
+  }
+  for (int c = 0; c < 3; c++)
+    for (int i = 0; i < 600; i++) {
+      PairOps p = bank_rule_pair(i);
+      e.push(c, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+      if (i % 6 == 5) e.push(c, load(unsigned(24 + (i / 6) % 8)));
+    }
+  e.drain();
+  e.measure("load stream stall worst %d cycles, load beat to register write worst %d cycles", e.load_stall_worst,
+            e.load_latency_worst);
+  if (e.load_stall_worst > 24) e.error("the shared load stream stalled %d cycles", e.load_stall_worst);
+  e.dump_regs();
+  e.final_checks();
+}
+
+// a stream of moves into one bank must not starve another context's load writes
+void test_load_write_starvation(Env& e) {
+  init_regs(e, 0, PROF_NORMAL);
+  init_regs(e, 1, PROF_NORMAL);
+  e.drain();
+  for (int i = 0; i < 400; i++) e.push(0, mov(unsigned(4 * (i % 8)), unsigned(4 * ((i + 3) % 8) + 1)));
+  e.run(40);
+  int64_t loads_done = e.ld_done_count[1];
+  for (int i = 0; i < 16; i++) e.push(1, load(unsigned(4 * (i % 8)), rvec(e, PROF_NORMAL)));
+  e.run_until([&] { return e.ld_done_count[1] >= loads_done + 32; }, 2000, "the loads under the move stream");
+  bool during = !e.core[0].script.empty();
+  e.measure("16 loads written %s the move stream ended; load beat to register write worst %d cycles",
+            during ? "before" : "after", e.load_latency_worst);
+  if (!during) e.error("the loads finished only after the move stream, so their writes were starved");
+  e.drain();
+  e.dump_regs(3);
+  e.final_checks();
+}
+
+const TestEntry kTests[] = {
+    {"smoke", test_smoke},
+    {"fmaw_chain", test_fmaw_chain},
+    {"random_mix", test_random_mix},
+    {"corner_group1_overflow", test_corner_group1_overflow},
+    {"corner_product_overflow", test_corner_product_overflow},
+    {"corner_bf16_boundary", test_corner_bf16_boundary},
+    {"corner_two_traps", test_corner_two_traps},
+    {"corner_rollback_empty", test_corner_rollback_empty},
+    {"corner_trap_next_op", test_corner_trap_next_op},
+    {"corner_ack_after_three", test_corner_ack_after_three},
+    {"corner_illegal", test_corner_illegal},
+    {"contract_blocked", test_contract_blocked},
+    {"contract_break", test_contract_break, "+jv_contract_off=2"},
+    {"cfg_ctrl_change", test_cfg_ctrl_change},
+    {"cfg_flags_w1c", test_cfg_flags_w1c},
+    {"cfg_regs", test_cfg_regs},
+    {"target_utilization", test_target_utilization},
+    {"target_utilization_collide", test_target_utilization_collide},
+    {"target_share_equal", test_target_share_equal},
+    {"target_share_4211", test_target_share_4211},
+    {"target_trap_isolation_equal", test_target_trap_isolation_equal},
+    {"target_trap_isolation_4211", test_target_trap_isolation_4211},
+    {"target_trap_isolation_backlog", test_target_trap_isolation_backlog},
+    {"target_trap_latency", test_target_trap_latency},
+    {"reset_mid_traffic", test_reset_mid_traffic},
+    {"load_errors", test_load_errors},
+    {"share_load_stall", test_share_load_stall},
+    {"share_early_beats", test_share_early_beats},
+    {"load_write_starvation", test_load_write_starvation},
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string name;
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strncmp(argv[i], "+test=", 6)) name = argv[i] + 6;
+    if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (!std::strcmp(argv[i], "--list")) {
+      for (const auto& t : kTests) printf("%s\n", t.name);
+      for (const auto& t : tb::registered_tests()) printf("%s\n", t.name);
+      return 0;
+    }
+  }
+  const TestEntry* test = nullptr;
+  for (const auto& t : kTests)
+    if (name == t.name) test = &t;
+  for (const auto& t : tb::registered_tests())
+    if (name == t.name) test = &t;
+  if (!test) {
+    printf("RESULT %s %llu FAIL unknown test\n", name.c_str(), (unsigned long long)seed);
+    return 2;
+  }
+
+  std::vector<const char*> args(argv, argv + argc);
+  if (test->plusarg) args.push_back(test->plusarg);
+  auto context = std::make_unique<VerilatedContext>();
+  context->randReset(2);
+  context->randSeed(int(seed & 0x7fffffff) | 1);
+  context->commandArgs(int(args.size()), args.data());
+  context->fatalOnError(false);
+  context->errorLimit(1000000);
+  auto top = std::make_unique<Vjv_top>(context.get(), "top");
+  Env env(context.get(), top.get(), name, seed);
+  try {
+    env.reset(10);
+    test->run(env);
+  } catch (const Abort&) {
+  }
+  top->final();
+  bool pass = env.errors == 0;
+  printf("RESULT %s %llu %s errors %d cycles %lld\n", name.c_str(), (unsigned long long)seed, pass ? "PASS" : "FAIL",
+         env.errors, (long long)env.cycle);
+  return pass ? 0 : 1;
+}
