@@ -29,7 +29,7 @@ Joinville-VPU is a vector floating-point unit shared by four scalar cores. Each 
    * - ``jv_cvt``
      - two-stage narrowing, widening and move, sixteen elements per cycle
    * - ``jv_vmem``
-     - load beats through a landing RAM into the register file, store beats out at the head of the reorder buffer
+     - load beats through a landing RAM into the register file, store beats out once every older op has completed
    * - ``jv_csr``
      - APB4 register block
 
@@ -143,7 +143,7 @@ Pipeline and budgets
 
 A widening FMA issues one element group per cycle. Per cycle it reads 512 bits of accumulator (both halves of one bank), 256 bits of va and 256 bits of vb, and writes 512 bits. An FMA.VV group needs 1,536 bits of operands, so it gathers them over two read cycles and uses two FMA slots. The groups of one op issue in consecutive cycles unless a bank conflict inserts a read cycle.
 
-FMA writebacks reserve their write slot at select in a per-bank reservation table. A convert group is selected without regard to its write slot. Its result enters a two-entry write buffer per bank half and is written in the first cycle that no FMA writeback holds that bank half, and that write sets its ready bits. The convert stalls only when a buffer it needs could be full. A chained convert reads its source from a bypass of the FMA results of the last two writeback cycles, so it needs no register-file read port. Load beats and store reads take the slots left over, except that a load write or store read that has waited eight cycles blocks new FMA selects and convert writes that would use its bank half until it is served, so neither can be starved.
+FMA writebacks reserve their write slot at select in a per-bank reservation table. A convert group is selected without regard to its write slot. Its result enters a two-entry write buffer per bank half and is written in the first cycle that no FMA writeback holds that bank half, and that write sets its ready bits. The convert stalls only when a buffer it needs could be full. A chained convert reads its source from a bypass of the recent FMA results, so it needs no register-file read port. A convert that misses the bypass reads the register file ahead of the FMA, because a late convert would break the two-cycle chaining bound, and an FMA read cycle held up this way waits at most two cycles before converts keep off its ports. Load beats and store reads take the slots left over, except that a load write or store read that has waited eight cycles blocks new FMA selects and convert writes that would use its bank half until it is served, so neither can be starved. A convert group stuck at the head of its queue for eight cycles likewise blocks new FMA selects that would write its bank.
 
 For one context streaming FMAW/CVT.N pairs, an FMAW renamed in cycle R selects its groups at R+1 and R+2 and writes them at R+8 and R+9. Its convert selects at R+9 and R+10, writes at R+13 and R+14 and commits at R+15. Every op holds its reorder entry for about 15 cycles, so about 15 of the 16 reorder entries and about 22 registers are in use at full rate. Any added cycle needs a new budget.
 
@@ -173,21 +173,23 @@ Rollback takes one cycle and touches only the trapping context. Its speculative 
 
 The record (cause, tag, element, flags) appears on the trap port the cycle after the trap and stays until the core acknowledges it. It is mirrored in TRAP_INFO. From the trap until and including the acknowledge cycle the context holds almost-full high and discards ops written on its port. Loads among the squashed or discarded ops still receive their beats, which are dropped at their position in the context's load order.
 
-The trap record appears at most 20 cycles after the trapping entry becomes the oldest of its context, counted at equal and at 4:2:1:1 weights, including the entry's own wait for the FMA. An FMA op that has been its context's oldest entry for eight cycles without being selected is granted ahead of the credit rule and still charged. For load faults the bound is counted from the entry's last beat.
+The trap record appears at most 20 cycles after the trapping entry becomes the oldest of its context, counted at equal and at 4:2:1:1 weights, including the entry's own wait for the FMA. An FMA op that has been its context's oldest entry for eight cycles without being selected is granted ahead of the credit rule and still charged, unless its context's credit is already at -2 or below. For load faults the bound is counted from the entry's last beat.
 
 Arbitration and isolation
 -------------------------
 
-The FMA is granted per op by deficit-weighted round robin. A grant lowers the context's credit by the op's slot cost (two for FMAW, two per FMA.VV group) and needs only positive credit, so credit can go briefly negative. When no context with a ready op has positive credit, every context gains its weight. At that replenish a context with no ready op keeps at most one quantum, so a stalled or idle context cannot bank credit, and a context that becomes active starts with one quantum. Credits saturate. Weights are 4-bit and a written 0 is stored as 1. A weight change takes effect at the next replenish. The convert is granted round robin among ready groups, after the FMA pick.
+The FMA is granted per op by deficit-weighted round robin. A grant lowers the context's credit by the op's slot cost (two for FMAW, two per FMA.VV group) and needs only positive credit, so credit can go briefly negative. When no context with a ready op has positive credit, every context gains its weight. At that replenish a context with no ready op keeps at most one quantum, so a stalled or idle context cannot bank credit, and a context that becomes active starts with one quantum. Credits saturate. Weights are 4-bit and a written 0 is stored as 1. A weight change takes effect at the next replenish. Among the contexts allowed a grant, the op that has been ready longest goes first, and ties go round robin. An FMA op is ready when the sources of both its groups are ready, so its groups stay consecutive. The convert is granted round robin among ready groups, after the FMA pick, except that a group in the last cycle of its bypass window goes first and group 1 of an op follows its group 0.
 
 A flooding context is held back in four places. Rename is round robin, so it waits at most three cycles for another context. The register rule keeps every other context's reserve. The FMA credit limits its share. Its load beats wait in its own part of the landing RAM, so they never block the shared load stream. A trapping context releases its resources in one cycle and touches no other context's state.
+
+The flooding bound is stated per op. While one context writes ops as fast as the core contract allows, with traps enabled and taken, an op of another context that is at or below its share takes at most 8 cycles longer from the cycle it reaches the head of its issue queue to its retire pulse than the longest such latency of the same stream with the flooding context idle.
 
 Memory path
 -----------
 
 Load beats pass a registered skid stage and land in a 64 x 256 landing RAM, sixteen beats per context, behind the RAM wrapper. Each LD written on an issue port gets the next number in its context's load order, whether it is accepted, dropped or discarded. Beats are counted per context in arrival order, two to an LD, so every beat belongs to one number. Beats of LDs that will never execute (dropped, discarded or squashed) are dropped on arrival, and a trap empties the context's landing area, so older accepted LDs always receive their own data. Landed beats are matched to the context's renamed LDs in order and written, one half per beat, into free write slots. Each write sets its half's ready bit, so an FMA can chain on beat 0.
 
-An ST waits until it is the oldest entry of its context, reads its two halves through the store read port and places both beats in the output buffer, which drives ``m_axis_store``. Back-to-back loads and back-to-back stores each sustain one beat per cycle while the other side is ready.
+An ST waits until it is the oldest entry of its context, or until the entry just older than it is an ST that has already read its register, then reads its two halves through the store read port and places both beats in the output buffer, which drives ``m_axis_store``. In both cases every older op of the context is done and can no longer trap, so no store of a squashed op reaches the stream, and back-to-back stores of one context stream without waiting for each commit. Back-to-back loads and back-to-back stores each sustain one beat per cycle while the other side is ready.
 
 Errors
 ------

@@ -16,62 +16,62 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A context traps while rename picks its next op in the same cycle. The op takes a register and sets its allocation bit while rollback returns and clears the mask, so the register leaks or the op retires after the trap.
      - high
      - A context is not eligible for rename in its trap cycle or the cycle after. An op renamed earlier is in the reorder buffer and its registers return with the mask.
-     - TBD
+     - Top-level test ``corner_trap_next_op`` (the next op written at each cycle around the trap), with the free, mapped and pending partition asserted every cycle by the rename checker and the testbench's rename mirror.
    * - 2
      - The core launched three ops before it saw the trap and acknowledges after the second, so the third enters an empty queue and retires.
      - high
      - Ops written in the acknowledge cycle are discarded too, and the core may acknowledge only after its last op launched before it saw the trap.
-     - TBD
+     - Top-level test ``corner_ack_after_three`` (three ops launched after the trap, acknowledge at the earliest legal cycle); the core contract is asserted at the port by the top-level monitor.
    * - 3
      - At 4:2:1:1 a weight-1 context's FMAW becomes oldest in an empty reorder buffer while the others are backlogged. Its two groups are granted a round apart and the record comes 25 cycles after the entry became oldest.
      - high
      - The groups of one op are granted in consecutive cycles, a newly active context starts with one quantum, and an oldest FMA op unselected for eight cycles is granted ahead of credit.
-     - TBD
+     - Top-level tests ``target_trap_latency`` and ``trap_latency_weight1``; the trap-latency monitor runs in every test.
    * - 4
      - Almost-full rises with three entries free, but a core may write once in the rising cycle and three times after it, and the fourth write is dropped.
      - high
      - Almost-full is decoded from the count register, and the core contract counts at most three writes from the first cycle almost-full is high, that cycle included.
-     - TBD
+     - Top-level tests ``contract_blocked`` (no overflow under the contract) and ``contract_break`` (a core that breaks it sets the error bit).
    * - 5
      - An FMA group selected three cycles earlier holds the write slot a convert needs, so the convert issues three cycles after its producer's writeback.
      - high
      - A convert is selected without regard to its write slot and its result waits in a two-entry write buffer per bank half. The write sets the ready bits.
-     - TBD
+     - Top-level test ``target_utilization``; the convert-latency monitor runs in every test.
    * - 6
      - A context stalled 300 cycles on a load gains its weight at every replenish and then takes about 33 slots from each other context.
      - high
      - At replenish a context with no ready op keeps at most one quantum, and credits saturate.
-     - TBD
+     - Top-level test ``load_stall_300`` (one context's load held 300 cycles at equal weights, every window after the release within the share bound) and ``share_load_stall``.
    * - 7
      - A low-weight context's early load beats block the shared load stream while its LDs wait to rename, and context 0 loses about 4 points of share.
      - medium
      - Beats land in a 64 x 256 landing RAM with sixteen beats per context.
-     - TBD
+     - Top-level test ``share_early_beats`` and the memory-path unit test (landing isolation).
    * - 8
      - Reset while a load beat is owed leaves the first LD after reset one load behind, and a store packet cut by reset heads the next packet.
      - medium
      - The reset is also the streams' ARESETn, and the cores and the load-store unit are reset with the block and owe nothing across it.
-     - TBD
+     - Top-level test ``reset_mid_traffic`` and the resets in mid-traffic of every unit test.
    * - 9
      - An APB write of the trap enable lands while an op is queued, so neither the core nor the model knows which value the op sees. A W1C of the flags in the cycle of a merge loses the flag.
      - medium
      - Rounding mode and trap enable are captured when the op is written, and the flags' next value is (flags and not cleared) or merged.
-     - TBD
+     - Top-level tests ``cfg_ctrl_change`` and ``cfg_flags_w1c``.
    * - 10
      - With the plan's first latencies every op holds its reorder entry 16 cycles, so all 16 entries are busy at full rate.
      - medium
      - Rename to select is one cycle and an entry is reusable in its commit cycle, which leaves about 15 entries at full rate.
-     - TBD
+     - Top-level test ``target_utilization``, which reports peak reorder and register occupancy.
    * - 11
      - Accumulators in v0 to v15 with va and vb in banks that half of them use make two groups in four take a second read cycle, and lane use falls to about 67%.
      - medium
      - The placement rule is kept and the specification states the bank rule for software. Steering results away from their sources was rejected because registers would migrate into a few banks.
-     - TBD
+     - Top-level test ``target_utilization_collide``, which reports the lane use with colliding placement (the cost is in the README's results).
    * - 12
      - At 15:1:1:1 a trap in context 0 moves a weight-1 context's commit by up to 15 cycles, and the squashed work of context 0 delays the others by about 6 cycles.
      - medium
      - Consecutive group grants remove the credit-state case, and the squashed work is bounded by context 0's groups in flight. The target is measured at equal and 4:2:1:1 weights, and the shift at extreme weights is a stated limitation.
-     - TBD
+     - Top-level tests ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog`` and ``isolation_15111``.
 
 .. list-table:: Cases from a second reading of the plan
    :header-rows: 1
@@ -86,24 +86,39 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - After a trap the core writes ST B, and a load-store unit that matches store data to addresses in order writes B's data at the address of the squashed ST A.
      - high
      - The load-store unit contract states that at a trap the core cancels the address of every ST without a retire pulse, and that every retired ST sends both beats.
-     - TBD
+     - Top-level test ``store_precision``.
    * - 14
      - A stream of moves keeps both write halves of one bank busy, so another context's load beat waits for as long as the moves continue and its landing area fills.
      - high
      - A load write or store read that has waited eight cycles blocks new FMA selects and convert writes on its bank half until it is served.
-     - TBD
+     - Top-level test ``load_write_starvation``.
    * - 15
      - At 4:2:1:1 with one bank conflict per op, a weight-1 context's overflowing FMAW becomes oldest and is reported 24 cycles later.
      - high
      - An FMA op that has been its context's oldest entry for eight cycles without a select is granted ahead of credit and still charged.
-     - TBD
+     - Top-level test ``target_trap_latency`` with one bank conflict per op and ``trap_latency_weight1``.
    * - 16
      - A lightly loaded context with a dependent chain finishes about 10 cycles earlier when context 0 traps, because small arbitration shifts add up, and the backlogged check only looked for later commits.
      - medium
      - The isolation tests check movement in both directions.
-     - TBD
+     - The three trap-isolation tests check movement in both directions.
    * - 17
      - A dropped LD adds two beats to a discard count, so the next two beats, which belong to the oldest accepted LD, are discarded and every accepted LD receives its successor's data.
      - high
      - Every LD written gets a number in its context's load order, and beats of LDs that will not execute are dropped at their own position.
-     - TBD
+     - Top-level test ``contract_break`` (a dropped LD between accepted LDs) and the memory-path unit test.
+
+.. list-table:: Review of later changes
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 18
+     - Stores may now issue behind an older ST that has issued, so one context's stores stream at one beat per cycle. A remembered index of the last issued ST outlives its commit, and sixteen entries later a much younger ST whose reorder index happens to follow it is released while an older op can still trap.
+     - high
+     - The remembered index is forgotten in the cycle the reorder head leaves that ST and at a flush of the context.
+     - Memory-path unit tests for reorder-index wrap, stores behind other ops and a flush between chained stores; checker assertion that an issued ST is the head or directly follows an issued ST that has not committed; top-level tests ``stream_throughput_store`` and ``store_precision``.

@@ -221,7 +221,7 @@ Loads:
 
 Stores:
 
-- An ST issues only when it is the oldest op of its context. It reads its register and sends two beats, half 0 then half 1, with TID equal to the context and TLAST on beat 1. The two beats of one store are adjacent on the stream.
+- An ST issues only when every older op of its context has completed without a trap (it is the oldest op, or the op just older is an ST that has issued). It reads its register and sends two beats, half 0 then half 1, with TID equal to the context and TLAST on beat 1. The two beats of one store are adjacent on the stream.
 - Every ST that retires sends both beats, even if the stream stalls after the retire pulse. An ST that is squashed or discarded sends nothing. At a trap the load-store unit cancels the address of every ST of the context that has no retire pulse, including those discarded while the trap is pending, and matches store packets to addresses per context in retire order.
 - Stores of one context leave in program order. Stores of different contexts leave in the order they issue.
 

@@ -56,13 +56,28 @@ module jv_vmem_store (
   wire                        disp_store;
   reg  [ STQ_IDX_W+CTX_W-1:0] disp_slot;
 
-  // issue at the reorder head
+  // store chains
+  reg  [           CTX_N-1:0] chain_valid_reg;
+  reg  [           CTX_N-1:0] chain_valid_next;
+  reg  [     CTX_N*ROB_W-1:0] chain_rob_reg;
+  reg  [     CTX_N*ROB_W-1:0] chain_rob_next;
+  reg  [           CTX_N-1:0] chain_head_reg;
+  reg  [           CTX_N-1:0] chain_head_next;
+  reg  [           CTX_N-1:0] chain_live;
+  reg  [           ROB_W-1:0] stq_head_rob;
+  reg  [           ROB_W-1:0] chain_rob;
+  reg                         chain_at_head;
+  reg                         store_oldest;
+  reg                         store_follows;
+
+  // issue at the reorder head or behind an issued store
   reg  [           CTX_W-1:0] issue_rr_reg;
   reg  [           CTX_N-1:0] issue_eligible;
   reg                         issue_found;
   reg  [           CTX_W-1:0] issue_ctx;
   reg  [           CTX_W-1:0] issue_candidate;
   reg  [ STQ_IDX_W+CTX_W-1:0] issue_slot;
+  reg  [           ROB_W-1:0] issue_rob;
   reg                         issue_room;
   reg                         issue_fire;
 
@@ -119,7 +134,7 @@ module jv_vmem_store (
     end
   end
 
-  // an issued store is the oldest op of its context, so a flush never reaches it
+  // every op ahead of an issued store is done and cannot trap, so a flush never reaches it
   always @* begin : b_stq_ptr
     integer ctx;
 
@@ -133,8 +148,16 @@ module jv_vmem_store (
           (stq_wptr_reg[ctx*STQ_PTR_W+:STQ_IDX_W] == stq_rptr_reg[ctx*STQ_PTR_W+:STQ_IDX_W]);
 
       head_slot = {ctx[CTX_W-1:0], stq_rptr_reg[ctx*STQ_PTR_W+:STQ_IDX_W]};
-      issue_eligible[ctx] = ~stq_empty[ctx] & rob_head_valid[ctx] & ~flush[ctx] &
-          (rob_head[ctx*ROB_W+:ROB_W] == stq_rob_reg[head_slot*ROB_W+:ROB_W]);
+      stq_head_rob = stq_rob_reg[head_slot*ROB_W+:ROB_W];
+      chain_rob = chain_rob_reg[ctx*ROB_W+:ROB_W];
+
+      // the reorder index wraps, so the last issued store is forgotten once the head moves past it
+      chain_at_head = rob_head_valid[ctx] & (rob_head[ctx*ROB_W+:ROB_W] == chain_rob);
+      chain_live[ctx] = chain_valid_reg[ctx] & ~(chain_head_reg[ctx] & ~chain_at_head);
+
+      store_oldest = rob_head_valid[ctx] & (rob_head[ctx*ROB_W+:ROB_W] == stq_head_rob);
+      store_follows = chain_live[ctx] & (stq_head_rob == chain_rob + 1'b1);
+      issue_eligible[ctx] = ~stq_empty[ctx] & ~flush[ctx] & (store_oldest | store_follows);
 
       if (flush[ctx]) begin
         stq_wptr_next[ctx*STQ_PTR_W+:STQ_PTR_W] = {STQ_PTR_W{1'b0}};
@@ -176,6 +199,7 @@ module jv_vmem_store (
       end
     end
     issue_slot  = {issue_ctx, stq_rptr_reg[issue_ctx*STQ_PTR_W+:STQ_IDX_W]};
+    issue_rob   = stq_rob_reg[issue_slot*ROB_W+:ROB_W];
 
     req_granted = req_valid_reg & st_rd_gnt;
     req_advance = ~req_valid_reg | st_rd_gnt;
@@ -232,12 +256,42 @@ module jv_vmem_store (
       req_ctx_reg  <= issue_ctx;
       req_pd_reg   <= stq_pd_reg[issue_slot*PREG_W+:PREG_W];
       req_half_reg <= 1'b0;
-      req_rob_reg  <= stq_rob_reg[issue_slot*ROB_W+:ROB_W];
+      req_rob_reg  <= issue_rob;
     end
     if (req_granted) begin
       rsp_ctx_reg  <= req_ctx_reg;
       rsp_half_reg <= req_half_reg;
       rsp_rob_reg  <= req_rob_reg;
+    end
+  end
+
+  // last issued store per context
+  always @* begin : b_chain
+    integer ctx;
+
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      chain_valid_next[ctx] = chain_live[ctx];
+      chain_rob_next[ctx*ROB_W+:ROB_W] = chain_rob_reg[ctx*ROB_W+:ROB_W];
+      if (flush[ctx]) begin
+        chain_valid_next[ctx] = 1'b0;
+      end else if (issue_fire && issue_ctx == ctx[CTX_W-1:0]) begin
+        chain_valid_next[ctx] = 1'b1;
+        chain_rob_next[ctx*ROB_W+:ROB_W] = issue_rob;
+      end
+      chain_head_next[ctx] = chain_valid_next[ctx] & rob_head_valid[ctx] &
+          (rob_head[ctx*ROB_W+:ROB_W] == chain_rob_next[ctx*ROB_W+:ROB_W]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chain_valid_reg <= {CTX_N{1'b0}};
+      chain_rob_reg   <= {(CTX_N * ROB_W) {1'b0}};
+      chain_head_reg  <= {CTX_N{1'b0}};
+    end else begin
+      chain_valid_reg <= chain_valid_next;
+      chain_rob_reg   <= chain_rob_next;
+      chain_head_reg  <= chain_head_next;
     end
   end
 

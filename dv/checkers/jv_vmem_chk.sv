@@ -1,65 +1,72 @@
 `include "jv_defs.vh"
 
 module jv_vmem_chk (
-    input wire                  clk,
-    input wire                  rst_n,
-    input wire                  s_axis_load_tvalid,
-    input wire                  s_axis_load_tready,
-    input wire [`JV_HALF_W-1:0] s_axis_load_tdata,
-    input wire [ `JV_CTX_W-1:0] s_axis_load_tid,
-    input wire                  s_axis_load_tlast,
-    input wire [`JV_LANE_N-1:0] s_axis_load_tuser,
-    input wire                  m_axis_store_tvalid,
-    input wire                  m_axis_store_tready,
-    input wire [`JV_HALF_W-1:0] m_axis_store_tdata,
-    input wire [ `JV_CTX_W-1:0] m_axis_store_tid,
-    input wire                  m_axis_store_tlast,
-    input wire                  disp_valid,
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire                           s_axis_load_tvalid,
+    input wire                           s_axis_load_tready,
+    input wire [         `JV_HALF_W-1:0] s_axis_load_tdata,
+    input wire [          `JV_CTX_W-1:0] s_axis_load_tid,
+    input wire                           s_axis_load_tlast,
+    input wire [         `JV_LANE_N-1:0] s_axis_load_tuser,
+    input wire                           m_axis_store_tvalid,
+    input wire                           m_axis_store_tready,
+    input wire [         `JV_HALF_W-1:0] m_axis_store_tdata,
+    input wire [          `JV_CTX_W-1:0] m_axis_store_tid,
+    input wire                           m_axis_store_tlast,
+    input wire                           disp_valid,
     // only the fields checked below are read from the bundles
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`JV_DISP_W-1:0] disp_bus,
+    input wire [         `JV_DISP_W-1:0] disp_bus,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ `JV_CTX_N-1:0] ld_room,
-    input wire [ `JV_CTX_N-1:0] st_room,
-    input wire [ `JV_CTX_N-1:0] flush,
-    input wire                  ld_wr_req,
-    input wire [`JV_PREG_W-1:0] ld_wr_pd,
-    input wire                  ld_wr_half,
-    input wire [`JV_HALF_W-1:0] ld_wr_data,
-    input wire                  ld_wr_aged,
-    input wire                  ld_wr_gnt,
-    input wire [ `JV_CTX_W-1:0] ld_wr_ctx,
-    input wire                  st_rd_req,
-    input wire [`JV_PREG_W-1:0] st_rd_pd,
-    input wire                  st_rd_half,
-    input wire                  st_rd_aged,
-    input wire                  st_rd_gnt,
-    input wire [ `JV_CTX_W-1:0] st_rd_ctx,
-    input wire                  ld_done_valid,
+    input wire [          `JV_CTX_N-1:0] ld_room,
+    input wire [          `JV_CTX_N-1:0] st_room,
+    input wire [          `JV_CTX_N-1:0] flush,
+    input wire [`JV_CTX_N*`JV_ROB_W-1:0] rob_head,
+    input wire [          `JV_CTX_N-1:0] rob_head_valid,
+    input wire                           st_issue,
+    input wire [          `JV_CTX_W-1:0] st_issue_ctx,
+    input wire [          `JV_ROB_W-1:0] st_issue_rob,
+    input wire                           ld_wr_req,
+    input wire [         `JV_PREG_W-1:0] ld_wr_pd,
+    input wire                           ld_wr_half,
+    input wire [         `JV_HALF_W-1:0] ld_wr_data,
+    input wire                           ld_wr_aged,
+    input wire                           ld_wr_gnt,
+    input wire [          `JV_CTX_W-1:0] ld_wr_ctx,
+    input wire                           st_rd_req,
+    input wire [         `JV_PREG_W-1:0] st_rd_pd,
+    input wire                           st_rd_half,
+    input wire                           st_rd_aged,
+    input wire                           st_rd_gnt,
+    input wire [          `JV_CTX_W-1:0] st_rd_ctx,
+    input wire                           ld_done_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`JV_DONE_W-1:0] ld_done,
+    input wire [         `JV_DONE_W-1:0] ld_done,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire                  st_done_valid,
+    input wire                           st_done_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`JV_DONE_W-1:0] st_done,
+    input wire [         `JV_DONE_W-1:0] st_done,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire                  land_wr_en,
-    input wire [ `JV_CTX_W-1:0] land_wr_ctx,
-    input wire [ `JV_CTX_N-1:0] land_full,
-    input wire [ `JV_CTX_N-1:0] land_empty,
-    input wire [ `JV_CTX_N-1:0] ldq_empty,
-    input wire                  land_rd_en,
-    input wire [ `JV_CTX_W-1:0] land_rd_ctx,
-    input wire                  ld_buf_push,
-    input wire                  ld_buf_placed,
-    input wire [           2:0] ld_buf_valid,
-    input wire                  st_buf_push,
-    input wire                  st_buf_placed,
-    input wire [           3:0] st_buf_valid,
-    input wire [           2:0] st_buf_resv
+    input wire                           land_wr_en,
+    input wire [          `JV_CTX_W-1:0] land_wr_ctx,
+    input wire [          `JV_CTX_N-1:0] land_full,
+    input wire [          `JV_CTX_N-1:0] land_empty,
+    input wire [          `JV_CTX_N-1:0] ldq_empty,
+    input wire                           land_rd_en,
+    input wire [          `JV_CTX_W-1:0] land_rd_ctx,
+    input wire                           ld_buf_push,
+    input wire                           ld_buf_placed,
+    input wire [                    2:0] ld_buf_valid,
+    input wire                           st_buf_push,
+    input wire                           st_buf_placed,
+    input wire [                    3:0] st_buf_valid,
+    input wire [                    2:0] st_buf_resv
 );
 
   localparam CTX_N = `JV_CTX_N;
+  localparam ROB_N = `JV_ROB_N;
+  localparam ROB_W = `JV_ROB_W;
   localparam AGE_LIMIT = 8;
 
   wire [`JV_CTX_W-1:0] disp_ctx = disp_bus[`JV_DISP_CTX];
@@ -189,6 +196,55 @@ module jv_vmem_chk (
       st_rd_ctx
   ) && st_done[`JV_DONE_GRP] && st_done[`JV_DONE_FLAGS] == '0 && !st_done[`JV_DONE_EXC]);
 
+  // issued stores that have not committed, one bit per reorder index
+  reg  [CTX_N*ROB_N-1:0] st_open_reg;
+  reg  [CTX_N*ROB_N-1:0] st_open;
+  reg  [CTX_N*ROB_W-1:0] head_prev_reg;
+  reg  [      CTX_N-1:0] head_prev_valid_reg;
+  reg  [      CTX_N-1:0] head_moved;
+  wire [      ROB_W-1:0] st_issue_prev = st_issue_rob - 1'b1;
+  wire [      ROB_W-1:0] st_issue_head = rob_head[st_issue_ctx*ROB_W+:ROB_W];
+
+  // an entry has committed once the head leaves it
+  always @* begin : b_st_open
+    integer ctx;
+
+    st_open = st_open_reg;
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      head_moved[ctx] = head_prev_valid_reg[ctx] && !(rob_head_valid[ctx] &&
+          rob_head[ctx*ROB_W+:ROB_W] == head_prev_reg[ctx*ROB_W+:ROB_W]);
+      if (head_moved[ctx]) st_open[ctx*ROB_N+32'(head_prev_reg[ctx*ROB_W+:ROB_W])] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin : b_st_open_reg
+    integer ctx;
+
+    if (!rst_n) begin
+      st_open_reg <= '0;
+      head_prev_valid_reg <= '0;
+    end else begin
+      for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+        if (flush[ctx]) begin
+          st_open_reg[ctx*ROB_N+:ROB_N] <= '0;
+        end else begin
+          st_open_reg[ctx*ROB_N+:ROB_N] <= st_open[ctx*ROB_N+:ROB_N] |
+              ((st_issue && st_issue_ctx == ctx[`JV_CTX_W-1:0]) ? (ROB_N'(1) << st_issue_rob) : '0);
+        end
+      end
+      head_prev_valid_reg <= rob_head_valid;
+    end
+    head_prev_reg <= rob_head;
+  end
+
+  a_st_issue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_issue |-> (rob_head_valid[st_issue_ctx] && st_issue_head == st_issue_rob) ||
+      st_open[st_issue_ctx*ROB_N+st_issue_prev]);
+  a_st_issue_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_issue |-> !st_open[st_issue_ctx*ROB_N+st_issue_rob]);
+
   // landing fifos
   a_land_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) land_wr_en |-> !land_full[land_wr_ctx]);
@@ -203,6 +259,9 @@ module jv_vmem_chk (
       assert property (@(posedge clk) disable iff (!rst_n) flush[ctx] |=> land_empty[ctx]);
       a_ldq_flush_empty :
       assert property (@(posedge clk) disable iff (!rst_n) flush[ctx] |=> ldq_empty[ctx]);
+      a_st_open_flush :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          flush[ctx] |-> st_open_reg[ctx*ROB_N+:ROB_N] == '0);
       a_land_flush_write :
       assert property (@(posedge clk) disable iff (!rst_n)
           flush[ctx] |-> !(land_wr_en && land_wr_ctx == ctx));
@@ -247,6 +306,11 @@ bind jv_vmem jv_vmem_chk u_vmem_chk (
     .ld_room            (ld_room),
     .st_room            (st_room),
     .flush              (flush),
+    .rob_head           (rob_head),
+    .rob_head_valid     (rob_head_valid),
+    .st_issue           (u_store.issue_fire),
+    .st_issue_ctx       (u_store.issue_ctx),
+    .st_issue_rob       (u_store.issue_rob),
     .ld_wr_req          (ld_wr_req),
     .ld_wr_pd           (ld_wr_pd),
     .ld_wr_half         (ld_wr_half),

@@ -97,6 +97,7 @@ struct RobEntry {
   int rob = 0;
   std::shared_ptr<Load> load;
   int pa0 = -1;
+  bool behind_other = false;
   int store_reads = 0;
   int64_t last_read_cycle = -1;
   int64_t done_cycle = -1;
@@ -123,6 +124,10 @@ struct Cfg {
   double p_fault = 0.01;
   double p_tlast_error = 0.01;
   double p_other_trap = 0.01;
+  int other_latency = 3;
+  int other_latency_span = 24;
+  // op kinds written in turn: S store, L load, O other, T other that traps
+  std::string pattern;
   double p_tvalid = 0.7;
   double p_tready = 0.7;
   double p_ld_gnt = 0.7;
@@ -151,6 +156,10 @@ struct Stats {
   int64_t resets = 0;
   int64_t stores = 0;
   int64_t max_owed = 0;
+  int64_t chained_stores = 0;
+  int64_t held_stores = 0;
+  int64_t wrap_cases = 0;
+  int64_t squashed_stores = 0;
 };
 
 class Bench {
@@ -203,6 +212,10 @@ class Bench {
   std::deque<RobEntry> rob_[kCtxN];
   std::deque<std::shared_ptr<Load>> owed_[kCtxN];
   int rob_tail_[kCtxN] = {};
+  size_t pattern_pos_[kCtxN] = {};
+  int last_store_rob_[kCtxN] = {};
+  bool last_store_valid_[kCtxN] = {};
+  bool last_store_committed_[kCtxN] = {};
   int next_seq_[kCtxN] = {};
   int loads_written_[kCtxN] = {};
   bool trap_pending_[kCtxN] = {};
@@ -263,6 +276,9 @@ class Bench {
       rob_[ctx].clear();
       owed_[ctx].clear();
       next_seq_[ctx] = 0;
+      rob_tail_[ctx] = 0;
+      pattern_pos_[ctx] = 0;
+      last_store_valid_[ctx] = false;
       trap_pending_[ctx] = false;
       flush_next_[ctx] = false;
       queued_loads_[ctx] = 0;
@@ -311,14 +327,19 @@ class Bench {
     op.written_cycle = cycle_;
     const bool limit_hit = cfg_.load_limit[ctx] >= 0 && loads_written_[ctx] >= cfg_.load_limit[ctx];
     const double roll = std::uniform_real_distribution<double>(0.0, 1.0)(rng_);
-    if (first_after_reset_ || (roll < cfg_.p_load && !limit_hit)) {
+    char letter = 0;
+    if (!first_after_reset_ && !cfg_.pattern.empty()) {
+      letter = cfg_.pattern[pattern_pos_[ctx]];
+      pattern_pos_[ctx] = (pattern_pos_[ctx] + 1) % cfg_.pattern.size();
+    }
+    if (first_after_reset_ || letter == 'L' || (letter == 0 && roll < cfg_.p_load && !limit_hit)) {
       op.kind = Kind::kLoad;
-    } else if (roll < cfg_.p_load + cfg_.p_store) {
+    } else if (letter == 'S' || (letter == 0 && roll < cfg_.p_load + cfg_.p_store)) {
       op.kind = Kind::kStore;
     } else {
       op.kind = Kind::kOther;
-      op.latency = 3 + pick(24);
-      op.trap = chance(cfg_.p_other_trap);
+      op.latency = cfg_.other_latency + pick(cfg_.other_latency_span + 1);
+      op.trap = letter == 'T' || (letter == 0 && chance(cfg_.p_other_trap));
     }
 
     bool accepted = !trap_pending_[ctx] && !flushing;
@@ -354,6 +375,8 @@ class Bench {
 
   bool may_write(int ctx) {
     if (!cfg_.ctx_on[ctx]) return false;
+    // a scripted core waits out its trap, so its pattern restarts at the trap point
+    if (!cfg_.pattern.empty() && (trap_pending_[ctx] || flush_next_[ctx])) return false;
     if (static_cast<int>(owed_[ctx].size()) >= kMaxOwed) return false;
     if (static_cast<int>(iq_[ctx].size()) >= cfg_.iq_write_limit) return false;
     if (cfg_.load_limit[ctx] >= 0 && loads_written_[ctx] >= cfg_.load_limit[ctx] && cfg_.p_load >= 1.0)
@@ -399,6 +422,11 @@ class Bench {
       set_field(disp, kDispPd0, op.load->pd);
       ++queued_loads_[ctx];
     } else if (op.kind == Kind::kStore) {
+      // a wrap case: the last issued store has committed and holds the index just below this one
+      if (!rob_[ctx].empty() && last_store_valid_[ctx] && last_store_committed_[ctx] &&
+          (last_store_rob_[ctx] + 1) % kRobN == entry.rob)
+        ++stats_.wrap_cases;
+      entry.behind_other = !rob_[ctx].empty() && rob_[ctx].back().kind != Kind::kStore;
       entry.pa0 = kStoreRegs * ctx + pick(kStoreRegs);
       entry.store_data[0] = regs_[entry.pa0][0];
       entry.store_data[1] = regs_[entry.pa0][1];
@@ -491,12 +519,25 @@ class Bench {
       fail("store read of a register no store names");
       return;
     }
-    if (rob_[ctx].empty() || rob_[ctx].front().kind != Kind::kStore || rob_[ctx].front().pa0 != pd) {
-      fail("store read while the store is not the oldest op", ctx);
+    // the store being read is the oldest one not yet read, and every older op is a store already read
+    RobEntry* found = nullptr;
+    for (auto& older : rob_[ctx]) {
+      if (older.kind == Kind::kStore && older.store_reads < 2) {
+        found = &older;
+        break;
+      }
+      if (older.kind != Kind::kStore) break;
+    }
+    if (found == nullptr) {
+      fail("store read while an older op is not a store that has read its register", ctx);
       return;
     }
-    RobEntry& entry = rob_[ctx].front();
-    if (entry.store_reads >= 2 || static_cast<int>(top_->st_rd_half) != entry.store_reads) {
+    RobEntry& entry = *found;
+    if (entry.pa0 != pd) {
+      fail("store read of another store's register", ctx);
+      return;
+    }
+    if (static_cast<int>(top_->st_rd_half) != entry.store_reads) {
       fail("store read of the wrong half", ctx);
       return;
     }
@@ -504,6 +545,11 @@ class Bench {
     if (entry.store_reads == 0) {
       store_expect_.push_back({ctx, 0, entry.store_data[0]});
       store_expect_.push_back({ctx, 1, entry.store_data[1]});
+      if (&entry != &rob_[ctx].front()) ++stats_.chained_stores;
+      if (entry.behind_other) ++stats_.held_stores;
+      last_store_rob_[ctx] = entry.rob;
+      last_store_valid_[ctx] = true;
+      last_store_committed_[ctx] = false;
     }
     ++entry.store_reads;
     entry.last_read_cycle = cycle_;
@@ -515,11 +561,19 @@ class Bench {
   void check_store_done() {
     const uint32_t done = top_->st_done;
     const int ctx = get_field(done, kDoneCtx);
-    if (rob_[ctx].empty() || rob_[ctx].front().kind != Kind::kStore) {
-      fail("store done for no store at the reorder head", ctx);
+    RobEntry* found = nullptr;
+    for (auto& older : rob_[ctx]) {
+      if (older.kind != Kind::kStore) break;
+      if (older.done_cycle < 0) {
+        found = &older;
+        break;
+      }
+    }
+    if (found == nullptr) {
+      fail("store done for no issued store", ctx);
       return;
     }
-    RobEntry& entry = rob_[ctx].front();
+    RobEntry& entry = *found;
     if (static_cast<int>(get_field(done, kDoneRob)) != entry.rob) fail("store done reorder index", ctx);
     if (get_field(done, kDoneGrp) != 1 || get_field(done, kDoneFlags) != 0 || get_field(done, kDoneExc) != 0)
       fail("store done bundle fields", ctx);
@@ -667,7 +721,10 @@ class Bench {
             entry.load->squashed = true;
             ++stats_.squashed_loads;
           }
-          if (entry.kind == Kind::kStore && entry.store_reads > 0) fail("issued store squashed", ctx);
+          if (entry.kind == Kind::kStore) {
+            if (entry.store_reads > 0) fail("issued store squashed", ctx);
+            ++stats_.squashed_stores;
+          }
         }
         for (auto& op : iq_[ctx]) {
           if (op.load) {
@@ -675,6 +732,9 @@ class Bench {
             ++stats_.squashed_loads;
           }
         }
+        // rename reuses the reorder indices from the trapping entry on
+        rob_tail_[ctx] = rob_[ctx].front().rob;
+        pattern_pos_[ctx] = 0;
         rob_[ctx].clear();
         iq_[ctx].clear();
         trap_pending_[ctx] = true;
@@ -685,7 +745,11 @@ class Bench {
       }
       if (!rob_[ctx].empty()) {
         const RobEntry& front = rob_[ctx].front();
-        if (front.done_cycle >= 0 && front.done_cycle < now && !front.trap) rob_[ctx].pop_front();
+        if (front.done_cycle >= 0 && front.done_cycle < now && !front.trap) {
+          if (front.kind == Kind::kStore && last_store_valid_[ctx] && last_store_rob_[ctx] == front.rob)
+            last_store_committed_[ctx] = true;
+          rob_[ctx].pop_front();
+        }
       }
     }
   }
@@ -832,7 +896,48 @@ int main(int argc, char** argv) {
   throughput("load rate, four contexts", true, 4, 0.98);
   throughput("load rate, one context", true, 1, 0.98);
   throughput("store rate, four contexts", false, 4, 0.98);
-  throughput("store rate, one context", false, 1, 0.0);
+  throughput("store rate, one context", false, 1, 0.98);
+
+  // scripted op kinds on every beat and grant at once
+  auto scripted = [&](const std::string& name, uint64_t seed, int contexts, const std::string& pattern, int latency,
+                      int span, auto judge) {
+    Cfg cfg;
+    cfg.name = name;
+    cfg.seed = seed;
+    cfg.cycles = 6000;
+    for (int ctx = 0; ctx < kCtxN; ++ctx) cfg.ctx_on[ctx] = ctx < contexts;
+    cfg.p_write = 1.0;
+    cfg.iq_write_limit = kIqAfull;
+    cfg.pattern = pattern;
+    cfg.other_latency = latency;
+    cfg.other_latency_span = span;
+    cfg.p_drop = 0.0;
+    cfg.p_fault = 0.0;
+    cfg.p_tlast_error = 0.0;
+    cfg.p_tvalid = 1.0;
+    cfg.p_tready = 1.0;
+    cfg.p_ld_gnt = 1.0;
+    cfg.p_st_gnt = 1.0;
+    cfg.p_rename = 1.0;
+    run(cfg, judge);
+  };
+  auto counts = [](const Stats& stats) {
+    return "  chained " + std::to_string(stats.chained_stores) + " held " + std::to_string(stats.held_stores) +
+           " wrap " + std::to_string(stats.wrap_cases) + " squashed stores " + std::to_string(stats.squashed_stores);
+  };
+  scripted("stores behind other ops", 41, 2, "SSOSSLSOOS", 3, 27, [&](const Stats& stats, std::string& note) {
+    note = counts(stats);
+    return stats.held_stores >= 200 && stats.chained_stores >= 200;
+  });
+  scripted("store index wrap", 42, 1, "S" + std::string(16, 'O') + "S", 20, 10,
+           [&](const Stats& stats, std::string& note) {
+             note = counts(stats);
+             return stats.wrap_cases >= 50;
+           });
+  scripted("flush between chained stores", 43, 2, "SSSTSSSOSS", 3, 4, [&](const Stats& stats, std::string& note) {
+    note = counts(stats) + " traps " + std::to_string(stats.traps);
+    return stats.traps >= 50 && stats.squashed_stores >= 100 && stats.chained_stores >= 100;
+  });
 
   // early beats of a held context stay in its own landing area
   {
