@@ -10,7 +10,7 @@ BUILD     := build
 VERILATOR ?= verilator
 NPROC     := $(shell nproc)
 
-.PHONY: all lint test elab synth model clean
+.PHONY: all lint test elab synth mutants clean
 
 all: lint test elab
 
@@ -27,6 +27,12 @@ elab:
 
 synth:
 	bash syn/run_synth.sh $(TOP)
+
+mutants:
+	JOBS=$(NPROC) bash dv/mutants/run.sh
+
+-include dv/cov/cov.mk
+-include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)
