@@ -22,7 +22,7 @@ done
 tests=$(grep -v '^\s*#' "$list" | awk 'NF >= 2 { print $1, $2 }')
 count=$(echo "$tests" | grep -c .)
 
-if [ -z "${TB_PREBUILT:-}" ] && ! verilator --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \
+if [ -z "${TB_PREBUILT:-}" ] && ! verilator --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique --coverage-user \
     -Wno-fatal -Wno-lint -Wno-style --top-module jv_top --prefix Vjv_top -Mdir "$build/obj" -o Vjv_tb \
     "${sim[@]}" "${rtl[@]}" dv/checkers/*.sv dv/tb/*.cpp "${model[@]}" \
     -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/tb -I$PWD/sw" > "$build/logs/build.log" 2>&1; then

@@ -1,0 +1,306 @@
+Test plan
+=========
+
+Joinville-VPU is verified at the top level by one Verilator testbench. A C++ harness drives the four core models, the load-store model and the APB driver, and a transaction-level reference model written from the specification predicts every retire, trap record, register dump, store packet and register read. Bound SystemVerilog checkers carry the handshake, queue and invariant assertions, and a bound monitor passes the observation points of the unit interfaces to the harness. The hardest units also have their own unit tests, and the model's arithmetic is checked against softfloatpy and ml-dtypes. Every test below runs from random initial state with assertions on, and the convert-latency and trap-latency monitors run in every test.
+
+``make test`` runs every suite. ``make coverage`` builds the same testbench with line and user coverage, runs the whole top-level list and checks the figures and cover points below.
+
+Top-level tests
+---------------
+
+The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reason in ``dv/tb/known_failures.txt`` is reported as an expected failure. The review column names the row of the design review that the test covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 56 10
+
+   * - test
+     - seeds
+     - what it covers
+     - review
+   * - ``smoke``
+     - 1
+     - loads, one widening FMA and two stores in one context
+     -
+   * - ``fmaw_chain``
+     - 1
+     - chained FMAW/CVT.N pairs in all four contexts, every rounding mode, DYN resolved from CTRL
+     -
+   * - ``random_mix``
+     - 1 to 8
+     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic
+     -
+   * - ``corner_group1_overflow``
+     - 1
+     - overflow in group 1 of an FMAW after its convert consumed group 0
+     -
+   * - ``corner_product_overflow``
+     - 1
+     - products beyond the fp32 range with finite and with overflowing fused sums, FMAW.VV, FMAW.VF and FMA.VV
+     -
+   * - ``corner_bf16_boundary``
+     - 1
+     - fp32 values between the bf16 maximum and the rounding boundary narrowed in every rounding mode, with and without the trap enable
+     -
+   * - ``corner_two_traps``
+     - 1
+     - traps in two contexts in one cycle while a third commits, each pair of overflow and illegal causes
+     -
+   * - ``corner_rollback_empty``
+     - 1
+     - a load-fault rollback in a cycle with the free list empty
+     -
+   * - ``corner_trap_next_op``
+     - 1
+     - the trapping context's next op written at every cycle from four before to five after the trap
+     - 1
+   * - ``corner_ack_after_three``
+     - 1
+     - a core that launches three ops after the trap and acknowledges at the earliest legal cycle
+     - 2
+   * - ``corner_illegal``
+     - 1
+     - every illegal opcode, rounding mode and odd pair base
+     -
+   * - ``contract_blocked``
+     - 1
+     - cores writing until the contract stops them while rename is blocked; no write is dropped
+     - 4
+   * - ``contract_break``
+     - 1
+     - a core that breaks the contract loses ops and sets the issue-overflow error bit
+     - 4
+   * - ``cfg_ctrl_change``
+     - 1
+     - rounding mode and trap enable changed over APB around the write cycles of a backlogged context
+     - 9
+   * - ``cfg_flags_w1c``
+     - 1
+     - W1C of FLAGS completing in each cycle around a flag-merging retire
+     - 9
+   * - ``cfg_regs``
+     - 1
+     - reset value and access of every register, byte strobes, ignored writes, unmapped and unaligned addresses
+     -
+   * - ``target_utilization``
+     - 1
+     - FMA lane use and convert latency with 1,000 FMAW.VV/CVT.N pairs that follow the bank rule; peak reorder and register occupancy
+     - 5, 10
+   * - ``target_utilization_collide``
+     - 1
+     - the same stream with colliding placement, reported only
+     - 11
+   * - ``target_share_equal``, ``target_share_4211``
+     - 1
+     - FMA share in every sliding 1,024-cycle window at 1:1:1:1 and 4:2:1:1
+     -
+   * - ``weight_change``
+     - 1
+     - weights changed from 1:1:1:1 to 4:2:1:1 over APB with all four contexts backlogged
+     -
+   * - ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog``, ``isolation_15111``
+     - 1
+     - commit-cycle shift of contexts 1 to 3 when context 0 traps, below their share and backlogged; 15:1:1:1 reported only
+     - 12
+   * - ``target_trap_latency``, ``trap_latency_weight1``
+     - 1
+     - oldest-to-record latency of a weight-1 context's overflowing FMAW with the others backlogged, with and without bank conflicts
+     - 3
+   * - ``flooding``
+     - 1, 2
+     - per-op latency of a context at its share while another writes as fast as the contract allows and keeps trapping
+     -
+   * - ``share_load_stall``, ``load_stall_300``
+     - 1
+     - a context's load held 300 cycles at equal weights; shares after the release
+     - 6
+   * - ``share_early_beats``
+     - 1
+     - early load beats of a low-weight context; load-stream stalls and latencies of the others
+     - 7
+   * - ``load_write_starvation``
+     - 1
+     - load writes under a move stream that writes the same bank
+     -
+   * - ``load_errors``
+     - 1
+     - load faults on each beat and slot, and TLAST on the wrong beat
+     -
+   * - ``reset_mid_traffic``
+     - 1
+     - reset with a load beat owed, with a store packet cut and with a trap pending, and an access on every port in the first cycle after it
+     - 8
+   * - ``stream_throughput_load``, ``stream_throughput_store``
+     - 1
+     - one beat per cycle for back-to-back loads and back-to-back stores of one context
+     -
+   * - ``store_precision``
+     - 1
+     - stores behind a trapping op never reach the stream, and a retired store is sent across a later trap
+     -
+   * - ``cov_product_overflow``
+     - 1
+     - every lane's product beyond the fp32 range with a finite fused sum, in FMAW.VV, FMAW.VF and FMA.VV and every rounding mode; no trap with the trap enable set
+     -
+   * - ``cov_load_backpressure``
+     - 1
+     - load writes held off by a move stream on their bank until a context's landing area fills and TREADY drops
+     -
+   * - ``cov_store_starvation``
+     - 1
+     - store reads of a bank that a move stream reads every cycle; the stores finish while the stream runs
+     -
+   * - ``cov_store_pair``
+     - 1
+     - back-to-back stores whose older store waits to commit behind a younger convert result in a write buffer
+     -
+   * - ``cov_error_clear``
+     - 1
+     - W1C of ERROR in the cycles in which beats with TLAST on the wrong beat raise the load-protocol error
+     -
+   * - ``cov_convert_flood``
+     - 1
+     - per-op latency of an FMAW stream at its share while another context floods moves that read the banks of its va and vb and write the bank of its accumulators
+     -
+   * - ``cov_bank_pressure``
+     - 1
+     - a move flood, a load stream and two FMAW streams on shared banks, so that the held-off FMA context's credit saturates
+     -
+
+Coverage
+--------
+
+The coverage build instruments the RTL with Verilator line coverage and the cover-point checker with user coverage. Each test writes its own database from the checker's final block, the databases of passing and expected-failing tests are merged with ``verilator_coverage``, and only points in ``rtl/`` are counted. Points of generate copies and of instances of one module are summed, so a point counts as reached when any copy reached it. Both figures must reach 90%.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - definition
+   * - lines
+     - source lines of ``rtl/`` that carry a coverage point; a line is covered when every point attached to it was reached
+   * - branches
+     - every arm of every decision: each ``if`` and ``else`` arm, whether written or implied, each arm of an ``if``/``else if`` chain, each ``case`` item and each side of a conditional operator
+
+An exclusion in ``dv/cov/exclusions.txt`` names either a file and line (``rtl/jv_csr.v:120``), which removes every point shown on that line, or a module (``module jv_csr``), followed by its reason. A line that is neither, or an exclusion that matches no point, fails the run. Unreached points are listed in ``build/cov/missed.txt`` and annotated sources in ``build/cov/annotate/``.
+
+Cover points
+------------
+
+The points are ``cover property`` statements in ``dv/checkers/jv_cov_points.sv``, bound to ``jv_top``. They sample the ports and the observation points of the unit interfaces, and where those cannot show an event, the inter-unit wires named in the unit interface document (write and read requests of the memory path, the FMA and convert operands, the issue counters). Opcode, rounding mode and register count of a committed op come from a mirror of the dispatch bus indexed by reorder entry, read at the head in the commit cycle because rename may reuse the entry in that cycle. The free-register count is 32 less the registers held by dispatched, unretired ops, which a flush clears, and the issue-queue fill counts accepted writes less pops. Two assertions keep these mirrors within 32 registers and eight entries. Every point must be hit and must have the number of instances given here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - cover point
+     - instances
+     - event
+   * - ``cp_commit_op``
+     - 32
+     - each opcode committed in each context
+   * - ``cp_commit_rm``
+     - 20
+     - each rounding mode committed per arithmetic op (FMAW.VV, FMAW.VF, FMA.VV, CVT.N)
+   * - ``cp_dyn_written``
+     - 4
+     - an op with rounding mode DYN written on each context's port
+   * - ``cp_four_commits``
+     - 1
+     - all four contexts retire in one cycle
+   * - ``cp_trap_cause``
+     - 12
+     - each trap cause in each context
+   * - ``cp_two_traps``
+     - 1
+     - traps in two contexts in one cycle
+   * - ``cp_two_traps_commit``
+     - 1
+     - traps in two contexts in one cycle while a third commits
+   * - ``cp_rollback_free_empty``
+     - 1
+     - a rollback while the free list is empty
+   * - ``cp_trap_cycle_write``
+     - 1
+     - an op written on the trapping context's port in its trap cycle
+   * - ``cp_discard_pending``
+     - 1
+     - an op discarded while a trap record is pending
+   * - ``cp_discard_ack``
+     - 1
+     - an op discarded in the acknowledge cycle
+   * - ``cp_group1_overflow_after_convert``
+     - 1
+     - an FMAW group 1 reports overflow after a CVT.N group 0 read that FMAW's group-0 result
+   * - ``cp_product_overflow_finite``
+     - 1
+     - an FMA group with a product beyond the fp32 range in some lane writes back without OF
+   * - ``cp_queue_full``
+     - 4
+     - each context's issue queue holds eight ops
+   * - ``cp_afull_third_write``
+     - 1
+     - a core's third write counted from the first cycle almost-full is high
+   * - ``cp_overflow_drop``
+     - 1
+     - a write to a full issue queue is dropped
+   * - ``cp_load_dropped``
+     - 1
+     - an LD written to a full issue queue
+   * - ``cp_illegal_opcode``, ``cp_illegal_rm``, ``cp_illegal_odd``
+     - 1
+     - an op with opcode 8 to 15, with rounding mode 5 or 6, and with an odd pair base written
+   * - ``cp_first_cycle_write``
+     - 1
+     - an issue write in the first cycle after reset
+   * - ``cp_convert_write_delayed``
+     - 1
+     - a convert group leaves the convert unit in a cycle in which an FMA writeback holds its bank
+   * - ``cp_convert_pending``
+     - 1
+     - a convert result waits in a write buffer
+   * - ``cp_bf16_boundary``
+     - 5
+     - a narrowing group with an element between the bf16 maximum and 2^128, in each rounding mode
+   * - ``cp_weight_write_loaded``
+     - 1
+     - a CTRL weight write while all four contexts have ops in their reorder buffers
+   * - ``cp_load_backpressure``, ``cp_store_backpressure``
+     - 1
+     - TREADY low with a load beat valid, and a store beat stalled
+   * - ``cp_tlast_early``, ``cp_tlast_missing``
+     - 1
+     - TLAST on beat 0, and beat 1 without TLAST
+   * - ``cp_load_beat_in_trap``
+     - 1
+     - a load beat of a context whose trap record is pending
+   * - ``cp_load_write_aged``, ``cp_store_read_aged``
+     - 1
+     - a load write and a store read granted after waiting eight cycles
+   * - ``cp_store_behind_store``
+     - 1
+     - a store reports done while an older store is still the oldest entry
+   * - ``cp_reset_load_packet``, ``cp_reset_store_packet``
+     - 1
+     - reset asserted between the two beats of a load, and between the two beats of a store packet
+   * - ``cp_apb_write_id``, ``cp_apb_read_id``, ``cp_apb_write_status``, ``cp_apb_read_status``
+     - 1
+     - each block register written and read
+   * - ``cp_apb_write_ctx``, ``cp_apb_read_ctx``
+     - 44
+     - each context register of each context written and read
+   * - ``cp_apb_error_write``, ``cp_apb_error_read``
+     - 1
+     - a write and a read that complete with PSLVERR
+   * - ``cp_apb_first_cycle``
+     - 1
+     - an APB transfer completing in the first cycle after reset
+   * - ``cp_flags_clear_merge``
+     - 1
+     - a W1C of FLAGS clearing a flag that a retire of the same context merges in that cycle
+   * - ``cp_ctrl_write_issue``
+     - 1
+     - a CTRL write completing in the cycle its context writes an op
+   * - ``cp_error_clear_new``
+     - 1
+     - a W1C of ERROR in the cycle a new error of the same context is raised

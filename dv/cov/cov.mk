@@ -1,0 +1,5 @@
+# line, branch and cover-point coverage of the top-level test list
+.PHONY: coverage
+
+coverage:
+	python3 dv/cov/coverage.py
