@@ -178,11 +178,23 @@ The trap record appears at most 20 cycles after the trapping entry becomes the o
 Arbitration and isolation
 -------------------------
 
-The FMA is granted per op by deficit-weighted round robin. A grant lowers the context's credit by the op's slot cost (two for FMAW, two per FMA.VV group) and needs only positive credit, so credit can go briefly negative. When no context with a ready op has positive credit, every context gains its weight. At that replenish a context with no ready op keeps at most one quantum, so a stalled or idle context cannot bank credit, and a context that becomes active starts with one quantum. Credits saturate. Weights are 4-bit and a written 0 is stored as 1. A weight change takes effect at the next replenish. Among the contexts allowed a grant, the op that has been ready longest goes first, and ties go round robin. An FMA op is ready when the sources of both its groups are ready, so its groups stay consecutive. The convert is granted round robin among ready groups, after the FMA pick, except that a group in the last cycle of its bypass window goes first and group 1 of an op follows its group 0.
+The FMA is granted per op by start-time fair queuing over a system virtual time. Each context has a lead, the amount of virtual time by which its last grant ends after the system virtual time. A grant adds one op's virtual time, 1024 divided by the context's weight and rounded to an integer, to the context's lead. At every grant the system virtual time moves up to the smallest lead among the contexts with a ready op, and every lead falls by that amount, down to zero. A context that has had no ready op for a while returns level with the least-served ready context, so it cannot bank a share, and a context that becomes active starts at lead zero. The credit named in the trap-latency rule is the lead counted in the context's own FMA slots with the sign reversed, two slots per op, so a credit of -2 means that the context is one whole op ahead of the system virtual time.
 
-A flooding context is held back in four places. Rename is round robin, so it waits at most three cycles for another context. The register rule keeps every other context's reserve. The FMA credit limits its share. Its load beats wait in its own part of the landing RAM, so they never block the shared load stream. A trapping context releases its resources in one cycle and touches no other context's state.
+Each context also has an allowance at its reserved rate, which is its weight over the sum of the four weights, of one FMA group per cycle. The allowance gains the context's weight every cycle and loses twice the weight sum per op. It is capped at one op and floored at four ops owed. A context whose allowance is positive is within its rate.
+
+Among the contexts with an eligible op, a context within its rate goes first, then the one with the smaller lead, then the op that has been ready longest, and ties go round robin. An FMA op is ready when the sources of both its groups are ready, so its groups stay consecutive. Weights are 4-bit and a written 0 is stored as 1. A weight change takes effect in the next cycle for the allowance and at the context's next grant for its lead.
+
+A grant is withheld for a cycle, and the slot stays empty, when a context that would go before it turns ready while the granted op would still hold the slot. A context is seen to turn ready in the next cycle when the FMA writes back the last missing source of its head op in this cycle or when rename dispatches an FMA op into its empty queue. It is seen two cycles ahead when that writeback is booked for the next cycle, and this is checked only against an op that holds the slot for more than two cycles. An op that turns ready without notice, on a convert or load write, can still wait for the op in the slot.
+
+A context that traps while it has an FMA op in its queue or in the slot keeps its turns from its flush cycle until its next FMA op is captured, for at most 32 cycles. In that time it is arbitrated as if it had a ready two-slot op. When it wins, the slot stays empty for two cycles and the context's lead and allowance are charged as for an op. The other contexts then find the trapping context's turns where they would have found them without the trap. A context that had no FMA work left when it trapped keeps no turns, so its next op is not delayed past the trap-latency bound.
+
+The convert is granted round robin among ready groups, after the FMA pick, except that a group in the last cycle of its bypass window goes first and group 1 of an op follows its group 0.
+
+A flooding context is held back in four places. Rename is round robin, so it waits at most three cycles for another context. The register rule keeps every other context's reserve. The FMA arbitration limits its share to its weight and puts it behind every context within its rate. Its load beats wait in its own part of the landing RAM, so they never block the shared load stream. A trapping context releases its resources in one cycle and touches no other context's state.
 
 The flooding bound is stated per op. While one context writes ops as fast as the core contract allows, with traps enabled and taken, an op of another context that is at or below its share takes at most 8 cycles longer from the cycle it reaches the head of its issue queue to its retire pulse than the longest such latency of the same stream with the flooding context idle.
+
+A trap moves no commit of a context that stays within its rate, except by an op that already holds the slot when that context's op turns ready without notice. A context above its rate shares the remaining slots with the others by lead, and it sees the trapping context's kept turns as it would have seen its ops. The squashed ops of the trapping context and its empty turns are still lost slots. When all four contexts are backlogged and the trapping context ends its stream first, the others' last ops move later by that lost time. At 4:2:1:1 this is about three ops of the trapping context, up to 10 cycles, which exceeds the isolation target.
 
 Memory path
 -----------

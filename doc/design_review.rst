@@ -25,7 +25,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 3
      - At 4:2:1:1 a weight-1 context's FMAW becomes oldest in an empty reorder buffer while the others are backlogged. Its two groups are granted a round apart and the record comes 25 cycles after the entry became oldest.
      - high
-     - The groups of one op are granted in consecutive cycles, a newly active context starts with one quantum, and an oldest FMA op unselected for eight cycles is granted ahead of credit.
+     - The groups of one op are granted in consecutive cycles, and an FMA op that has been its context's oldest entry for eight cycles without a select is granted ahead of the fair order.
      - Top-level tests ``target_trap_latency`` and ``trap_latency_weight1``; the trap-latency monitor runs in every test.
    * - 4
      - Almost-full rises with three entries free, but a core may write once in the rising cycle and three times after it, and the fourth write is dropped.
@@ -40,7 +40,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 6
      - A context stalled 300 cycles on a load gains its weight at every replenish and then takes about 33 slots from each other context.
      - high
-     - At replenish a context with no ready op keeps at most one quantum, and credits saturate.
+     - The FMA is granted by start-time fair queuing over a system virtual time. A context with no ready op falls back level with the least-served ready context, so it cannot bank a share.
      - Top-level test ``load_stall_300`` (one context's load held 300 cycles at equal weights, every window after the release within the share bound) and ``share_load_stall``.
    * - 7
      - A low-weight context's early load beats block the shared load stream while its LDs wait to rename, and context 0 loses about 4 points of share.
@@ -70,7 +70,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 12
      - At 15:1:1:1 a trap in context 0 moves a weight-1 context's commit by up to 15 cycles, and the squashed work of context 0 delays the others by about 6 cycles.
      - medium
-     - Consecutive group grants remove the credit-state case, and the squashed work is bounded by context 0's groups in flight. The target is measured at equal and 4:2:1:1 weights, and the shift at extreme weights is a stated limitation.
+     - The arbiter keeps no round-robin credit state for a trap to shift, and a trapping context keeps its turns as empty two-slot ops until its next FMA op arrives, for at most 32 cycles. The squashed work is bounded by context 0's groups in flight. The target is measured at equal and 4:2:1:1 weights, and the shift at extreme weights is a stated limitation.
      - Top-level tests ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog`` and ``isolation_15111``.
 
 .. list-table:: Cases from a second reading of the plan
@@ -95,12 +95,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 15
      - At 4:2:1:1 with one bank conflict per op, a weight-1 context's overflowing FMAW becomes oldest and is reported 24 cycles later.
      - high
-     - An FMA op that has been its context's oldest entry for eight cycles without a select is granted ahead of credit and still charged.
+     - An FMA op that has been its context's oldest entry for eight cycles without a select is granted ahead of the fair order and still charged.
      - Top-level test ``target_trap_latency`` with one bank conflict per op and ``trap_latency_weight1``.
    * - 16
      - A lightly loaded context with a dependent chain finishes about 10 cycles earlier when context 0 traps, because small arbitration shifts add up, and the backlogged check only looked for later commits.
      - medium
-     - The isolation tests check movement in both directions.
+     - The isolation tests check movement in both directions. Kept turns of the trapping context and a rate tier ahead of the fair order keep the other contexts' grants where they were.
      - The three trap-isolation tests check movement in both directions.
    * - 17
      - A dropped LD adds two beats to a discard count, so the next two beats, which belong to the oldest accepted LD, are discarded and every accepted LD receives its successor's data.

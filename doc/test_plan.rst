@@ -164,7 +164,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``cov_bank_pressure``
      - 1
-     - a move flood, a load stream and two FMAW streams on shared banks, so that the held-off FMA context's credit saturates
+     - a move flood, a load stream and two FMAW streams on shared banks, so that the held-off FMA context falls far behind in the fair order
      -
 
 Coverage

@@ -136,6 +136,8 @@ module jv_sched (
   wire [CTX_W-1:0] fma_slot_ctx;
   wire [1:0] fma_pipe_valid;
   wire [2*CTX_W-1:0] fma_pipe_ctx;
+  wire [CTX_N-1:0] fma_keep;
+  wire [CTX_N-1:0] fma_empty_grant;
   /* verilator lint_on UNUSEDSIGNAL */
 
   jv_sched_fma u_fma (
@@ -172,7 +174,9 @@ module jv_sched (
       .pipe_valid    (fma_pipe_valid),
       .pipe_ctx      (fma_pipe_ctx),
       .ev_fma_slot   (ev_fma_slot),
-      .ev_fma_lost   (ev_fma_lost)
+      .ev_fma_lost   (ev_fma_lost),
+      .keep_turns    (fma_keep),
+      .empty_grant   (fma_empty_grant)
   );
 
   // fma writeback, dropped in its context's flush cycle

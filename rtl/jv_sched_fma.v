@@ -37,7 +37,9 @@ module jv_sched_fma (
     output wire [                                   1:0] pipe_valid,
     output wire [                       2*`JV_CTX_W-1:0] pipe_ctx,
     output wire [                         `JV_CTX_N-1:0] ev_fma_slot,
-    output wire [                         `JV_CTX_N-1:0] ev_fma_lost
+    output wire [                         `JV_CTX_N-1:0] ev_fma_lost,
+    output wire [                         `JV_CTX_N-1:0] keep_turns,
+    output wire [                         `JV_CTX_N-1:0] empty_grant
 );
 
   localparam CTX_N = `JV_CTX_N;
@@ -218,7 +220,6 @@ module jv_sched_fma (
   wire [CTX_N-1:0] head_valid;
   wire [CTX_N*ENTRY_W-1:0] head_entry;
   wire [CTX_N-1:0] push;
-  wire [CTX_N-1:0] activate;
   wire [CTX_N-1:0] arb_grant;
 
   // slot held by the op whose read cycles are being issued
@@ -265,12 +266,63 @@ module jv_sched_fma (
 
   assign hold_port = (slot_go && stall_reg == STALL_LIMIT) ? slot_ports : {PORT_N{1'b0}};
 
+  // a trapped context keeps its turns, left empty, until its handler's next FMA op is
+  // captured, so that the trap gives no other context a slot it would not have had
+  localparam KEEP_W = 5;
+  localparam [KEEP_W-1:0] KEEP_LIMIT = 5'd31;
+  reg     [ CTX_N-1:0] keep_reg;
+  reg     [ CTX_N-1:0] keep_next;
+  reg     [KEEP_W-1:0] keep_count_reg [0:CTX_N-1];
+  reg     [KEEP_W-1:0] keep_count_next[0:CTX_N-1];
+  reg     [ CTX_N-1:0] keep_start;
+  reg     [ CTX_N-1:0] empty_turn;
+  reg                  empty_hold_reg;
+  integer              kept;
+  integer              kept_entry;
+
+  always @* begin
+    for (kept = 0; kept < CTX_N; kept = kept + 1) begin
+      // only a context that had younger FMA work waiting or issuing keeps its turns
+      keep_start[kept] = flush[kept] &
+                         (head_valid[kept] | (slot_busy_reg & (slot_ctx_reg == kept[CTX_W-1:0])));
+      empty_turn[kept] = keep_start[kept] | (keep_reg[kept] & ~head_valid[kept]);
+
+      keep_next[kept] = keep_reg[kept];
+      keep_count_next[kept] = keep_count_reg[kept];
+      if (flush[kept]) begin
+        keep_next[kept] = keep_start[kept];
+        keep_count_next[kept] = {KEEP_W{1'b0}};
+      end else if (push[kept] || keep_count_reg[kept] == KEEP_LIMIT) begin
+        keep_next[kept] = 1'b0;
+      end else if (keep_reg[kept]) begin
+        keep_count_next[kept] = keep_count_reg[kept] + {{(KEEP_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      keep_reg       <= {CTX_N{1'b0}};
+      empty_hold_reg <= 1'b0;
+      for (kept_entry = 0; kept_entry < CTX_N; kept_entry = kept_entry + 1) begin
+        keep_count_reg[kept_entry] <= {KEEP_W{1'b0}};
+      end
+    end else begin
+      keep_reg       <= keep_next;
+      empty_hold_reg <= |(arb_grant & empty_turn);
+      for (kept_entry = 0; kept_entry < CTX_N; kept_entry = kept_entry + 1) begin
+        keep_count_reg[kept_entry] <= keep_count_next[kept_entry];
+      end
+    end
+  end
+
+  // an empty turn holds the slot for two cycles and issues nothing
+  wire [CTX_N-1:0] op_grant = arb_grant & ~empty_turn;
+
   genvar gctx;
   generate
     for (gctx = 0; gctx < CTX_N; gctx = gctx + 1) begin : g_queue
       assign push[gctx] = disp_fma & (disp_ctx == gctx);
-      assign activate[gctx] = push[gctx] & ~head_valid[gctx] &
-                              ~(slot_busy_reg & (slot_ctx_reg == gctx));
 
       jv_sched_queue #(
           .WIDTH(ENTRY_W),
@@ -281,7 +333,7 @@ module jv_sched_fma (
           .clear     (flush[gctx]),
           .push      (push[gctx]),
           .push_entry(disp_entry),
-          .pop       (arb_grant[gctx]),
+          .pop       (op_grant[gctx]),
           .head_valid(head_valid[gctx]),
           .head_entry(head_entry[gctx*ENTRY_W+:ENTRY_W]),
           .room      (fma_room[gctx]),
@@ -289,6 +341,16 @@ module jv_sched_fma (
       );
     end
   endgenerate
+
+  // writeback reservations, entry k for the cycle k ahead
+  reg     [       RESV_N-1:0] resv_valid_reg;
+  reg     [       RESV_N-1:0] resv_valid_next;
+  reg     [RESV_N*BANK_W-1:0] resv_bank_reg;
+  reg     [RESV_N*BANK_W-1:0] resv_bank_next;
+  reg     [ RESV_N*CTX_W-1:0] resv_ctx_reg;
+  reg     [ RESV_N*CTX_W-1:0] resv_ctx_next;
+  reg     [RESV_N*PREG_W-1:0] resv_pd_reg;
+  reg     [RESV_N*PREG_W-1:0] resv_pd_next;
 
   // head readiness, blocking and first read cycle
   reg     [        CTX_N-1:0] op_ready;
@@ -306,8 +368,15 @@ module jv_sched_fma (
   reg     [       BANK_N-1:0] read_banks;
   reg     [       BANK_N-1:0] write_banks;
   reg     [              3:0] head_plan;
+  reg     [     4*PREG_W-1:0] sources;
+  reg     [              3:0] source_used;
+  reg     [              3:0] source_soon;
+  reg     [              3:0] source_later;
+  reg     [        CTX_N-1:0] op_soon;
+  reg     [        CTX_N-1:0] op_later;
 
   integer                     ctx;
+  integer                     source;
 
   always @* begin
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
@@ -326,6 +395,21 @@ module jv_sched_fma (
           (head_fmaw ? bank_bit(head[E_PC1+:BANK_W]) : {BANK_N{1'b0}});
       write_banks = bank_bit(head[E_PD0+:BANK_W]) |
           (head_fmaw ? bank_bit(head[E_PD1+:BANK_W]) : {BANK_N{1'b0}});
+
+      // ready in one or two cycles, from the writebacks of this and the next cycle and from
+      // a dispatch into an empty queue
+      sources = {head[E_PC1+:PREG_W], head[E_PC0+:PREG_W], head[E_PB+:PREG_W], head[E_PA0+:PREG_W]};
+      source_used = {head_fmaw, 1'b1, ~head_vf, 1'b1};
+      for (source = 0; source < 4; source = source + 1) begin
+        source_soon[source] = ~source_used[source] |
+            (&halves_ready(ready, sources[source*PREG_W+:PREG_W])) |
+            (resv_valid_reg[0] & (resv_pd_reg[0+:PREG_W] == sources[source*PREG_W+:PREG_W]));
+        source_later[source] = source_soon[source] |
+            (resv_valid_reg[1] & (resv_pd_reg[PREG_W+:PREG_W] == sources[source*PREG_W+:PREG_W]));
+      end
+      op_soon[ctx] = ~flush[ctx] & ((head_valid[ctx] & ~op_ready[ctx] & (&source_soon)) |
+                                    (push[ctx] & ~head_valid[ctx]));
+      op_later[ctx] = ~flush[ctx] & head_valid[ctx] & ~op_ready[ctx] & (&source_later);
 
       op_eligible[ctx] = op_ready[ctx] & ~flush[ctx] & ~|(read_banks & block_rd_bank) &
                          ~|(write_banks & block_wr_bank);
@@ -355,82 +439,76 @@ module jv_sched_fma (
     end
   end
 
+
   jv_sched_fma_arb u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
       .csr_weight (csr_weight),
-      .slot_free  (~slot_go),
-      .op_ready   (op_ready),
-      .op_eligible(op_eligible & ~first_claimed),
+      .slot_free  (~slot_go & ~empty_hold_reg),
+      .op_ready   ((op_ready & ~flush) | empty_turn),
+      .op_eligible((op_eligible & ~first_claimed) | empty_turn),
       .op_oldest  (op_oldest),
       .op_slots   (head_slots),
-      .activate   (activate),
+      .op_soon    (op_soon),
+      .op_later   (op_later),
       .grant      (arb_grant)
   );
 
   // read stage and data stage
-  reg                         read_valid_reg;
-  reg     [        CTX_W-1:0] read_ctx_reg;
-  reg     [        ROB_W-1:0] read_rob_reg;
-  reg                         read_group_reg;
-  reg     [       PREG_W-1:0] read_pd_reg;
-  reg     [         RM_W-1:0] read_rm_reg;
-  reg     [       KIND_W-1:0] read_kind_reg;
-  reg     [     SCALAR_W-1:0] read_scalar_reg;
-  reg     [       BANK_W-1:0] read_bank_a_reg;
-  reg     [       BANK_W-1:0] read_bank_b_reg;
-  reg     [       BANK_W-1:0] read_bank_c_reg;
-  reg     [              2:0] read_arrive_reg;
-  reg                         read_last_reg;
+  reg                    read_valid_reg;
+  reg     [   CTX_W-1:0] read_ctx_reg;
+  reg     [   ROB_W-1:0] read_rob_reg;
+  reg                    read_group_reg;
+  reg     [  PREG_W-1:0] read_pd_reg;
+  reg     [    RM_W-1:0] read_rm_reg;
+  reg     [  KIND_W-1:0] read_kind_reg;
+  reg     [SCALAR_W-1:0] read_scalar_reg;
+  reg     [  BANK_W-1:0] read_bank_a_reg;
+  reg     [  BANK_W-1:0] read_bank_b_reg;
+  reg     [  BANK_W-1:0] read_bank_c_reg;
+  reg     [         2:0] read_arrive_reg;
+  reg                    read_last_reg;
 
-  reg                         data_valid_reg;
-  reg     [        CTX_W-1:0] data_ctx_reg;
-  reg     [        ROB_W-1:0] data_rob_reg;
-  reg                         data_group_reg;
-  reg     [       PREG_W-1:0] data_pd_reg;
-  reg     [         RM_W-1:0] data_rm_reg;
-  reg     [       KIND_W-1:0] data_kind_reg;
-  reg     [     SCALAR_W-1:0] data_scalar_reg;
-  reg     [       BANK_W-1:0] data_bank_a_reg;
-  reg     [       BANK_W-1:0] data_bank_b_reg;
-  reg     [       BANK_W-1:0] data_bank_c_reg;
-  reg     [              2:0] data_arrive_reg;
-  reg                         data_last_reg;
-
-  // writeback reservations, entry k for the cycle k ahead
-  reg     [       RESV_N-1:0] resv_valid_reg;
-  reg     [       RESV_N-1:0] resv_valid_next;
-  reg     [RESV_N*BANK_W-1:0] resv_bank_reg;
-  reg     [RESV_N*BANK_W-1:0] resv_bank_next;
-  reg     [ RESV_N*CTX_W-1:0] resv_ctx_reg;
-  reg     [ RESV_N*CTX_W-1:0] resv_ctx_next;
+  reg                    data_valid_reg;
+  reg     [   CTX_W-1:0] data_ctx_reg;
+  reg     [   ROB_W-1:0] data_rob_reg;
+  reg                    data_group_reg;
+  reg     [  PREG_W-1:0] data_pd_reg;
+  reg     [    RM_W-1:0] data_rm_reg;
+  reg     [  KIND_W-1:0] data_kind_reg;
+  reg     [SCALAR_W-1:0] data_scalar_reg;
+  reg     [  BANK_W-1:0] data_bank_a_reg;
+  reg     [  BANK_W-1:0] data_bank_b_reg;
+  reg     [  BANK_W-1:0] data_bank_c_reg;
+  reg     [         2:0] data_arrive_reg;
+  reg                    data_last_reg;
 
   // issue of one read cycle
-  reg     [      ENTRY_W-1:0] grant_entry;
-  reg     [        CTX_W-1:0] grant_ctx;
-  reg     [       PORT_N-1:0] grant_ports;
-  reg     [      ENTRY_W-1:0] cur;
-  reg     [        CTX_W-1:0] cur_ctx;
-  reg                         cur_group;
-  reg     [      PHASE_W-1:0] cur_phase;
-  reg     [       KIND_W-1:0] cur_kind;
-  reg                         cur_fmaw;
-  reg     [       PREG_W-1:0] cur_pc;
-  reg     [       PREG_W-1:0] cur_pd;
-  reg     [              3:0] cur_plan;
-  reg     [       PORT_N-1:0] ports_a;
-  reg     [       PORT_N-1:0] ports_b;
-  reg     [       PORT_N-1:0] ports_c;
-  integer                     port;
-  integer                     offset;
-  integer                     owner;
+  reg     [ ENTRY_W-1:0] grant_entry;
+  reg     [   CTX_W-1:0] grant_ctx;
+  reg     [  PORT_N-1:0] grant_ports;
+  reg     [ ENTRY_W-1:0] cur;
+  reg     [   CTX_W-1:0] cur_ctx;
+  reg                    cur_group;
+  reg     [ PHASE_W-1:0] cur_phase;
+  reg     [  KIND_W-1:0] cur_kind;
+  reg                    cur_fmaw;
+  reg     [  PREG_W-1:0] cur_pc;
+  reg     [  PREG_W-1:0] cur_pd;
+  reg     [         3:0] cur_plan;
+  reg     [  PORT_N-1:0] ports_a;
+  reg     [  PORT_N-1:0] ports_b;
+  reg     [  PORT_N-1:0] ports_c;
+  integer                port;
+  integer                offset;
+  integer                owner;
 
   // counter events leave through registers
-  reg     [        CTX_N-1:0] slot_event;
-  reg     [        CTX_N-1:0] lost_event;
-  reg     [        CTX_N-1:0] slot_event_reg;
-  reg     [        CTX_N-1:0] lost_event_reg;
+  reg     [   CTX_N-1:0] slot_event;
+  reg     [   CTX_N-1:0] lost_event;
+  reg     [   CTX_N-1:0] slot_event_reg;
+  reg     [   CTX_N-1:0] lost_event_reg;
 
   always @* begin
 
@@ -438,14 +516,14 @@ module jv_sched_fma (
     grant_ctx   = {CTX_W{1'b0}};
     grant_ports = {PORT_N{1'b0}};
     for (owner = 0; owner < CTX_N; owner = owner + 1) begin
-      if (arb_grant[owner]) begin
+      if (op_grant[owner]) begin
         grant_entry = grant_entry | head_entry[owner*ENTRY_W+:ENTRY_W];
         grant_ctx   = grant_ctx | owner[CTX_W-1:0];
         grant_ports = grant_ports | first_ports[owner*PORT_N+:PORT_N];
       end
     end
 
-    issue = (slot_go & slot_clear) | (|arb_grant);
+    issue = (slot_go & slot_clear) | (|op_grant);
     cur = slot_go ? slot_entry_reg : grant_entry;
     cur_ctx = slot_go ? slot_ctx_reg : grant_ctx;
     cur_group = slot_go & slot_group_reg;
@@ -507,10 +585,12 @@ module jv_sched_fma (
                                 ~flush[resv_ctx_reg[(offset+1)*CTX_W+:CTX_W]];
       resv_bank_next[offset*BANK_W+:BANK_W] = resv_bank_reg[(offset+1)*BANK_W+:BANK_W];
       resv_ctx_next[offset*CTX_W+:CTX_W] = resv_ctx_reg[(offset+1)*CTX_W+:CTX_W];
+      resv_pd_next[offset*PREG_W+:PREG_W] = resv_pd_reg[(offset+1)*PREG_W+:PREG_W];
     end
     resv_valid_next[RESV_N-1] = issue & cur_plan[PLAN_LAST];
     resv_bank_next[(RESV_N-1)*BANK_W+:BANK_W] = cur_pd[BANK_W-1:0];
     resv_ctx_next[(RESV_N-1)*CTX_W+:CTX_W] = cur_ctx;
+    resv_pd_next[(RESV_N-1)*PREG_W+:PREG_W] = cur_pd;
 
     // counter events
     for (owner = 0; owner < CTX_N; owner = owner + 1) begin
@@ -557,6 +637,7 @@ module jv_sched_fma (
     if (issue) begin
       slot_entry_reg <= cur;
     end
+    resv_pd_reg     <= resv_pd_next;
 
     read_rob_reg    <= cur[E_ROB+:ROB_W];
     read_group_reg  <= cur_group;
@@ -611,7 +692,9 @@ module jv_sched_fma (
   assign resv_valid   = resv_valid_reg;
   assign resv_bank    = resv_bank_reg;
   assign resv_ctx     = resv_ctx_reg;
-  assign grant        = arb_grant;
+  assign grant        = op_grant;
+  assign keep_turns   = keep_reg;
+  assign empty_grant  = arb_grant & empty_turn;
   assign slot_busy    = slot_busy_reg;
   assign slot_ctx     = slot_ctx_reg;
   assign pipe_valid   = {data_valid_reg, read_valid_reg};

@@ -10,61 +10,96 @@ module jv_sched_fma_arb (
     input  wire [             `JV_CTX_N-1:0] op_eligible,
     input  wire [             `JV_CTX_N-1:0] op_oldest,
     input  wire [           3*`JV_CTX_N-1:0] op_slots,
-    input  wire [             `JV_CTX_N-1:0] activate,
+    input  wire [             `JV_CTX_N-1:0] op_soon,
+    input  wire [             `JV_CTX_N-1:0] op_later,
     output reg  [             `JV_CTX_N-1:0] grant
 );
 
   localparam CTX_N = `JV_CTX_N;
   localparam CTX_W = `JV_CTX_W;
   localparam WEIGHT_W = `JV_WEIGHT_W;
-  localparam CREDIT_W = 7;
-  localparam SUM_W = CREDIT_W + 1;
-  localparam signed [SUM_W-1:0] CREDIT_MAX = 63;
-  localparam signed [SUM_W-1:0] CREDIT_MIN = -64;
-  localparam signed [SUM_W-1:0] OP_COST = 2;
-  localparam WAIT_W = 4;
   localparam SLOTS_W = 3;
+  localparam LEAD_W = 12;
+  localparam ALLOW_W = 11;
+  localparam PRICE_W = WEIGHT_W + 3;
+  localparam WAIT_W = 4;
   localparam [WAIT_W-1:0] URGENT_WAIT = 8;
+  localparam [SLOTS_W-1:0] TURN_SLOTS = 2;
 
-  reg signed [   CREDIT_W-1:0] credit_reg     [0:CTX_N-1];
-  reg signed [   CREDIT_W-1:0] credit_next    [0:CTX_N-1];
-  reg        [     WAIT_W-1:0] wait_reg       [0:CTX_N-1];
-  reg        [     WAIT_W-1:0] wait_next      [0:CTX_N-1];
-  reg        [      CTX_W-1:0] pointer_reg;
-  reg        [      CTX_W-1:0] pointer_next;
+  // virtual time of one op, 1024 over the weight
+  function automatic [LEAD_W-1:0] op_step;
+    input [WEIGHT_W-1:0] weight;
+    begin
+      case (weight)
+        4'd2: op_step = 12'd512;
+        4'd3: op_step = 12'd341;
+        4'd4: op_step = 12'd256;
+        4'd5: op_step = 12'd205;
+        4'd6: op_step = 12'd171;
+        4'd7: op_step = 12'd146;
+        4'd8: op_step = 12'd128;
+        4'd9: op_step = 12'd114;
+        4'd10: op_step = 12'd102;
+        4'd11: op_step = 12'd93;
+        4'd12: op_step = 12'd85;
+        4'd13: op_step = 12'd79;
+        4'd14: op_step = 12'd73;
+        4'd15: op_step = 12'd68;
+        default: op_step = 12'd1024;
+      endcase
+    end
+  endfunction
 
-  reg signed [      SUM_W-1:0] weight         [0:CTX_N-1];
-  reg signed [      SUM_W-1:0] credit_wide    [0:CTX_N-1];
-  reg signed [      SUM_W-1:0] one_quantum    [0:CTX_N-1];
-  reg signed [      SUM_W-1:0] two_quanta     [0:CTX_N-1];
-  reg signed [      SUM_W-1:0] gained         [0:CTX_N-1];
-  reg signed [      SUM_W-1:0] charged        [0:CTX_N-1];
-  reg        [      CTX_N-1:0] positive;
-  reg        [      CTX_N-1:0] positive_one;
-  reg        [      CTX_N-1:0] positive_two;
-  reg        [      CTX_N-1:0] positive_now;
-  reg        [      CTX_N-1:0] candidate;
-  reg        [      CTX_N-1:0] urgent_now;
-  reg                          double_quantum;
-  reg                          replenish_now;
+  // lead of each context's finish time over the system virtual time
+  reg        [ LEAD_W-1:0] lead_reg     [0:CTX_N-1];
+  reg        [ LEAD_W-1:0] lead_next    [0:CTX_N-1];
+  reg        [ LEAD_W-1:0] step         [0:CTX_N-1];
 
-  integer                      ctx;
-  integer                      other;
-  reg        [    SLOTS_W-1:0] lead;
-  integer                      step;
-  integer                      update;
-  integer                      entry;
+  // allowance at the reserved rate, which a context earns at its weight every cycle and pays
+  // at two weight sums per op
+  reg signed [ALLOW_W-1:0] allow_reg    [0:CTX_N-1];
+  reg signed [ALLOW_W-1:0] allow_next   [0:CTX_N-1];
+  reg signed [ALLOW_W-1:0] earned       [0:CTX_N-1];
+  reg signed [ALLOW_W-1:0] op_price;
+  reg signed [ALLOW_W-1:0] allow_floor;
+  reg        [PRICE_W-1:0] weight_sum;
+  reg        [  CTX_N-1:0] in_rate;
+
+  reg        [ WAIT_W-1:0] wait_reg     [0:CTX_N-1];
+  reg        [ WAIT_W-1:0] wait_next    [0:CTX_N-1];
+  reg        [  CTX_W-1:0] pointer_reg;
+  reg        [  CTX_W-1:0] pointer_next;
+
+  integer                  weighed;
+
+  always @* begin
+    weight_sum = {PRICE_W{1'b0}};
+    for (weighed = 0; weighed < CTX_N; weighed = weighed + 1) begin
+      step[weighed] = op_step(csr_weight[weighed*WEIGHT_W+:WEIGHT_W]);
+      earned[weighed] =
+          $signed({{(ALLOW_W - WEIGHT_W) {1'b0}}, csr_weight[weighed*WEIGHT_W+:WEIGHT_W]});
+      weight_sum = weight_sum + {{(PRICE_W - WEIGHT_W) {1'b0}}, csr_weight[weighed*WEIGHT_W+:WEIGHT_W]};
+      in_rate[weighed] = allow_reg[weighed] > 0;
+    end
+    op_price    = $signed({{(ALLOW_W - PRICE_W - 1) {1'b0}}, weight_sum, 1'b0});
+    allow_floor = -(op_price <<< 2);
+  end
 
   // order of the contexts with a ready op: a context keeps its place while its op stays ready,
   // a newly ready op goes behind the others, and ops that become ready together go in
   // round-robin order from the pointer
-  reg        [      CTX_N-1:0] waiting_reg;
-  reg        [CTX_N*CTX_N-1:0] ahead_reg;
-  reg        [CTX_N*CTX_N-1:0] ahead;
-  reg        [      CTX_W-1:0] rank_first;
-  reg        [      CTX_W-1:0] rank_second;
-  integer                      first;
-  integer                      second;
+  reg     [      CTX_N-1:0] waiting_reg;
+  reg     [CTX_N*CTX_N-1:0] ahead_reg;
+  reg     [CTX_N*CTX_N-1:0] ahead;
+  reg     [      CTX_W-1:0] rank_first;
+  reg     [      CTX_W-1:0] rank_second;
+
+  // priority: a context within its rate first, then the one further behind in virtual time,
+  // then the ready order
+  reg     [CTX_N*CTX_N-1:0] behind;
+  reg     [CTX_N*CTX_N-1:0] precedes;
+  integer                   first;
+  integer                   second;
 
   always @* begin
     for (first = 0; first < CTX_N; first = first + 1) begin
@@ -78,85 +113,107 @@ module jv_sched_fma_arb (
         end else begin
           ahead[first*CTX_N+second] = rank_first < rank_second;
         end
+
+        behind[first*CTX_N+second] = (in_rate[first] & ~in_rate[second]) |
+                                  ((in_rate[first] == in_rate[second]) &
+                                   (lead_reg[first] < lead_reg[second]));
+        precedes[first*CTX_N+second] = behind[first*CTX_N+second] |
+                                    ((in_rate[first] == in_rate[second]) &
+                                     (lead_reg[first] == lead_reg[second]) &
+                                     ahead[first*CTX_N+second]);
       end
     end
   end
 
-  // credit after zero, one or two replenish steps
-  always @* begin
-    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
-      weight[ctx] = $signed({{(SUM_W - WEIGHT_W) {1'b0}}, csr_weight[ctx*WEIGHT_W+:WEIGHT_W]});
-      credit_wide[ctx] = {credit_reg[ctx][CREDIT_W-1], credit_reg[ctx]};
-      one_quantum[ctx] = credit_wide[ctx] + weight[ctx];
-      two_quanta[ctx] = one_quantum[ctx] + weight[ctx];
-      positive[ctx] = credit_wide[ctx] > 0;
-      positive_one[ctx] = one_quantum[ctx] > 0;
-      positive_two[ctx] = two_quanta[ctx] > 0;
-    end
+  reg     [  CTX_N-1:0] urgent_now;
+  reg     [  CTX_N-1:0] withheld;
+  reg     [  CTX_N-1:0] candidate;
+  reg     [  CTX_N-1:0] lowest;
+  reg     [ LEAD_W-1:0] advance;
+  reg     [SLOTS_W-1:0] overrun;
+  integer               ctx;
+  integer               other;
 
+  always @* begin
     // an op turns urgent early enough that no op granted before it can hold the slot past
-    // the wait limit
+    // the wait limit; a context already a whole op ahead waits for the others instead
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
-      lead = 3'd0;
+      overrun = {SLOTS_W{1'b0}};
       for (other = 0; other < CTX_N; other = other + 1) begin
-        if (other != ctx && op_slots[other*SLOTS_W+:SLOTS_W] - 3'd2 > lead) begin
-          lead = op_slots[other*SLOTS_W+:SLOTS_W] - 3'd2;
+        if (other != ctx && op_slots[other*SLOTS_W+:SLOTS_W] - TURN_SLOTS > overrun) begin
+          overrun = op_slots[other*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
         end
       end
-      // an urgent grant overdraws the credit once; a context already overdrawn waits for its
-      // replenish, so urgency cannot lift a flooding context above its share
-      urgent_now[ctx] = op_eligible[ctx] & (credit_wide[ctx] > -OP_COST) &
-                        ({1'b0, wait_reg[ctx]} + {2'b00, lead} >= {1'b0, URGENT_WAIT});
+      urgent_now[ctx] = op_eligible[ctx] & (lead_reg[ctx] < step[ctx]) &
+                        ({1'b0, wait_reg[ctx]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT});
     end
 
-    // replenish when no eligible context holds positive credit; a second step is
-    // taken in the same cycle when one step still leaves every eligible context at zero
-    replenish_now  = slot_free & (|op_eligible) & ~|(op_eligible & positive);
-    double_quantum = replenish_now & ~|(op_eligible & positive_one);
-
-    if (!replenish_now) begin
-      positive_now = positive;
-    end else if (double_quantum) begin
-      positive_now = positive_two;
-    end else begin
-      positive_now = positive_one;
+    // a grant waits when an op that goes before it turns ready while it would hold the slot
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      withheld[ctx] = 1'b0;
+      for (other = 0; other < CTX_N; other = other + 1) begin
+        if (other != ctx && behind[other*CTX_N+ctx] &&
+            (op_soon[other] || (op_later[other] && op_slots[ctx*SLOTS_W+:SLOTS_W] > TURN_SLOTS))) begin
+          withheld[ctx] = 1'b1;
+        end
+      end
     end
 
-    candidate = |urgent_now ? urgent_now : (op_eligible & positive_now);
+    candidate = |urgent_now ? urgent_now : (op_eligible & ~withheld);
 
-    // the candidate whose op has been ready longest wins
     grant = {CTX_N{1'b0}};
     pointer_next = pointer_reg;
-    for (step = 0; step < CTX_N; step = step + 1) begin
-      grant[step] = slot_free & candidate[step] &
-                    ~|(candidate & ~ahead[step*CTX_N+:CTX_N] & ~(1 << step));
-      if (grant[step]) begin
-        pointer_next = step[CTX_W-1:0] + {{(CTX_W - 1) {1'b0}}, 1'b1};
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      grant[ctx] = slot_free & candidate[ctx] &
+                   ~|(candidate & ~precedes[ctx*CTX_N+:CTX_N] & ~(1 << ctx));
+      if (grant[ctx]) begin
+        pointer_next = ctx[CTX_W-1:0] + {{(CTX_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+
+    // at a grant the system virtual time moves up to the earliest start among ready contexts
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      lowest[ctx] = op_ready[ctx];
+      for (other = 0; other < CTX_N; other = other + 1) begin
+        if (op_ready[other] && lead_reg[other] < lead_reg[ctx]) begin
+          lowest[ctx] = 1'b0;
+        end
+      end
+    end
+    advance = {LEAD_W{1'b0}};
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (lowest[ctx] && |grant) begin
+        advance = lead_reg[ctx];
       end
     end
   end
 
-  // credit update
+  // lead, allowance and wait updates
+  reg [LEAD_W-1:0] lowered;
+  reg [LEAD_W:0] raised;
+  reg signed [ALLOW_W-1:0] allow_sum;
+  integer update;
+
   always @* begin
     for (update = 0; update < CTX_N; update = update + 1) begin
-      gained[update] = double_quantum ? two_quanta[update] : one_quantum[update];
-      if (!replenish_now) begin
-        gained[update] = credit_wide[update];
-      end else if (!op_ready[update] && gained[update] > weight[update]) begin
-        gained[update] = weight[update];
-      end else if (gained[update] > CREDIT_MAX) begin
-        gained[update] = CREDIT_MAX;
-      end
-
-      charged[update] = grant[update] ? gained[update] - OP_COST : gained[update];
-      if (charged[update] < CREDIT_MIN) begin
-        charged[update] = CREDIT_MIN;
-      end
-
-      if (activate[update]) begin
-        credit_next[update] = weight[update][CREDIT_W-1:0];
+      lowered = lead_reg[update] > advance ? lead_reg[update] - advance : {LEAD_W{1'b0}};
+      raised  = {1'b0, lowered} + {1'b0, step[update]};
+      if (!grant[update]) begin
+        lead_next[update] = lowered;
+      end else if (raised[LEAD_W]) begin
+        lead_next[update] = {LEAD_W{1'b1}};
       end else begin
-        credit_next[update] = charged[update][CREDIT_W-1:0];
+        lead_next[update] = raised[LEAD_W-1:0];
+      end
+
+      // allowance between four ops owed and one op in hand
+      allow_sum = allow_reg[update] + earned[update] - (grant[update] ? op_price : {ALLOW_W{1'b0}});
+      if (allow_sum > op_price) begin
+        allow_next[update] = op_price;
+      end else if (allow_sum < allow_floor) begin
+        allow_next[update] = allow_floor;
+      end else begin
+        allow_next[update] = allow_sum;
       end
 
       // cycles spent oldest and unselected
@@ -170,19 +227,23 @@ module jv_sched_fma_arb (
     end
   end
 
+  integer entry;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (entry = 0; entry < CTX_N; entry = entry + 1) begin
-        credit_reg[entry] <= {CREDIT_W{1'b0}};
-        wait_reg[entry]   <= {WAIT_W{1'b0}};
+        lead_reg[entry]  <= {LEAD_W{1'b0}};
+        allow_reg[entry] <= {ALLOW_W{1'b0}};
+        wait_reg[entry]  <= {WAIT_W{1'b0}};
       end
       pointer_reg <= {CTX_W{1'b0}};
       waiting_reg <= {CTX_N{1'b0}};
       ahead_reg   <= {(CTX_N * CTX_N) {1'b0}};
     end else begin
       for (entry = 0; entry < CTX_N; entry = entry + 1) begin
-        credit_reg[entry] <= credit_next[entry];
-        wait_reg[entry]   <= wait_next[entry];
+        lead_reg[entry]  <= lead_next[entry];
+        allow_reg[entry] <= allow_next[entry];
+        wait_reg[entry]  <= wait_next[entry];
       end
       pointer_reg <= pointer_next;
       waiting_reg <= op_ready & ~grant & ~flush;

@@ -55,7 +55,9 @@ module jv_sched_chk (
     input wire [                        `JV_PORT_N-1:0] drain,
     input wire [                        `JV_PORT_N-1:0] fma_write,
     input wire [                        `JV_PORT_N-1:0] cvt_write,
-    input wire [                        `JV_PORT_N-1:0] load_write
+    input wire [                        `JV_PORT_N-1:0] load_write,
+    input wire [                         `JV_CTX_N-1:0] fma_keep,
+    input wire [                         `JV_CTX_N-1:0] fma_empty_grant
 );
 
   localparam CTX_N = `JV_CTX_N;
@@ -65,6 +67,7 @@ module jv_sched_chk (
   localparam BANK_W = `JV_BANK_W;
   localparam CNT_W = $clog2(`JV_UQ_DEPTH) + 1;
   localparam AGED_BOUND = 16;
+  localparam KEEP_BOUND = 32;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -107,6 +110,12 @@ module jv_sched_chk (
   a_capture_of_written :
   assert property (disable iff (!rst_n)
     disp_valid && disp_opc != `JV_UOPC_ST |-> (write_mask[{disp_bus[`JV_DISP_PD0], 1'b0}+:2]) == '0);
+
+  // empty turns: one grant per slot, nothing issued, the slot held one more cycle
+  a_one_turn :
+  assert property (disable iff (!rst_n) $onehot0(fma_grant | fma_empty_grant));
+  a_empty_turn_quiet :
+  assert property (disable iff (!rst_n) fma_empty_grant != '0 |=> fma_grant == '0 && !fma_slot_busy);
 
   // writeback slots: the unit's output lands exactly in its reserved slot
   a_resv_origin :
@@ -227,6 +236,21 @@ module jv_sched_chk (
         !(fma_in_valid && fma_in_tag[`JV_XTAG_CTX] == ctx) &&
         !(cvt_in_valid && cvt_in_tag[`JV_XTAG_CTX] == ctx) &&
         !fma_grant[ctx] && !cvt_grant[ctx]);
+      // a context keeps its turns only after its own trap, and only for a bounded time
+      int kept_cycles;
+      always_ff @(posedge clk) begin
+        kept_cycles <= (!rst_n || !fma_keep[ctx]) ? 0 : kept_cycles + 1;
+      end
+
+      a_keep_after_flush :
+      assert property (disable iff (!rst_n) $rose(fma_keep[ctx]) |-> $past(flush[ctx]));
+      a_keep_bounded :
+      assert property (disable iff (!rst_n) fma_keep[ctx] |-> kept_cycles < KEEP_BOUND);
+      a_empty_turn_kept :
+      assert property (disable iff (!rst_n) fma_empty_grant[ctx] |-> fma_keep[ctx] || flush[ctx]);
+      a_empty_turn_no_op :
+      assert property (disable iff (!rst_n) fma_empty_grant[ctx] |-> !(fma_keep[ctx] && fma_queue_count[ctx*CNT_W+:CNT_W] != '0));
+
       a_flush_empty :
       assert property (disable iff (!rst_n) flush[ctx] |=>
         fma_count == '0 && cvt_count == '0 && !held && !in_flight && !cvt_pending[ctx]);
