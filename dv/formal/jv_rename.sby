@@ -1,0 +1,35 @@
+[tasks]
+own
+counters
+hold
+reach
+
+[options]
+own: mode bmc
+own: depth 7
+counters: mode bmc
+counters: depth 6
+hold: mode prove
+hold: depth 3
+reach: mode cover
+reach: depth 6
+
+[engines]
+own: smtbmc bitwuzla
+counters: smtbmc yices
+hold: smtbmc yices
+reach: smtbmc yices
+
+[script]
+own: read_slang -I. -DPARTITION jv_rename_free.v jv_rename_rob.v jv_rename.v jv_rename_formal.sv --top jv_rename_formal
+counters: read_slang -I. -DCOUNTERS jv_rename_free.v jv_rename_rob.v jv_rename.v jv_rename_formal.sv --top jv_rename_formal
+hold: read_slang -I. -DHOLD jv_rename_free.v jv_rename_rob.v jv_rename.v jv_rename_formal.sv --top jv_rename_formal
+reach: read_slang -I. jv_rename_free.v jv_rename_rob.v jv_rename.v jv_rename_formal.sv --top jv_rename_formal
+prep -top jv_rename_formal
+
+[files]
+../../rtl/jv_defs.vh
+../../rtl/jv_rename_free.v
+../../rtl/jv_rename_rob.v
+../../rtl/jv_rename.v
+jv_rename_formal.sv
