@@ -228,7 +228,7 @@ Stores:
 Reset
 -----
 
-While ``rst_n`` is low, ``issue_afull`` is high, ``s_axis_load_tready`` and ``m_axis_store_tvalid`` are low, trap and retire outputs are low and ``s_apb_pready`` is low, so no transfer completes. The cores and the load-store unit are reset with the block. A beat owed for an LD written before reset is never sent after it, and a store packet cut by reset is not resumed. In the first cycle after ``rst_n`` rises every port accepts a transfer. Every control register is reset. The register file is not, so a register read before any write returns an undefined value.
+While ``rst_n`` is low, ``issue_afull`` is high, ``s_axis_load_tready`` and ``m_axis_store_tvalid`` are low, every trap and retire output (fields included, from the second reset cycle) is zero and ``s_apb_pready`` is low, so no transfer completes. The cores and the load-store unit are reset with the block. A beat owed for an LD written before reset is never sent after it, and a store packet cut by reset is not resumed. In the first cycle after ``rst_n`` rises every port accepts a transfer. Every control register is reset. The register file is not, so a register read before any write returns an undefined value.
 
 APB registers
 -------------

@@ -12,6 +12,8 @@ module jv_top_mon (
     input wire [ `JV_CTX_N*`JV_FLAG_W-1:0] trap_flags,
     input wire [            `JV_CTX_N-1:0] trap_ack,
     input wire [            `JV_CTX_N-1:0] retire_valid,
+    input wire [  `JV_CTX_N*`JV_TAG_W-1:0] retire_tag,
+    input wire [ `JV_CTX_N*`JV_FLAG_W-1:0] retire_flags,
     input wire                             s_axis_load_tready,
     input wire                             m_axis_store_tvalid,
     input wire                             m_axis_store_tready,
@@ -179,7 +181,8 @@ module jv_top_mon (
 
   reset_outputs_quiet :
   assert property (@(posedge clk) !rst_n && !rst_n_prev_reg |->
-      &issue_afull && !(|trap_valid) && !(|retire_valid) && !m_axis_store_tvalid)
+      &issue_afull && !(|trap_valid) && !(|retire_valid) && !m_axis_store_tvalid &&
+      !(|{trap_cause, trap_tag, trap_element, trap_flags, retire_tag, retire_flags}))
   else jv_mon_fail("reset_outputs_quiet", 0);
 
   first_cycle_accepts :
@@ -297,6 +300,8 @@ bind jv_top jv_top_mon u_top_mon (
     .trap_flags         (trap_flags),
     .trap_ack           (trap_ack),
     .retire_valid       (retire_valid),
+    .retire_tag         (retire_tag),
+    .retire_flags       (retire_flags),
     .s_axis_load_tready (s_axis_load_tready),
     .m_axis_store_tvalid(m_axis_store_tvalid),
     .m_axis_store_tready(m_axis_store_tready),

@@ -231,8 +231,8 @@ int main(int argc, char** argv) {
       if (group.ovf) check(top->out_ovf_lane == group.ovf_lane, "ovf lane", cycle, detail.str());
     }
 
-    // an idle output carries no flags
-    if (!due) {
+    // an idle output carries no flags, once the first reset edge has set the output registers
+    if (!due && cycle > 0) {
       check(top->out_flags == 0 && top->out_ovf == 0 && top->out_ovf_lane == 0, "idle flags",
             cycle, "");
     }
