@@ -9,7 +9,7 @@ proc jv_setting {name default} {
 set clock_period [jv_setting CLOCK_PERIOD 2500]
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# operands reach the block late from the register-file macros and crossbar
+# the cores, the load-store unit and the apb bridge take about a third of the cycle
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock clk -max [jv_setting INPUT_DELAY_MAX 900] $data_inputs
 set_input_delay -clock clk -min [jv_setting INPUT_DELAY_MIN 50] $data_inputs

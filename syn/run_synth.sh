@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Synthesizes one top module to ASAP7 slow-corner cells and times it.
+# Synthesizes one top module to ASAP7 slow-corner cells and times it. For jv_top
+# it also checks the netlist out of reset in Icarus.
 # usage: syn/run_synth.sh [top]   environment: TOP, RTL_F (file list), OUT (folder),
 # CLOCK_PERIOD and the port delays read by syn/jv.sdc
 set -euo pipefail
@@ -21,7 +22,8 @@ for lib in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120
 done
 cp "$LIB_DIR/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$OUT/lib/SEQ_RVT_SS_nldm_220123.lib"
 
-rm -f "$OUT/$TOP.v" "$OUT/stat.txt" "$OUT/setup.rpt" "$OUT/hold.rpt" "$OUT/summary.txt"
+reports=(stat.txt setup.rpt hold.rpt summary.txt)
+rm -f "$OUT/$TOP.v" "${reports[@]/#/$OUT/}" "$OUT/reset_sim.log"
 yosys -q -l "$OUT/synth.log" -c syn/synth.tcl
 sta -no_init -no_splash -exit syn/sta.tcl > "$OUT/sta.log" 2>&1 || {
   tail -n 20 "$OUT/sta.log"; exit 1; }
@@ -35,12 +37,29 @@ if grep -E '^(Warning|ERROR)' "$OUT/synth.log"; then
   echo "yosys reported problems, see $OUT/synth.log"
   exit 1
 fi
-for report in stat.txt setup.rpt hold.rpt summary.txt; do
+for report in "${reports[@]}"; do
   [ -s "$OUT/$report" ] || { echo "missing report $OUT/$report"; exit 1; }
 done
 
-cells=$(awk '/cells$/ {n = $1} END {print n}' "$OUT/stat.txt")
+cells=$(awk '/ cells$/ {n = $1} END {print n}' "$OUT/stat.txt")
+macros=$(awk '/fakeregfile_64x64$/ {n = $1} END {print n + 0}' "$OUT/stat.txt")
 [ -n "$cells" ] || { echo "no cell count in $OUT/stat.txt"; exit 1; }
-echo "$TOP: $cells cells, $(cat "$OUT/summary.txt")"
-grep -q 'setup slack -' "$OUT/summary.txt" && { echo "$TOP: setup violated"; exit 1; }
-exit 0
+echo "$TOP: $cells cells ($macros macros), $(cat "$OUT/summary.txt")"
+
+# a unit alone sees the block's port delays on its internal ports, so its
+# slack is reported but only the block fails on it
+if [ "$TOP" != jv_top ]; then
+  exit 0
+fi
+if ! grep -q -E '^setup slack [0-9.]+ ps, hold slack [0-9.]+ ps$' "$OUT/summary.txt"; then
+  echo "$TOP: timing not met"
+  exit 1
+fi
+
+# the netlist, started from x in icarus, must leave reset with known control outputs
+cells_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
+iverilog -g2005 -Irtl -o "$OUT/reset_sim" -s jv_top_reset_tb syn/jv_top_reset_tb.v "$OUT/$TOP.v" \
+  dv/models/fakeregfile_64x64.v "$cells_dir"/*RVT*.v "$cells_dir/empty.v" > "$OUT/reset_sim.log" 2>&1 || {
+  tail -n 20 "$OUT/reset_sim.log"; exit 1; }
+vvp -n "$OUT/reset_sim" | tee -a "$OUT/reset_sim.log"
+grep -q '^PASS' "$OUT/reset_sim.log" || { echo "$TOP: netlist reset check failed"; exit 1; }

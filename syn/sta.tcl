@@ -10,10 +10,11 @@ if {[catch {
   link_design $top
   read_sdc syn/jv.sdc
 
-  # reset fans out unbuffered until placement, so it is timed only after layout
+  # reset fans out to the registers unbuffered until placement, so those paths
+  # are timed only after layout; its few paths to output ports stay timed
   set reset_ports [get_ports -quiet rst_n]
   if {[llength $reset_ports] > 0} {
-    set_false_path -from $reset_ports
+    set_false_path -from $reset_ports -to [all_registers -data_pins]
   }
 
   check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops
