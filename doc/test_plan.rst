@@ -279,7 +279,7 @@ The points are ``cover property`` statements in ``dv/checkers/jv_cov_points.sv``
      - a load write and a store read granted after waiting eight cycles
    * - ``cp_store_behind_store``
      - 1
-     - a store reports done while an older store is still the oldest entry
+     - a store packet of a context starts in the cycle after the last beat of the same context's previous store, so the store issued behind an older store that had not yet committed
    * - ``cp_reset_load_packet``, ``cp_reset_store_packet``
      - 1
      - reset asserted between the two beats of a load, and between the two beats of a store packet

@@ -19,6 +19,7 @@ module jv_cov_points (
     input wire                             s_axis_load_tlast,
     input wire                             m_axis_store_tvalid,
     input wire                             m_axis_store_tready,
+    input wire [            `JV_CTX_W-1:0] m_axis_store_tid,
     input wire                             m_axis_store_tlast,
     input wire                             s_apb_psel,
     input wire                             s_apb_penable,
@@ -192,6 +193,8 @@ module jv_cov_points (
   reg free_empty_prev_reg;
   reg [`JV_CTX_N-1:0] load_odd_reg;
   reg store_open_reg;
+  reg store_last_prev_reg;
+  reg [`JV_CTX_W-1:0] store_tid_prev_reg;
 
   wire load_beat = s_axis_load_tvalid && s_axis_load_tready;
   wire store_beat = m_axis_store_tvalid && m_axis_store_tready;
@@ -200,6 +203,8 @@ module jv_cov_points (
     rst_n_prev_reg <= rst_n;
     reset_seen_reg <= reset_seen_reg || !rst_n;
     issue_wr_en_prev_reg <= issue_wr_en;
+    store_last_prev_reg <= rst_n && store_beat && m_axis_store_tlast;
+    store_tid_prev_reg <= m_axis_store_tid;
     if (!rst_n) begin
       load_odd_reg   <= {`JV_CTX_N{1'b0}};
       store_open_reg <= 1'b0;
@@ -457,9 +462,10 @@ module jv_cov_points (
   cp_store_read_aged :
   cover property (@(posedge clk) rst_n && st_rd_req && st_rd_aged && st_rd_gnt);
 
+  // a store packet of a context starts in the cycle after the last beat of its previous store
   cp_store_behind_store :
-  cover property (@(posedge clk) rst_n && st_done_valid &&
-      st_done[`JV_DONE_ROB] != rob_head[st_done[`JV_DONE_CTX]*`JV_ROB_W+:`JV_ROB_W]);
+  cover property (@(posedge clk) rst_n && store_beat && !m_axis_store_tlast &&
+      store_last_prev_reg && (m_axis_store_tid == store_tid_prev_reg));
 
   cp_reset_load_packet :
   cover property (@(posedge clk) !rst_n && rst_n_prev_reg && reset_seen_reg && |load_odd_reg);
@@ -518,6 +524,7 @@ bind jv_top jv_cov_points u_cov_points (
     .s_axis_load_tlast  (s_axis_load_tlast),
     .m_axis_store_tvalid(m_axis_store_tvalid),
     .m_axis_store_tready(m_axis_store_tready),
+    .m_axis_store_tid   (m_axis_store_tid),
     .m_axis_store_tlast (m_axis_store_tlast),
     .s_apb_psel         (s_apb_psel),
     .s_apb_penable      (s_apb_penable),

@@ -31,21 +31,58 @@ Joinville-VPU is a vector floating-point unit shared by four scalar cores of a l
 
 ## Build and test
 
-Verilator 5.052, slang, Yosys 0.69 with `read_slang`, python3 with softfloatpy and ml-dtypes.
+Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, python3 with softfloatpy and ml-dtypes, and for `make synth` OpenSTA, Icarus Verilog and the ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 
 ```
-make lint    # Verilator -Wall and slang on the shipped file list
-make elab    # Yosys: no latch, combinational loop, undriven or multiply driven net
-make test    # unit, arithmetic and top-level tests; closing line "N passed, N failed"
-make synth   # Yosys and OpenSTA at the ASAP7 slow corner, 400 MHz
+make test    # closing line "N passed, N failed"
 ```
 
-CI runs `.ci/run`, which installs the packages and runs `make lint`, `make elab` and `make test`.
+CI runs `.ci/run`, which installs the packages it uses and runs `make lint`, `make elab`, `make test`, `make mutants`, `make coverage` and `make formal` (see Checks below).
 
 ## Measured results
 
-To be filled from the runs named here.
+Every figure below was measured by `make test` (the top-level test named in brackets) unless another target is named.
+
+| target | requirement | measured |
+|---|---|---|
+| FMA lanes busy, one context, 1,000 FMAW.VV/CVT.N pairs, bank rule | at least 90% | 100.0%, peak reorder occupancy 15, peak registers 23 (`target_utilization`) |
+| same with colliding bank placement | reported | 50.0% (`target_utilization_collide`): every group needs a second read cycle |
+| convert select after its producer's writeback | at most 2 cycles | worst 1 (`target_utilization`), checked in every test |
+| FMA share, 1:1:1:1, every 1,024-cycle window | 25% plus or minus 2 | 25.00% for each context (`target_share_equal`) |
+| FMA share, 4:2:1:1 | 50/25/12.5/12.5 plus or minus 2 | 49.82-50.18 / 24.82-25.09 / 12.29-12.55 / 12.29-12.55% (`target_share_4211`) |
+| weight change 1:1:1:1 to 4:2:1:1 under load | new shares plus or minus 2 | 49.70-50.30 / 24.80-25.20 / 12.31-12.65 / 12.30-12.65% (`weight_change`) |
+| trap isolation, contexts 1 to 3 below share | at most 4 cycles | -1 to 0 at 1:1:1:1, 0 to 0 at 4:2:1:1 (`target_trap_isolation_equal`, `target_trap_isolation_4211`) |
+| trap isolation, all four backlogged | at most 4 cycles | 0 at 1:1:1:1, 0 to +10 at 4:2:1:1: missed (`target_trap_isolation_backlog`) |
+| trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
+| trap record after the entry becomes oldest | at most 20 cycles | worst 20, with one bank conflict per op (`target_trap_latency`, `trap_latency_weight1`) |
+| flooding bound (specification, Arbitration and isolation) | at most 8 cycles added | worst +6 (`flooding`); a move flood on shared banks is not bounded (`cov_convert_flood`) |
+| load stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_load`) |
+| store stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_store`) |
+
+Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement): 297,318 cells and 36 macros (32 register-file and 4 landing-RAM `fakeregfile_64x64`), worst setup slack +237 ps, worst hold slack +47.9 ps, and the netlist leaves reset with every control output known when started from X in Icarus. Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT`: `jv_fma` 105,273 (one lane 6,896), `jv_sched` 102,596, `jv_rename` 61,356, `jv_vmem` 20,984, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33. The run takes about 30 minutes, so it is not part of CI.
+
+## Checks
+
+| target | what it runs | in CI |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on `rtl/jv.f`; waivers in `rtl/jv_lint.vlt` with their reasons | yes |
+| `make elab` | Yosys `read_slang`: no latch, combinational loop, undriven or multiply driven net | yes |
+| `make test` | arithmetic checks against softfloatpy and ml-dtypes, unit tests, the top-level test list (`dv/tb/tests.txt`) | yes |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test | yes |
+| `make coverage` | line and branch coverage of `rtl/` over the top-level tests, and the cover points of `doc/test_plan.rst` | yes |
+| `make formal` | SymbiYosys proofs in `dv/formal/` (depths and assumptions in its README) | yes |
+| `make synth` | whole-block synthesis and timing, gate-level reset check | no |
 
 ## Known issues
 
-To be filled.
+Failing tests stay in the suite and are listed with their reason in `dv/tb/known_failures.txt`, which the test runner reads. The list below is the complete known-issues list.
+
+- Trap isolation with all four contexts backlogged at 4:2:1:1 is missed: the others' last commits move by up to +10 cycles (target 4) after context 0's stream ends, because context 0's squashed ops and kept turns are lost lane time (`target_trap_isolation_backlog`). This is the best figure after two attempts at the arbitration.
+- At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
+- The trap-latency bound of 20 cycles is met with no margin when every op has one bank conflict (20 measured), and an op whose groups need three read cycles (all operands in one bank) can exceed it.
+- No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them at reduced size, which needs the field positions in `rtl/jv_defs.vh` derived from the context and register counts.
+- The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
+- Verilator's coverage has no points on continuous assignments, so assign-only logic (`jv_vrf`, `jv_top`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) is not measured, and neither is toggle or expression coverage.
+- Two mutants survive and are waived in `dv/mutants/waivers.tsv`, each with its reason.
+- A flush can leave up to three dead entries in the memory path's write-request buffer, which then cost other contexts up to three load-write cycles.
+- A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.
