@@ -138,6 +138,9 @@ module jv_sched (
   wire [2*CTX_W-1:0] fma_pipe_ctx;
   wire [CTX_N-1:0] fma_keep;
   wire [CTX_N-1:0] fma_empty_grant;
+  wire [CTX_N-1:0] fma_free_grant;
+  wire [CTX_N-1:0] fma_head_eligible;
+  wire [CTX_N*PORT_N-1:0] fma_head_ports;
   /* verilator lint_on UNUSEDSIGNAL */
 
   jv_sched_fma u_fma (
@@ -176,7 +179,10 @@ module jv_sched (
       .ev_fma_slot   (ev_fma_slot),
       .ev_fma_lost   (ev_fma_lost),
       .keep_turns    (fma_keep),
-      .empty_grant   (fma_empty_grant)
+      .empty_grant   (fma_empty_grant),
+      .free_grant    (fma_free_grant),
+      .head_eligible (fma_head_eligible),
+      .head_ports    (fma_head_ports)
   );
 
   // fma writeback, dropped in its context's flush cycle

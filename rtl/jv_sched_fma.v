@@ -39,7 +39,10 @@ module jv_sched_fma (
     output wire [                         `JV_CTX_N-1:0] ev_fma_slot,
     output wire [                         `JV_CTX_N-1:0] ev_fma_lost,
     output wire [                         `JV_CTX_N-1:0] keep_turns,
-    output wire [                         `JV_CTX_N-1:0] empty_grant
+    output wire [                         `JV_CTX_N-1:0] empty_grant,
+    output wire [                         `JV_CTX_N-1:0] free_grant,
+    output wire [                         `JV_CTX_N-1:0] head_eligible,
+    output wire [              `JV_CTX_N*`JV_PORT_N-1:0] head_ports
 );
 
   localparam CTX_N = `JV_CTX_N;
@@ -264,8 +267,6 @@ module jv_sched_fma (
         (slot_plan[PLAN_C] ? operand_ports(1'b1, 1'b0, slot_bank_c) : {PORT_N{1'b0}});
   end
 
-  assign hold_port = (slot_go && stall_reg == STALL_LIMIT) ? slot_ports : {PORT_N{1'b0}};
-
   // a trapped context keeps its turns, left empty, until its handler's next FMA op is
   // captured, so that the trap gives no other context a slot it would not have had
   localparam KEEP_W = 5;
@@ -374,6 +375,7 @@ module jv_sched_fma (
   reg     [              3:0] source_later;
   reg     [        CTX_N-1:0] op_soon;
   reg     [        CTX_N-1:0] op_later;
+  reg     [        CTX_N-1:0] head_blocked;
 
   integer                     ctx;
   integer                     source;
@@ -411,8 +413,8 @@ module jv_sched_fma (
                                     (push[ctx] & ~head_valid[ctx]));
       op_later[ctx] = ~flush[ctx] & head_valid[ctx] & ~op_ready[ctx] & (&source_later);
 
-      op_eligible[ctx] = op_ready[ctx] & ~flush[ctx] & ~|(read_banks & block_rd_bank) &
-                         ~|(write_banks & block_wr_bank);
+      head_blocked[ctx] = |(read_banks & block_rd_bank) | |(write_banks & block_wr_bank);
+      op_eligible[ctx] = op_ready[ctx] & ~flush[ctx] & ~head_blocked[ctx];
       op_oldest[ctx] = head_valid[ctx] & rob_head_valid[ctx] &
                        (rob_head[ctx*ROB_W+:ROB_W] == head[E_ROB+:ROB_W]);
       head_slots[ctx*SLOTS_W+:SLOTS_W] = head_valid[ctx] ?
@@ -439,20 +441,71 @@ module jv_sched_fma (
     end
   end
 
+  // a head op that the arbiter would pick but for convert reads of its first ports counts
+  // those cycles, and at the limit it is due: granted ahead of the arbitration once the slot
+  // is free, with its first ports held against the convert as the slot's are
+  wire slot_open = ~slot_go & ~empty_hold_reg;
+  reg [STALL_W-1:0] first_stall_reg[0:CTX_N-1];
+  reg [STALL_W-1:0] first_stall_next[0:CTX_N-1];
+  reg [CTX_N-1:0] first_blocked;
+  reg [CTX_N-1:0] first_due;
+  reg [CTX_N-1:0] first_turn;
+  reg [PORT_N-1:0] first_hold_ports;
+  integer first;
+  integer first_entry;
+
+  // a counted op was ready and stays ready, so the due test needs no ready bits
+  always @* begin
+    first_turn       = {CTX_N{1'b0}};
+    first_hold_ports = {PORT_N{1'b0}};
+    for (first = 0; first < CTX_N; first = first + 1) begin
+      first_due[first] = slot_open & (first_stall_reg[first] == STALL_LIMIT) & ~flush[first] &
+                         ~head_blocked[first];
+      if (first_due[first] && first_turn == {CTX_N{1'b0}}) begin
+        first_turn[first] = 1'b1;
+        first_hold_ports  = first_ports[first*PORT_N+:PORT_N];
+      end
+
+      first_blocked[first] = free_grant[first] & op_eligible[first] & first_claimed[first];
+      if (flush[first] || op_grant[first]) begin
+        first_stall_next[first] = {STALL_W{1'b0}};
+      end else if (first_blocked[first] && first_stall_reg[first] != STALL_LIMIT) begin
+        first_stall_next[first] = first_stall_reg[first] + {{(STALL_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        first_stall_next[first] = first_stall_reg[first];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (first_entry = 0; first_entry < CTX_N; first_entry = first_entry + 1) begin
+      if (!rst_n) begin
+        first_stall_reg[first_entry] <= {STALL_W{1'b0}};
+      end else begin
+        first_stall_reg[first_entry] <= first_stall_next[first_entry];
+      end
+    end
+  end
+
+  assign hold_port = ((slot_go && stall_reg == STALL_LIMIT) ? slot_ports : {PORT_N{1'b0}}) |
+                     first_hold_ports;
 
   jv_sched_fma_arb u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
       .csr_weight (csr_weight),
-      .slot_free  (~slot_go & ~empty_hold_reg),
+      .slot_free  (slot_open),
       .op_ready   ((op_ready & ~flush) | empty_turn),
       .op_eligible((op_eligible & ~first_claimed) | empty_turn),
       .op_oldest  (op_oldest),
       .op_slots   (head_slots),
       .op_soon    (op_soon),
       .op_later   (op_later),
-      .grant      (arb_grant)
+      .op_free    (op_eligible | empty_turn),
+      .op_due     (first_turn),
+      .grant      (arb_grant),
+      .free_grant (free_grant)
   );
 
   // read stage and data stage
@@ -683,21 +736,23 @@ module jv_sched_fma (
       .c             (fma_in_c)
   );
 
-  assign fma_in_valid = data_valid_reg & data_last_reg & ~flush[data_ctx_reg];
-  assign fma_in_tag   = {data_pd_reg, data_group_reg, data_rob_reg, data_ctx_reg};
-  assign fma_in_rm    = data_rm_reg;
+  assign fma_in_valid  = data_valid_reg & data_last_reg & ~flush[data_ctx_reg];
+  assign fma_in_tag    = {data_pd_reg, data_group_reg, data_rob_reg, data_ctx_reg};
+  assign fma_in_rm     = data_rm_reg;
 
-  assign ev_fma_slot  = slot_event_reg;
-  assign ev_fma_lost  = lost_event_reg;
-  assign resv_valid   = resv_valid_reg;
-  assign resv_bank    = resv_bank_reg;
-  assign resv_ctx     = resv_ctx_reg;
-  assign grant        = op_grant;
-  assign keep_turns   = keep_reg;
-  assign empty_grant  = arb_grant & empty_turn;
-  assign slot_busy    = slot_busy_reg;
-  assign slot_ctx     = slot_ctx_reg;
-  assign pipe_valid   = {data_valid_reg, read_valid_reg};
-  assign pipe_ctx     = {data_ctx_reg, read_ctx_reg};
+  assign ev_fma_slot   = slot_event_reg;
+  assign ev_fma_lost   = lost_event_reg;
+  assign resv_valid    = resv_valid_reg;
+  assign resv_bank     = resv_bank_reg;
+  assign resv_ctx      = resv_ctx_reg;
+  assign grant         = op_grant;
+  assign keep_turns    = keep_reg;
+  assign empty_grant   = arb_grant & empty_turn;
+  assign head_eligible = op_eligible;
+  assign head_ports    = first_ports;
+  assign slot_busy     = slot_busy_reg;
+  assign slot_ctx      = slot_ctx_reg;
+  assign pipe_valid    = {data_valid_reg, read_valid_reg};
+  assign pipe_ctx      = {data_ctx_reg, read_ctx_reg};
 
 endmodule

@@ -12,7 +12,10 @@ module jv_sched_fma_arb (
     input  wire [           3*`JV_CTX_N-1:0] op_slots,
     input  wire [             `JV_CTX_N-1:0] op_soon,
     input  wire [             `JV_CTX_N-1:0] op_later,
-    output reg  [             `JV_CTX_N-1:0] grant
+    input  wire [             `JV_CTX_N-1:0] op_free,
+    input  wire [             `JV_CTX_N-1:0] op_due,
+    output reg  [             `JV_CTX_N-1:0] grant,
+    output reg  [             `JV_CTX_N-1:0] free_grant
 );
 
   localparam CTX_N = `JV_CTX_N;
@@ -125,9 +128,12 @@ module jv_sched_fma_arb (
     end
   end
 
+  reg     [  CTX_N-1:0] urgent_wait;
   reg     [  CTX_N-1:0] urgent_now;
+  reg     [  CTX_N-1:0] urgent_free;
   reg     [  CTX_N-1:0] withheld;
   reg     [  CTX_N-1:0] candidate;
+  reg     [  CTX_N-1:0] candidate_free;
   reg     [  CTX_N-1:0] lowest;
   reg     [ LEAD_W-1:0] advance;
   reg     [SLOTS_W-1:0] overrun;
@@ -144,8 +150,10 @@ module jv_sched_fma_arb (
           overrun = op_slots[other*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
         end
       end
-      urgent_now[ctx] = op_eligible[ctx] & (lead_reg[ctx] < step[ctx]) &
-                        ({1'b0, wait_reg[ctx]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT});
+      urgent_wait[ctx] = (lead_reg[ctx] < step[ctx]) &
+                         ({1'b0, wait_reg[ctx]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT});
+      urgent_now[ctx] = op_eligible[ctx] & urgent_wait[ctx];
+      urgent_free[ctx] = op_free[ctx] & urgent_wait[ctx];
     end
 
     // a grant waits when an op that goes before it turns ready while it would hold the slot
@@ -159,7 +167,28 @@ module jv_sched_fma_arb (
       end
     end
 
-    candidate = |urgent_now ? urgent_now : (op_eligible & ~withheld);
+    // an op due after convert reads held it off goes first, then an urgent op
+    if (|op_due) begin
+      candidate = op_due;
+    end else if (|urgent_now) begin
+      candidate = urgent_now;
+    end else begin
+      candidate = op_eligible & ~withheld;
+    end
+
+    // the same choice with no op held off by convert reads; the ops eligible are a subset of
+    // these, so a free pick that stays eligible is also the grant
+    if (|op_due) begin
+      candidate_free = op_due;
+    end else if (|urgent_free) begin
+      candidate_free = urgent_free;
+    end else begin
+      candidate_free = op_free & ~withheld;
+    end
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      free_grant[ctx] = slot_free & candidate_free[ctx] &
+                        ~|(candidate_free & ~precedes[ctx*CTX_N+:CTX_N] & ~(1 << ctx));
+    end
 
     grant = {CTX_N{1'b0}};
     pointer_next = pointer_reg;

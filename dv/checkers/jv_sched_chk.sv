@@ -57,7 +57,11 @@ module jv_sched_chk (
     input wire [                        `JV_PORT_N-1:0] cvt_write,
     input wire [                        `JV_PORT_N-1:0] load_write,
     input wire [                         `JV_CTX_N-1:0] fma_keep,
-    input wire [                         `JV_CTX_N-1:0] fma_empty_grant
+    input wire [                         `JV_CTX_N-1:0] fma_empty_grant,
+    input wire [                         `JV_CTX_N-1:0] fma_free_grant,
+    input wire [                         `JV_CTX_N-1:0] fma_head_eligible,
+    input wire [              `JV_CTX_N*`JV_PORT_N-1:0] fma_head_ports,
+    input wire [                        `JV_PORT_N-1:0] cvt_rd_en_next
 );
 
   localparam CTX_N = `JV_CTX_N;
@@ -68,6 +72,7 @@ module jv_sched_chk (
   localparam CNT_W = $clog2(`JV_UQ_DEPTH) + 1;
   localparam AGED_BOUND = 16;
   localparam KEEP_BOUND = 32;
+  localparam CLAIM_LIMIT = 2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -250,6 +255,24 @@ module jv_sched_chk (
       assert property (disable iff (!rst_n) fma_empty_grant[ctx] |-> fma_keep[ctx] || flush[ctx]);
       a_empty_turn_no_op :
       assert property (disable iff (!rst_n) fma_empty_grant[ctx] |-> !(fma_keep[ctx] && fma_queue_count[ctx*CNT_W+:CNT_W] != '0));
+
+      // the op the arbiter would pick loses its first read cycle to convert reads at most twice
+      wire first_blocked = fma_free_grant[ctx] && fma_head_eligible[ctx] &&
+          (fma_head_ports[ctx*PORT_N+:PORT_N] & cvt_rd_en_next) != '0;
+      int first_blocked_cycles;
+      always_ff @(posedge clk) begin
+        if (!rst_n || flush[ctx] || fma_grant[ctx]) begin
+          first_blocked_cycles <= 0;
+        end else if (first_blocked) begin
+          first_blocked_cycles <= first_blocked_cycles + 1;
+        end
+      end
+
+      a_first_read_claims :
+      assert property (disable iff (!rst_n) first_blocked |-> first_blocked_cycles < CLAIM_LIMIT);
+      a_free_pick_granted :
+      assert property (disable iff (!rst_n)
+        fma_free_grant[ctx] && !first_blocked |-> fma_grant[ctx] || fma_empty_grant[ctx]);
 
       a_flush_empty :
       assert property (disable iff (!rst_n) flush[ctx] |=>
