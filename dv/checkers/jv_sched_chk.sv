@@ -45,6 +45,7 @@ module jv_sched_chk (
     input wire [                         `JV_CTX_W-1:0] fma_slot_ctx,
     input wire [                                   1:0] fma_pipe_valid,
     input wire [                       2*`JV_CTX_W-1:0] fma_pipe_ctx,
+    input wire [                         `JV_CTX_N-1:0] ev_fma_slot,
     input wire [                                   3:0] cvt_pipe_valid,
     input wire [                       4*`JV_CTX_W-1:0] cvt_pipe_ctx,
     input wire [                                   6:0] resv_valid,
@@ -134,6 +135,9 @@ module jv_sched_chk (
   assert property (disable iff (!rst_n) (fma_write & (cvt_write | drain | load_write)) == '0);
   a_cvt_direct_free :
   assert property (disable iff (!rst_n) (cvt_write & (drain | load_write)) == '0);
+  // the read stage holds only a group issued from the slot in the cycle before
+  a_read_stage_issued :
+  assert property (disable iff (!rst_n) fma_pipe_valid[0] |-> ev_fma_slot[fma_pipe_ctx[0+:CTX_W]]);
   a_cvt_shadow :
   assert property (disable iff (!rst_n) cvt_out_valid |-> cvt_pipe_valid[3] &&
     cvt_pipe_ctx[3*CTX_W+:CTX_W] == cvt_out_tag[`JV_XTAG_CTX]);
