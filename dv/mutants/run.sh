@@ -6,6 +6,7 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+proofs=dv/mutants/equivalent.tsv
 work=build/mutants
 mkdir -p "$work"
 units=" $* "
@@ -49,6 +50,12 @@ open(path, "w").write("\n".join(lines))
     echo "m$id $unit $file:$line: killed"
   elif [ -z "$closing" ]; then
     echo "m$id $unit $file:$line: no result line"
+  elif grep -q -P "^$id\t" "$proofs" 2> /dev/null; then
+    if bash -c "$(grep -P "^$id\t" "$proofs" | cut -f2)" > "$work/m$id.proof.log" 2>&1; then
+      echo "m$id $unit $file:$line: survived, proved equivalent"
+    else
+      echo "m$id $unit $file:$line: survived, equivalence not proved"
+    fi
   elif grep -q -P "^$id\t" "$waivers" 2> /dev/null; then
     echo "m$id $unit $file:$line: survived, waived"
   else
@@ -57,7 +64,7 @@ open(path, "w").write("\n".join(lines))
   rm -rf "$copy"
 }
 export -f run_one
-export work waivers
+export work waivers proofs
 
 grep -P '^\d+\t' "$table" | while IFS=$'\t' read -r id unit rest; do
   if [ "$units" = "  " ] || [[ "$units" == *" $unit "* ]]; then
@@ -70,7 +77,8 @@ awk -F'\t' '{ for (i = 1; i <= 7; i++) printf "%s%c", $i, 0 }' "$work/selected.t
 
 killed=$(grep -c ': killed$' "$work/verdicts.txt")
 waived=$(grep -c ': survived, waived$' "$work/verdicts.txt")
+proved=$(grep -c ': survived, proved equivalent$' "$work/verdicts.txt")
 total=$(grep -c . "$work/selected.tsv")
-failed=$((total - killed - waived))
-echo "mutants: $((killed + waived)) passed, $failed failed ($killed killed, $waived waived)"
+failed=$((total - killed - waived - proved))
+echo "mutants: $((killed + waived + proved)) passed, $failed failed ($killed killed, $proved proved equivalent, $waived waived)"
 [ "$failed" -eq 0 ]
