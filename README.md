@@ -59,7 +59,7 @@ Every figure below was measured by `make test` (the top-level test named in brac
 | load stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_load`) |
 | store stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_store`) |
 
-Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement): 297,318 cells and 36 macros (32 register-file and 4 landing-RAM `fakeregfile_64x64`), worst setup slack +237 ps, worst hold slack +47.9 ps, and the netlist leaves reset with every control output known when started from X in Icarus. Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT`: `jv_fma` 105,273 (one lane 6,896), `jv_sched` 102,596, `jv_rename` 61,356, `jv_vmem` 20,984, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33. The run takes about 30 minutes, so it is not part of CI.
+Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement): 297,318 cells and 36 macros (32 register-file and 4 landing-RAM `fakeregfile_64x64`), worst setup slack +237 ps, worst hold slack +47.9 ps, and the netlist leaves reset with every control output known when started from X in Icarus. Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT`: `jv_fma` 105,273 (one lane 6,896), `jv_sched` 102,596, `jv_rename` 61,356, `jv_vmem` 20,984, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33. The run takes about 30 minutes, so it is not part of CI. These figures are from the RTL before the last two changes to the FMA arbitration in `jv_sched` (fair queuing with kept turns, and the convert-flood fix); `jv_sched` synthesized alone after them keeps positive register-to-register slack (+187 ps), but the whole block has not been synthesized again.
 
 ## Checks
 
