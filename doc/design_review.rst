@@ -25,7 +25,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 3
      - At 4:2:1:1 a weight-1 context's FMAW becomes oldest in an empty reorder buffer while the others are backlogged. Its two groups are granted a round apart and the record comes 25 cycles after the entry became oldest.
      - high
-     - The groups of one op are granted in consecutive cycles, and an FMA op that has been its context's oldest entry for eight cycles without a select is granted ahead of the fair order.
+     - The groups of one op are granted in consecutive cycles, and an FMA op that has been its context's oldest entry for eight cycles without a select is granted ahead of the fair order. The bound is counted from the cycle the entry becomes oldest, at equal and at 4:2:1:1 weights.
      - Top-level tests ``target_trap_latency`` and ``trap_latency_weight1``; the trap-latency monitor runs in every test.
    * - 4
      - Almost-full rises with three entries free, but a core may write once in the rising cycle and three times after it, and the fourth write is dropped.

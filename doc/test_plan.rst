@@ -3,7 +3,7 @@ Test plan
 
 Joinville-VPU is verified at the top level by one Verilator testbench. A C++ harness drives the four core models, the load-store model and the APB driver, and a transaction-level reference model written from the specification predicts every retire, trap record, register dump, store packet and register read. Bound SystemVerilog checkers carry the handshake, queue and invariant assertions, and a bound monitor passes the observation points of the unit interfaces to the harness. The hardest units also have their own unit tests, and the model's arithmetic is checked against softfloatpy and ml-dtypes. Every test below runs from random initial state with assertions on, and the convert-latency and trap-latency monitors run in every test.
 
-``make test`` runs every suite. ``make coverage`` builds the same testbench with line and user coverage, runs the whole top-level list and checks the figures and cover points below.
+``make test`` runs every suite. ``make coverage`` builds the same testbench twice, once with line and user coverage and once with toggle coverage, runs the whole top-level list on both and checks the figures and cover points below.
 
 Top-level tests
 ---------------
@@ -183,6 +183,18 @@ The coverage build instruments the RTL with Verilator line coverage and the cove
      - every arm of every decision: each ``if`` and ``else`` arm, whether written or implied, each arm of an ``if``/``else if`` chain, each ``case`` item and each side of a conditional operator
 
 An exclusion in ``dv/cov/exclusions.txt`` names either a file and line (``rtl/jv_csr.v:120``), which removes every point shown on that line, or a module (``module jv_csr``), followed by its reason. A line that is neither, or an exclusion that matches no point, fails the run. Unreached points are listed in ``build/cov/missed.txt`` and annotated sources in ``build/cov/annotate/``.
+
+Verilator places no line or branch point on a continuous assignment, so the modules made mostly of assignments (``jv_top``, ``jv_vrf``, ``jv_ram_1r1w``, ``jv_fma_unpack`` and ``jv_vmem``) are measured by toggle coverage. The second build enables toggle coverage in the files of those modules only, for signals up to 4,096 bits wide, and its runs clear their counters at the end of the first reset, so a random power-up value never counts as a toggle. The toggle figure is reported per module and in total and has no target. Bits that are neither toggled nor excluded are printed and listed in ``build/cov/untoggled.txt``. The run fails when the toggle build, its data or the points of one of the five modules are missing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - definition
+   * - toggles
+     - every bit of every port and net of the five modules, counted separately in each instance; a bit is toggled when it has both risen and fallen in the merged runs
+
+A toggle exclusion in ``dv/cov/toggle_exclusions.txt`` names a module and a signal, optionally with a list of bits and bit ranges (``jv_vmem st_done[16:6]``), followed by its reason, and applies to every instance of the module. Only bits that can never change are excluded, such as a field tied to a constant or a flag that no operation raises. A line that is not understood, an exclusion that names a bit without a toggle point, and an excluded bit that changed fail the run. A bit that the tests should toggle but do not is a test gap and is never excluded.
 
 Cover points
 ------------

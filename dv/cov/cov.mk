@@ -1,4 +1,4 @@
-# line, branch and cover-point coverage of the top-level test list
+# line, branch, toggle and cover-point coverage of the top-level test list
 .PHONY: coverage
 
 coverage:

@@ -13,22 +13,72 @@ BUILD = os.path.join(ROOT, "build", "cov")
 TESTS = os.path.join(ROOT, "dv", "tb", "tests.txt")
 KNOWN = os.path.join(ROOT, "dv", "tb", "known_failures.txt")
 EXCLUSIONS = os.path.join(ROOT, "dv", "cov", "exclusions.txt")
+TOGGLE_EXCLUSIONS = os.path.join(ROOT, "dv", "cov", "toggle_exclusions.txt")
 PLAN = os.path.join(ROOT, "doc", "test_plan.rst")
 TARGET = 90.0
 ARM_KINDS = {"if", "else", "elsif", "case"}
+# modules whose logic is mostly continuous assignments, which carry no line or branch points
+TOGGLE_MODULES = ("jv_top", "jv_vrf", "jv_ram_1r1w", "jv_fma_unpack", "jv_vmem")
+# widest signal of those modules is the 2,048-bit register-file read bus
+TOGGLE_MAX_WIDTH = 4096
 
 
-def build(jobs):
+def file_list(path):
+    files = []
+    for line in open(path):
+        entry = line.strip()
+        if entry.endswith((".v", ".sv")):
+            files.append(entry)
+    return files
+
+
+def toggle_control():
+    # coverage_off removes line points as well as toggles, so the toggle model is a build of its own
+    kept = {f"rtl/{module}.v" for module in TOGGLE_MODULES}
+    sources = file_list("dv/sim.f") + file_list("rtl/jv.f") + sorted(glob.glob("dv/checkers/*.sv"))
+    missing = kept - set(sources)
+    if missing:
+        return None, f"not in the file lists: {', '.join(sorted(missing))}"
+    path = os.path.join(BUILD, "toggle.vlt")
+    with open(path, "w") as out:
+        out.write("`verilator_config\n")
+        for source in sources:
+            if source not in kept:
+                out.write(f'coverage_off -file "*{source}"\n')
+    return path, None
+
+
+def build(kind, jobs):
     model = [f for f in sorted(glob.glob("dv/model/*.cpp")) if not f.endswith("_test.cpp")]
     includes = " ".join("-I" + os.path.join(ROOT, d) for d in ("dv/model", "dv/tb", "sw"))
+    if kind == "line":
+        options = ["--coverage-line", "--coverage-user"]
+    else:
+        control, problem = toggle_control()
+        if problem:
+            print(f"FAIL toggle build: {problem}")
+            return False
+        options = ["--coverage-toggle", "--coverage-max-width", str(TOGGLE_MAX_WIDTH), control]
     command = ["verilator", "--cc", "--exe", "--build", "-j", str(jobs), "--assert",
-               "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--coverage-line", "--coverage-user", "--top-module", "jv_top", "--prefix", "Vjv_top",
-               "-Mdir", os.path.join(BUILD, "obj"), "-o", "Vjv_tb", "-f", "dv/sim.f", "-f", "rtl/jv.f"]
+               "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+    command += options + ["--top-module", "jv_top", "--prefix", "Vjv_top", "-Mdir", model_dir(kind), "-o", "Vjv_tb",
+                          "-f", "dv/sim.f", "-f", "rtl/jv.f"]
     command += sorted(glob.glob("dv/checkers/*.sv")) + sorted(glob.glob("dv/tb/*.cpp")) + model
     command += ["-CFLAGS", "-std=c++17 -O1 " + includes]
-    with open(os.path.join(BUILD, "build.log"), "w") as log:
+    with open(os.path.join(BUILD, f"build_{kind}.log"), "w") as log:
         return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+
+
+def model_dir(kind):
+    return os.path.join(BUILD, "obj" if kind == "line" else "obj_toggle")
+
+
+def merged_name(kind):
+    return "merged.dat" if kind == "line" else "merged_toggle.dat"
+
+
+def run_dir(kind):
+    return os.path.join(BUILD, "runs" if kind == "line" else "runs_toggle")
 
 
 def read_tests():
@@ -46,13 +96,15 @@ def read_tests():
     return tests, known
 
 
-def run_test(name, seed):
-    stem = os.path.join(BUILD, "runs", f"{name}.{seed}")
+def run_test(kind, name, seed):
+    stem = os.path.join(run_dir(kind), f"{name}.{seed}")
     for suffix in (".dat", ".log"):
         if os.path.exists(stem + suffix):
             os.remove(stem + suffix)
-    command = ["timeout", "900", os.path.join(BUILD, "obj", "Vjv_tb"), f"+test={name}", f"+seed={seed}",
+    command = ["timeout", "900", os.path.join(model_dir(kind), "Vjv_tb"), f"+test={name}", f"+seed={seed}",
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+jv_cov_file={stem}.dat"]
+    if kind == "toggle":
+        command.append("+jv_cov_from_reset")
     with open(stem + ".log", "w") as log:
         status = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode
     text = open(stem + ".log", errors="replace").read()
@@ -63,6 +115,7 @@ def run_test(name, seed):
 def parse_dat(path, problems):
     points = collections.defaultdict(int)
     user = {}
+    toggles = collections.defaultdict(lambda: [0, 0])
     for number, line in enumerate(open(path, errors="replace"), 1):
         match = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
         if not match:
@@ -80,7 +133,15 @@ def parse_dat(path, problems):
             key = (source, int(keys.get("l", 0)), int(keys.get("n", 0)), kind, keys.get("o", ""), module,
                    keys.get("S", keys.get("l", "0")))
             points[key] += count
-    return points, user
+        elif kind == "toggle" and source.startswith("rtl/"):
+            signal = re.match(r"(\w+)(?:\[(\d+)\])?:([01])->[01]$", keys.get("o", ""))
+            if not signal:
+                problems.append(f"{os.path.basename(path)} line {number}: toggle point not understood")
+                continue
+            module = keys.get("page", "").split("/", 1)[-1]
+            bit = int(signal.group(2)) if signal.group(2) else None
+            toggles[(module, keys.get("h", ""), signal.group(1), bit)][int(signal.group(3))] += count
+    return points, user, toggles
 
 
 def span_lines(span):
@@ -116,6 +177,98 @@ def read_exclusions(points):
     return lines, modules, problems
 
 
+def read_toggle_exclusions(toggles):
+    problems = []
+    rules = []
+    for number, raw in enumerate(open(TOGGLE_EXCLUSIONS), 1):
+        text = raw.strip()
+        if not text or text.startswith("#"):
+            continue
+        match = re.match(r"(\w+)\s+(\w+)(?:\[([\d:,]+)\])?\s+(\S.*)$", text)
+        bits = set()
+        for item in (match.group(3).split(",") if match and match.group(3) else []):
+            bounds = item.split(":")
+            if len(bounds) > 2 or not all(bound.isdigit() for bound in bounds):
+                match = None
+                break
+            low, high = min(map(int, bounds)), max(map(int, bounds))
+            bits.update(range(low, high + 1))
+        if not match:
+            problems.append(f"toggle exclusions line {number} not understood: {text}")
+            continue
+        rules.append((number, match.group(1), match.group(2), bits or None))
+    matched = collections.defaultdict(set)
+    excluded = set()
+    for key in toggles:
+        module, _, signal, bit = key
+        for number, rule_module, rule_signal, bits in rules:
+            if module == rule_module and signal == rule_signal and (bits is None or bit in bits):
+                matched[number].add(bit)
+                excluded.add(key)
+    for number, module, signal, bits in rules:
+        if not matched[number] or (bits and matched[number] != bits):
+            problems.append(f"toggle exclusions line {number}: {module} has no toggle point for some bits of {signal}")
+    return excluded, problems
+
+
+def bit_ranges(bits):
+    ranges = []
+    for bit in sorted(bits):
+        if ranges and bit == ranges[-1][1] + 1:
+            ranges[-1][1] = bit
+        else:
+            ranges.append([bit, bit])
+    return ",".join(str(low) if low == high else f"{high}:{low}" for low, high in reversed(ranges))
+
+
+def report_toggles(toggles, failures):
+    excluded, problems = read_toggle_exclusions(toggles)
+    failures += problems
+    # a bit of one instance is toggled when it rose and fell in the merged runs
+    per_module = collections.defaultdict(lambda: [0, 0, set()])
+    untoggled = collections.defaultdict(set)
+    for key, (rose, fell) in sorted(toggles.items(), key=lambda item: str(item[0])):
+        module, instance, signal, bit = key
+        if key in excluded:
+            if rose or fell:
+                failures.append(f"excluded toggle {module} {signal}[{bit}] of {instance} changed "
+                                f"({rose} rises, {fell} falls)")
+            continue
+        row = per_module[module]
+        row[1] += 1
+        row[2].add(instance)
+        if rose and fell:
+            row[0] += 1
+        else:
+            state = "never changed" if not (rose or fell) else "only rose" if rose else "only fell"
+            untoggled[(module, instance, signal, state)].add(-1 if bit is None else bit)
+    print(f"{'toggle module':34} {'instances':>9} {'bits toggled':>19}")
+    total = [0, 0]
+    for module in TOGGLE_MODULES:
+        toggled, bits, instances = per_module.get(module, [0, 0, set()])
+        if bits == 0:
+            failures.append(f"toggle coverage of {module} could not be measured: no toggle points")
+        print(f"{module:34} {len(instances):9} {toggled:8}/{bits:<8} {shown(percent(toggled, bits))}")
+        total = [total[0] + toggled, total[1] + bits]
+    for module in sorted(set(per_module) - set(TOGGLE_MODULES)):
+        failures.append(f"toggle points in {module}, which is not a toggle-coverage module")
+    figure = percent(total[0], total[1]) if total[1] else 0.0
+    print(f"{'total':34} {'':9} {total[0]:8}/{total[1]:<8} {shown(figure)}")
+    print(f"excluded toggle bits: {len(excluded)}")
+    lines = []
+    for (module, instance, signal, state), bits in sorted(untoggled.items()):
+        name = signal if bits == {-1} else f"{signal}[{bit_ranges(bits)}]"
+        lines.append(f"{module} {name} {state} in {instance}")
+    with open(os.path.join(BUILD, "untoggled.txt"), "w") as out:
+        out.write("\n".join(lines) + "\n")
+    print(f"{len(lines)} signals with bits neither toggled nor excluded, listed in {BUILD}/untoggled.txt")
+    for line in lines[:40]:
+        print("  " + line)
+    if len(lines) > 40:
+        print(f"  ... {len(lines) - 40} more")
+    return figure
+
+
 def read_plan():
     text = open(PLAN).read()
     plan = {}
@@ -129,6 +282,11 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def shown(figure):
+    # truncated, so a figure with a miss never prints as 100.0
+    return f"{int(figure * 10 + 1e-9) / 10:5.1f}%"
+
+
 def main():
     parser = argparse.ArgumentParser(description="coverage of the top-level test list")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
@@ -136,41 +294,53 @@ def main():
                         help="skip the build and the runs and report the last merged data; test results are not checked")
     args = parser.parse_args()
     os.chdir(ROOT)
-    os.makedirs(os.path.join(BUILD, "runs"), exist_ok=True)
+    os.makedirs(run_dir("line"), exist_ok=True)
+    os.makedirs(run_dir("toggle"), exist_ok=True)
     failures = []
 
     tests, known = read_tests()
-    dats = []
+    kinds = ("line", "toggle")
     if not args.report_only:
-        if not build(args.jobs):
-            print(f"FAIL build, see {BUILD}/build.log")
+        # the line and toggle models are built side by side and every test runs on both
+        split = {"line": max(1, args.jobs - args.jobs // 2), "toggle": max(1, args.jobs // 2)}
+        with concurrent.futures.ThreadPoolExecutor(2) as pool:
+            built = dict(zip(kinds, pool.map(lambda kind: build(kind, split[kind]), kinds)))
+        for kind in kinds:
+            if not built[kind]:
+                print(f"FAIL {kind} coverage build, see {BUILD}/build_{kind}.log")
+        if not all(built.values()):
             return 1
+        runs = [(kind, name, seed) for kind in kinds for name, seed in tests]
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            results = list(pool.map(lambda t: run_test(*t), tests))
+            results = list(pool.map(lambda run: run_test(*run), runs))
+        dats = collections.defaultdict(list)
         expected = 0
-        for (name, seed), (passed, status, dat) in zip(tests, results):
+        for (kind, name, seed), (passed, status, dat) in zip(runs, results):
             reason = known.get(f"{name}/{seed}", known.get(name))
             expected += reason is not None and not passed
             if passed and reason is not None:
-                failures.append(f"{name}/{seed} is a known failure but passed")
+                failures.append(f"{name}/{seed} on the {kind} model is a known failure but passed")
             elif not passed and reason is None:
-                failures.append(f"{name}/{seed} failed (exit {status}), see {dat[:-4]}.log")
+                failures.append(f"{name}/{seed} on the {kind} model failed (exit {status}), see {dat[:-4]}.log")
             elif not os.path.exists(dat):
-                failures.append(f"{name}/{seed} wrote no coverage data")
+                failures.append(f"{name}/{seed} on the {kind} model wrote no coverage data")
             else:
-                dats.append(dat)
-        print(f"{len(tests)} tests run, {len(dats)} merged, {expected} of them expected failures")
-        merged = os.path.join(BUILD, "merged.dat")
-        if subprocess.run(["verilator_coverage", "-write", merged] + dats).returncode != 0:
-            print("FAIL verilator_coverage could not merge the data")
-            return 1
+                dats[kind].append(dat)
+        print(f"{len(tests)} tests run on each model, {len(dats['line'])} and {len(dats['toggle'])} merged, "
+              f"{expected} expected failures in all")
+        for kind in kinds:
+            merged = os.path.join(BUILD, merged_name(kind))
+            if subprocess.run(["verilator_coverage", "-write", merged] + dats[kind]).returncode != 0:
+                print(f"FAIL verilator_coverage could not merge the {kind} data")
+                return 1
         subprocess.run(["verilator_coverage", "--annotate", os.path.join(BUILD, "annotate"), "--annotate-min", "1",
-                        merged], stdout=subprocess.DEVNULL)
-    merged = os.path.join(BUILD, "merged.dat")
-    if not os.path.exists(merged):
-        print("FAIL no merged coverage data")
-        return 1
-    points, user = parse_dat(merged, failures)
+                        os.path.join(BUILD, merged_name("line"))], stdout=subprocess.DEVNULL)
+    for kind in kinds:
+        if not os.path.exists(os.path.join(BUILD, merged_name(kind))):
+            print(f"FAIL no merged {kind} coverage data")
+            return 1
+    points, user, _ = parse_dat(os.path.join(BUILD, merged_name("line")), failures)
+    _, _, toggles = parse_dat(os.path.join(BUILD, merged_name("toggle")), failures)
 
     # lines and branches over rtl/
     excluded_lines, excluded_modules, problems = read_exclusions(points)
@@ -197,13 +367,13 @@ def main():
     print(f"{'file':34} {'lines':>16} {'branches':>16}")
     total = [0, 0, 0, 0]
     for source, row in sorted(per_file.items()):
-        print(f"{source:34} {row[0]:5}/{row[1]:<5} {percent(row[0], row[1]):5.1f}% {row[2]:5}/{row[3]:<5}"
-              f" {percent(row[2], row[3]):5.1f}%")
+        print(f"{source:34} {row[0]:5}/{row[1]:<5} {shown(percent(row[0], row[1]))} {row[2]:5}/{row[3]:<5}"
+              f" {shown(percent(row[2], row[3]))}")
         total = [a + b for a, b in zip(total, row)]
     line_figure = percent(total[0], total[1])
     branch_figure = percent(total[2], total[3])
-    print(f"{'total':34} {total[0]:5}/{total[1]:<5} {line_figure:5.1f}% {total[2]:5}/{total[3]:<5}"
-          f" {branch_figure:5.1f}%")
+    print(f"{'total':34} {total[0]:5}/{total[1]:<5} {shown(line_figure)} {total[2]:5}/{total[3]:<5}"
+          f" {shown(branch_figure)}")
     print(f"excluded points: {excluded}")
     with open(os.path.join(BUILD, "missed.txt"), "w") as out:
         out.write("\n".join(missed) + "\n")
@@ -212,6 +382,9 @@ def main():
         failures.append(f"line coverage {line_figure:.1f}% is below {TARGET:.0f}%")
     if branch_figure < TARGET:
         failures.append(f"branch coverage {branch_figure:.1f}% is below {TARGET:.0f}%")
+
+    # toggles of the assign-only modules, reported without a target
+    toggle_figure = report_toggles(toggles, failures)
 
     # cover points of the test plan
     plan = read_plan()
@@ -240,7 +413,8 @@ def main():
     for failure in failures:
         print("FAIL " + failure)
     verdict = "FAIL" if failures else "REPORT (tests not run)" if args.report_only else "PASS"
-    print(f"coverage {verdict}: lines {line_figure:.1f}%, branches {branch_figure:.1f}%")
+    print(f"coverage {verdict}: lines {shown(line_figure).strip()}, branches {shown(branch_figure).strip()}, "
+          f"toggles {shown(toggle_figure).strip()}")
     return 1 if failures else 0
 
 

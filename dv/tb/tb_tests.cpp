@@ -12,6 +12,9 @@
 #include "jv_regs.h"
 #include "tb_env.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 using namespace tb;
 
@@ -1240,6 +1243,10 @@ int main(int argc, char** argv) {
   Env env(context.get(), top.get(), name, seed);
   try {
     env.reset(10);
+#if VM_COVERAGE
+    // toggle runs count from the end of the first reset, so a random power-up value is not a toggle
+    if (*context->commandArgsPlusMatch("jv_cov_from_reset")) context->coveragep()->zero();
+#endif
     test->run(env);
   } catch (const Abort&) {
   }

@@ -69,7 +69,7 @@ Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, i
 | `make elab` | Yosys `read_slang`: no latch, combinational loop, undriven or multiply driven net | yes |
 | `make test` | arithmetic checks against softfloatpy and ml-dtypes, unit tests, the top-level test list (`dv/tb/tests.txt`) | yes |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test | yes |
-| `make coverage` | line and branch coverage of `rtl/` over the top-level tests, and the cover points of `doc/test_plan.rst` | yes |
+| `make coverage` | line and branch coverage of `rtl/` over the top-level tests, toggle coverage of the modules made of continuous assignments, and the cover points of `doc/test_plan.rst` | yes |
 | `make formal` | SymbiYosys proofs in `dv/formal/` (depths and assumptions in its README) | yes |
 | `make synth` | whole-block synthesis and timing, gate-level reset check | no |
 
@@ -83,7 +83,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The convert-latency monitor of the testbench can report a late convert falsely when a convert select is squashed by a flush before it enters the unit; this was seen with extra seeds of `random_mix` on earlier versions of the scheduler, and those seeds (17, 29, 54, 58) pass with the current one.
 - No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them at reduced size, which needs the field positions in `rtl/jv_defs.vh` derived from the context and register counts.
 - The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
-- Verilator's coverage has no points on continuous assignments, so assign-only logic (`jv_vrf`, `jv_top`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) is not measured, and neither is toggle or expression coverage.
+- Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage alone, which has no target (99.9%, `make coverage`). The tests leave seven bits of `jv_top` untoggled: the convert-queue room of contexts 1 to 3, because no test fills their convert queues, the UF bit of context 0's trap flags, and APB read-data bits 21, 23 and 29, which only a counter at 2^21 or more sets. Expression coverage is not measured.
 - Three of the 30 mutants survive the tests: one is proved equivalent by a SymbiYosys miter (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons.
 - A flush can leave up to three dead entries in the memory path's write-request buffer, which then cost other contexts up to three load-write cycles.
 - A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.
