@@ -2,4 +2,4 @@
 .PHONY: coverage
 
 coverage:
-	python3 dv/cov/coverage.py
+	python3 dv/cov/coverage.py $(if $(JOBS),-j $(JOBS))
