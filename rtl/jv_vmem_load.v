@@ -50,6 +50,7 @@ module jv_vmem_load (
   localparam LDQ_PTR_W = LDQ_IDX_W + 1;
   localparam LDQ_N = CTX_N * LDQ_DEPTH;
   localparam OUT_DEPTH = 3;
+  localparam OUT_FILL_W = $clog2(OUT_DEPTH + 1);
   localparam AGE_LIMIT = 8;
   localparam AGE_W = 4;
 
@@ -134,8 +135,9 @@ module jv_vmem_load (
   // write request buffer, slot 0 is the request
   reg  [       OUT_DEPTH-1:0] out_valid_reg;
   reg  [       OUT_DEPTH-1:0] out_valid_next;
-  reg  [       OUT_DEPTH-1:0] out_kill_reg;
-  reg  [       OUT_DEPTH-1:0] out_kill_next;
+  reg  [       OUT_DEPTH-1:0] out_flushing;
+  reg  [       OUT_DEPTH-1:0] out_keep;
+  reg  [      OUT_FILL_W-1:0] out_fill;
   reg  [ OUT_DEPTH*CTX_W-1:0] out_ctx_reg;
   reg  [ OUT_DEPTH*CTX_W-1:0] out_ctx_next;
   reg  [OUT_DEPTH*PREG_W-1:0] out_pd_reg;
@@ -150,14 +152,12 @@ module jv_vmem_load (
   reg  [OUT_DEPTH*LANE_W-1:0] out_lane_next;
   reg  [OUT_DEPTH*HALF_W-1:0] out_data_reg;
   reg  [OUT_DEPTH*HALF_W-1:0] out_data_next;
-  reg  [       OUT_DEPTH-1:0] shift_valid;
   reg                         out_push;
   reg                         out_pop;
   reg                         out_placed;
   reg  [           AGE_W-1:0] age_reg;
   reg  [           AGE_W-1:0] age_next;
   reg  [      `JV_DONE_W-1:0] done_bus;
-
 
   // stream input
   assign in_fire = s_axis_load_tvalid & s_axis_load_tready;
@@ -389,12 +389,12 @@ module jv_vmem_load (
   assign ld_room = ~ldq_full;
 
   // landing read, round robin over contexts
-  // a flushing context can still win a read, and its beat is then dropped at the ram
-  // output to keep flush off the arbiter path
+  // a flushing context takes no read, so the read slot of its flush cycle goes to another context
   always @* begin : b_read
     integer offset;
+    integer slot;
 
-    read_eligible = ~ldq_empty & ~land_empty;
+    read_eligible = ~ldq_empty & ~land_empty & ~flush;
 
     read_found = 1'b0;
     read_ctx = read_rr_reg;
@@ -412,7 +412,13 @@ module jv_vmem_load (
     end else begin
       read_room = ~out_valid_reg[OUT_DEPTH-1];
     end
-    read_fire = read_found & read_room;
+
+    // an entry that a flush removes in this cycle already counts as room
+    for (slot = 0; slot < OUT_DEPTH; slot = slot + 1) begin
+      out_flushing[slot] = out_valid_reg[slot] & flush[out_ctx_reg[slot*CTX_W+:CTX_W]];
+    end
+    read_fire = read_found & (read_room | (|out_flushing) |
+        (inflight_valid_reg & flush[inflight_ctx_reg]));
 
     land_rd_addr = {read_ctx, land_rptr_reg[read_ctx*LAND_PTR_W+:LAND_IDX_W]};
     read_slot = {read_ctx, ldq_rptr_reg[read_ctx*LDQ_PTR_W+:LDQ_IDX_W]};
@@ -426,7 +432,7 @@ module jv_vmem_load (
       if (read_fire) begin
         read_rr_reg <= read_ctx;
       end
-      inflight_valid_reg <= read_fire & ~flush[read_ctx];
+      inflight_valid_reg <= read_fire;
     end
   end
 
@@ -442,52 +448,51 @@ module jv_vmem_load (
   end
 
   // write request buffer
-  assign ld_wr_req = out_valid_reg[0] & ~out_kill_reg[0] & ~flush[out_ctx_reg[0+:CTX_W]];
+  assign ld_wr_req = out_valid_reg[0] & ~out_flushing[0];
 
+  // the granted entry and every entry of a flushing context leave together, and the rest
+  // close up, so no dead entry is left to take a write cycle from another context
   always @* begin : b_out
     integer slot;
 
-    out_push = inflight_valid_reg & ~flush[inflight_ctx_reg];
-    out_pop  = out_valid_reg[0] & (~ld_wr_req | ld_wr_gnt);
+    out_push       = inflight_valid_reg & ~flush[inflight_ctx_reg];
+    out_pop        = out_valid_reg[0] & (~ld_wr_req | ld_wr_gnt);
+    out_keep       = out_valid_reg & ~out_flushing;
+    out_keep[0]    = out_keep[0] & ~ld_wr_gnt;
 
-    if (out_pop) begin
-      shift_valid    = out_valid_reg >> 1;
-      out_kill_next  = out_kill_reg >> 1;
-      out_ctx_next   = out_ctx_reg >> CTX_W;
-      out_pd_next    = out_pd_reg >> PREG_W;
-      out_half_next  = out_half_reg >> 1;
-      out_rob_next   = out_rob_reg >> ROB_W;
-      out_fault_next = out_fault_reg >> 1;
-      out_lane_next  = out_lane_reg >> LANE_W;
-      out_data_next  = out_data_reg >> HALF_W;
-    end else begin
-      shift_valid    = out_valid_reg;
-      out_kill_next  = out_kill_reg;
-      out_ctx_next   = out_ctx_reg;
-      out_pd_next    = out_pd_reg;
-      out_half_next  = out_half_reg;
-      out_rob_next   = out_rob_reg;
-      out_fault_next = out_fault_reg;
-      out_lane_next  = out_lane_reg;
-      out_data_next  = out_data_reg;
+    out_valid_next = {OUT_DEPTH{1'b0}};
+    out_ctx_next   = out_ctx_reg;
+    out_pd_next    = out_pd_reg;
+    out_half_next  = out_half_reg;
+    out_rob_next   = out_rob_reg;
+    out_fault_next = out_fault_reg;
+    out_lane_next  = out_lane_reg;
+    out_data_next  = out_data_reg;
+    out_fill       = {OUT_FILL_W{1'b0}};
+    for (slot = 0; slot < OUT_DEPTH; slot = slot + 1) begin
+      if (out_keep[slot]) begin
+        out_valid_next[out_fill]               = 1'b1;
+        out_ctx_next[out_fill*CTX_W+:CTX_W]    = out_ctx_reg[slot*CTX_W+:CTX_W];
+        out_pd_next[out_fill*PREG_W+:PREG_W]   = out_pd_reg[slot*PREG_W+:PREG_W];
+        out_half_next[out_fill]                = out_half_reg[slot];
+        out_rob_next[out_fill*ROB_W+:ROB_W]    = out_rob_reg[slot*ROB_W+:ROB_W];
+        out_fault_next[out_fill]               = out_fault_reg[slot];
+        out_lane_next[out_fill*LANE_W+:LANE_W] = out_lane_reg[slot*LANE_W+:LANE_W];
+        out_data_next[out_fill*HALF_W+:HALF_W] = out_data_reg[slot*HALF_W+:HALF_W];
+        out_fill                               = out_fill + 1'b1;
+      end
     end
 
-    out_valid_next = shift_valid;
-    out_placed = 1'b0;
-    for (slot = 0; slot < OUT_DEPTH; slot = slot + 1) begin
-      out_kill_next[slot] = out_kill_next[slot] | flush[out_ctx_next[slot*CTX_W+:CTX_W]];
-      if (out_push && !out_placed && !shift_valid[slot]) begin
-        out_placed                         = 1'b1;
-        out_valid_next[slot]               = 1'b1;
-        out_kill_next[slot]                = 1'b0;
-        out_ctx_next[slot*CTX_W+:CTX_W]    = inflight_ctx_reg;
-        out_pd_next[slot*PREG_W+:PREG_W]   = inflight_pd_reg;
-        out_half_next[slot]                = inflight_half_reg;
-        out_rob_next[slot*ROB_W+:ROB_W]    = inflight_rob_reg;
-        out_fault_next[slot]               = inflight_fault_reg;
-        out_lane_next[slot*LANE_W+:LANE_W] = inflight_lane_reg;
-        out_data_next[slot*HALF_W+:HALF_W] = land_rd_data;
-      end
+    out_placed = out_push && out_fill != OUT_DEPTH[OUT_FILL_W-1:0];
+    if (out_placed) begin
+      out_valid_next[out_fill]               = 1'b1;
+      out_ctx_next[out_fill*CTX_W+:CTX_W]    = inflight_ctx_reg;
+      out_pd_next[out_fill*PREG_W+:PREG_W]   = inflight_pd_reg;
+      out_half_next[out_fill]                = inflight_half_reg;
+      out_rob_next[out_fill*ROB_W+:ROB_W]    = inflight_rob_reg;
+      out_fault_next[out_fill]               = inflight_fault_reg;
+      out_lane_next[out_fill*LANE_W+:LANE_W] = inflight_lane_reg;
+      out_data_next[out_fill*HALF_W+:HALF_W] = land_rd_data;
     end
 
     if (out_pop) begin
@@ -502,11 +507,9 @@ module jv_vmem_load (
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg <= {OUT_DEPTH{1'b0}};
-      out_kill_reg  <= {OUT_DEPTH{1'b0}};
       age_reg       <= {AGE_W{1'b0}};
     end else begin
       out_valid_reg <= out_valid_next;
-      out_kill_reg  <= out_kill_next;
       age_reg       <= age_next;
     end
   end

@@ -58,6 +58,9 @@ module jv_vmem_chk (
     input wire                           ld_buf_push,
     input wire                           ld_buf_placed,
     input wire [                    2:0] ld_buf_valid,
+    input wire [        3*`JV_CTX_W-1:0] ld_buf_ctx,
+    input wire                           ld_inflight_valid,
+    input wire [          `JV_CTX_W-1:0] ld_inflight_ctx,
     input wire                           st_buf_push,
     input wire                           st_buf_placed,
     input wire [                    3:0] st_buf_valid,
@@ -265,6 +268,15 @@ module jv_vmem_chk (
       a_land_flush_write :
       assert property (@(posedge clk) disable iff (!rst_n)
           flush[ctx] |-> !(land_wr_en && land_wr_ctx == ctx));
+
+      // no load write of a context is left in the request buffer or in flight after its flush
+      wire ld_buf_held = (ld_buf_valid[0] && ld_buf_ctx[0+:`JV_CTX_W] == ctx) ||
+          (ld_buf_valid[1] && ld_buf_ctx[`JV_CTX_W+:`JV_CTX_W] == ctx) ||
+          (ld_buf_valid[2] && ld_buf_ctx[2*`JV_CTX_W+:`JV_CTX_W] == ctx) ||
+          (ld_inflight_valid && ld_inflight_ctx == ctx);
+
+      a_ld_buf_flush :
+      assert property (@(posedge clk) disable iff (!rst_n) flush[ctx] |=> !ld_buf_held);
     end
   endgenerate
 
@@ -338,6 +350,9 @@ bind jv_vmem jv_vmem_chk u_vmem_chk (
     .ld_buf_push        (u_load.out_push),
     .ld_buf_placed      (u_load.out_placed),
     .ld_buf_valid       (u_load.out_valid_reg),
+    .ld_buf_ctx         (u_load.out_ctx_reg),
+    .ld_inflight_valid  (u_load.inflight_valid_reg),
+    .ld_inflight_ctx    (u_load.inflight_ctx_reg),
     .st_buf_push        (u_store.out_push),
     .st_buf_placed      (u_store.out_placed),
     .st_buf_valid       (u_store.out_valid_reg),

@@ -306,18 +306,30 @@ module jv_vmem_load_formal (
                    !track_written_reg[ld_wr_half]);
 `endif
 
-  // landing and load-queue bounds
+  // landing and load-queue bounds, and nothing of a context in the request buffer after its flush
+  reg [CTX_N-1:0] flush_prev_reg;
+
+  always @(posedge clk) begin
+    flush_prev_reg <= rst_n ? flush : {CTX_N{1'b0}};
+  end
+
   generate
     for (c = 0; c < CTX_N; c = c + 1) begin : g_bound
       wire [LAND_PTR_W-1:0] land_used = u_load.land_wptr_reg[c*LAND_PTR_W+:LAND_PTR_W] -
           u_load.land_rptr_reg[c*LAND_PTR_W+:LAND_PTR_W];
       wire [ LDQ_PTR_W-1:0] ldq_used = u_load.ldq_wptr_reg[c*LDQ_PTR_W+:LDQ_PTR_W] -
           u_load.ldq_rptr_reg[c*LDQ_PTR_W+:LDQ_PTR_W];
+      wire buffer_held = (u_load.out_valid_reg[0] && u_load.out_ctx_reg[0+:CTX_W] == c) ||
+          (u_load.out_valid_reg[1] && u_load.out_ctx_reg[CTX_W+:CTX_W] == c) ||
+          (u_load.out_valid_reg[2] && u_load.out_ctx_reg[2*CTX_W+:CTX_W] == c) ||
+          (u_load.inflight_valid_reg && u_load.inflight_ctx_reg == c);
 
       a_land_bound :
       assert property (@(posedge clk) init_reg || land_used <= LAND_DEPTH);
       a_ldq_bound :
       assert property (@(posedge clk) init_reg || ldq_used <= LDQ_DEPTH);
+      a_flush_buffer :
+      assert property (@(posedge clk) init_reg || !flush_prev_reg[c] || !buffer_held);
     end
   endgenerate
 

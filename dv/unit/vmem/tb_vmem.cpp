@@ -31,6 +31,7 @@ constexpr int kDispWords = 4;
 constexpr int kDispTopBits = 1;
 constexpr int kDrainLimit = 20000;
 constexpr int kMaxMessages = 8;
+constexpr int kLandSettle = 6;
 
 struct Field {
   int lo;
@@ -79,6 +80,9 @@ struct Load {
   Half data[2];
   uint16_t user[2] = {0, 0};
   bool last[2] = {false, true};
+  int64_t arrive_cycle[2] = {-1, -1};
+  int64_t dispatch_cycle = -1;
+  bool held[2] = {false, false};
   int delivered = 0;
   int written = 0;
   int pd = -1;
@@ -117,6 +121,7 @@ struct Cfg {
   int cycles = 20000;
   bool ctx_on[kCtxN] = {true, true, true, true};
   double p_write = 0.15;
+  double ctx_p_write[kCtxN] = {-1, -1, -1, -1};
   double p_load = 0.5;
   double p_store = 0.25;
   int iq_write_limit = 1000;
@@ -128,7 +133,12 @@ struct Cfg {
   int other_latency_span = 24;
   // op kinds written in turn: S store, L load, O other, T other that traps
   std::string pattern;
+  std::string ctx_pattern[kCtxN];
+  // load-write grants withheld for this many cycles up to each flush cycle, none after it
+  int flush_grant_hold = 0;
   double p_tvalid = 0.7;
+  // the load-store unit serves this context's beats ahead of the others
+  int stream_first = -1;
   double p_tready = 0.7;
   double p_ld_gnt = 0.7;
   double p_st_gnt = 0.7;
@@ -160,6 +170,12 @@ struct Stats {
   int64_t held_stores = 0;
   int64_t wrap_cases = 0;
   int64_t squashed_stores = 0;
+  int64_t held_flushes = 0;
+  int64_t held_beats = 0;
+  int64_t held_first_next = 0;
+  int64_t held_first_second = 0;
+  int64_t held_cut = 0;
+  int64_t trap_beats_queued = 0;
 };
 
 class Bench {
@@ -235,6 +251,9 @@ class Bench {
   int ld_wait_ = 0;
   int st_wait_ = 0;
   std::deque<StoreBeat> store_expect_;
+  int held_left_ = 0;
+  int64_t held_flush_cycle_ = -1;
+  bool held_started_ = false;
 
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
   int pick(int n) { return static_cast<int>(rng_() % static_cast<uint64_t>(n)); }
@@ -290,6 +309,7 @@ class Bench {
     ld_wait_ = 0;
     st_wait_ = 0;
     store_expect_.clear();
+    held_left_ = 0;
   }
 
   // the cores and the load-store unit are reset with the block and owe nothing across it
@@ -328,9 +348,10 @@ class Bench {
     const bool limit_hit = cfg_.load_limit[ctx] >= 0 && loads_written_[ctx] >= cfg_.load_limit[ctx];
     const double roll = std::uniform_real_distribution<double>(0.0, 1.0)(rng_);
     char letter = 0;
-    if (!first_after_reset_ && !cfg_.pattern.empty()) {
-      letter = cfg_.pattern[pattern_pos_[ctx]];
-      pattern_pos_[ctx] = (pattern_pos_[ctx] + 1) % cfg_.pattern.size();
+    const std::string& pattern = pattern_of(ctx);
+    if (!first_after_reset_ && !pattern.empty()) {
+      letter = pattern[pattern_pos_[ctx]];
+      pattern_pos_[ctx] = (pattern_pos_[ctx] + 1) % pattern.size();
     }
     if (first_after_reset_ || letter == 'L' || (letter == 0 && roll < cfg_.p_load && !limit_hit)) {
       op.kind = Kind::kLoad;
@@ -373,15 +394,19 @@ class Bench {
     if (accepted) iq_[ctx].push_back(op);
   }
 
+  const std::string& pattern_of(int ctx) const {
+    return cfg_.ctx_pattern[ctx].empty() ? cfg_.pattern : cfg_.ctx_pattern[ctx];
+  }
+
   bool may_write(int ctx) {
     if (!cfg_.ctx_on[ctx]) return false;
     // a scripted core waits out its trap, so its pattern restarts at the trap point
-    if (!cfg_.pattern.empty() && (trap_pending_[ctx] || flush_next_[ctx])) return false;
+    if (!pattern_of(ctx).empty() && (trap_pending_[ctx] || flush_next_[ctx])) return false;
     if (static_cast<int>(owed_[ctx].size()) >= kMaxOwed) return false;
     if (static_cast<int>(iq_[ctx].size()) >= cfg_.iq_write_limit) return false;
     if (cfg_.load_limit[ctx] >= 0 && loads_written_[ctx] >= cfg_.load_limit[ctx] && cfg_.p_load >= 1.0)
       return false;
-    return first_after_reset_ || chance(cfg_.p_write);
+    return first_after_reset_ || chance(cfg_.ctx_p_write[ctx] >= 0 ? cfg_.ctx_p_write[ctx] : cfg_.p_write);
   }
 
   void drive_rename(const bool trap_now[kCtxN], bool flush_now[kCtxN]) {
@@ -417,6 +442,7 @@ class Bench {
     set_field(disp, kDispRob, entry.rob);
     if (op.kind == Kind::kLoad) {
       op.load->pd = kLoadPdBase + pick(kPregN - kLoadPdBase);
+      op.load->dispatch_cycle = cycle_;
       entry.load = op.load;
       set_field(disp, kDispOpc, kOpcLd);
       set_field(disp, kDispPd0, op.load->pd);
@@ -450,7 +476,8 @@ class Bench {
         if (!owed_[ctx].empty() && owed_[ctx].front()->written_cycle < cycle_) ready.push_back(ctx);
       }
       if (!ready.empty() && chance(cfg_.p_tvalid)) {
-        const int ctx = ready[pick(static_cast<int>(ready.size()))];
+        int ctx = ready[pick(static_cast<int>(ready.size()))];
+        if (std::find(ready.begin(), ready.end(), cfg_.stream_first) != ready.end()) ctx = cfg_.stream_first;
         beat_load_ = owed_[ctx].front();
         beat_index_ = beat_load_->delivered;
       }
@@ -502,6 +529,7 @@ class Bench {
     if (user != 0 && static_cast<int>(get_field(done, kDoneLane)) != __builtin_ctz(user))
       fail("load fault slot mismatch", ctx);
     regs_[load.pd][half] = load.data[half];
+    if (load.held[half]) --held_left_;
     ++load.written;
     ++stats_.load_beats;
     if (cycle_ >= cfg_.measure_from && cycle_ < cfg_.measure_to) ++stats_.window_load_beats;
@@ -598,6 +626,65 @@ class Bench {
     if (cycle_ >= cfg_.measure_from && cycle_ < cfg_.measure_to) ++stats_.window_store_beats;
   }
 
+  // the cycles before a scripted trap's flush, and the flush cycle itself
+  bool grant_hold_cycle(uint32_t flush_bits) const {
+    if (flush_bits != 0) return true;
+    for (int ctx = 0; ctx < kCtxN; ++ctx) {
+      if (rob_[ctx].empty() || trap_pending_[ctx]) continue;
+      const RobEntry& front = rob_[ctx].front();
+      if (front.trap && front.done_cycle >= 0 && cycle_ + cfg_.flush_grant_hold >= front.done_cycle + 2) return true;
+    }
+    return false;
+  }
+
+  // beats of other contexts that had landed, with their loads dispatched, when the flush came
+  void mark_held_beats(const bool flush_now[kCtxN]) {
+    if (held_left_ > 0) fail("held beats not written before the next flush");
+    held_left_ = 0;
+    held_started_ = false;
+    held_flush_cycle_ = cycle_;
+    const int64_t settled = cycle_ - kLandSettle;
+    for (int ctx = 0; ctx < kCtxN; ++ctx) {
+      if (flush_now[ctx]) continue;
+      for (auto& entry : rob_[ctx]) {
+        if (!entry.load || entry.load->dispatch_cycle > settled) continue;
+        Load& load = *entry.load;
+        for (int beat = load.written; beat < load.delivered; ++beat) {
+          load.held[beat] = load.arrive_cycle[beat] <= settled;
+          if (load.held[beat]) ++held_left_;
+        }
+      }
+    }
+    if (held_left_ > 0) {
+      ++stats_.held_flushes;
+      stats_.held_beats += held_left_;
+    }
+  }
+
+  // with the flushed context's entries gone, the held beats are written back to back, from the
+  // cycle after the flush, or from the one after that when a landing read must come first
+  void check_held_write(bool hold_grants) {
+    if (cycle_ <= held_flush_cycle_) return;
+    if (hold_grants) {
+      ++stats_.held_cut;
+      held_left_ = 0;
+      return;
+    }
+    const bool write = top_->ld_done_valid;
+    if (!held_started_) {
+      if (write) {
+        held_started_ = true;
+        ++(cycle_ == held_flush_cycle_ + 1 ? stats_.held_first_next : stats_.held_first_second);
+      } else if (cycle_ >= held_flush_cycle_ + 2) {
+        fail("no load write two cycles after a flush with other beats held");
+        held_left_ = 0;
+      }
+    } else if (!write) {
+      fail("load write gap after a flush with other beats held");
+      held_left_ = 0;
+    }
+  }
+
   void step(bool allow_write) {
     bool trap_now[kCtxN] = {};
     bool flush_now[kCtxN] = {};
@@ -610,6 +697,9 @@ class Bench {
         trap_now[ctx] = front.done_cycle >= 0 && front.done_cycle < cycle_ && front.trap;
       }
     }
+
+    const bool hold_grants = cfg_.flush_grant_hold > 0 && grant_hold_cycle(flush_bits);
+    if (cfg_.flush_grant_hold > 0 && flush_bits != 0) mark_held_beats(flush_now);
 
     top_->rst_n = 1;
     top_->flush = flush_bits;
@@ -667,7 +757,8 @@ class Bench {
     const bool st_req = top_->st_rd_req;
     if (top_->ld_wr_aged != (ld_req && ld_wait_ >= kAgeLimit)) fail("ld_wr_aged wrong");
     if (top_->st_rd_aged != (st_req && st_wait_ >= kAgeLimit)) fail("st_rd_aged wrong");
-    const bool ld_gnt = ld_req && (chance(cfg_.p_ld_gnt) || (top_->ld_wr_aged && chance(0.5)));
+    const bool ld_gnt =
+        ld_req && !hold_grants && (chance(cfg_.p_ld_gnt) || (top_->ld_wr_aged && chance(0.5)));
     const bool st_gnt = st_req && (chance(cfg_.p_st_gnt) || (top_->st_rd_aged && chance(0.5)));
     if (ld_gnt && top_->ld_wr_aged) ++stats_.aged_grants;
     if (st_gnt && top_->st_rd_aged) ++stats_.aged_grants;
@@ -679,6 +770,7 @@ class Bench {
 
     // observe
     if (top_->ld_done_valid != (ld_req && ld_gnt)) fail("ld_done without a granted write");
+    if (held_left_ > 0) check_held_write(hold_grants);
     if (top_->ld_done_valid) check_load_done();
     if (st_req) check_store_request(st_gnt);
     if (top_->st_done_valid) check_store_done();
@@ -695,6 +787,7 @@ class Bench {
         ++stats_.proto_errors;
       }
       if (load.user[beat_index_] != 0) ++stats_.faults;
+      load.arrive_cycle[beat_index_] = cycle_;
       ++load.delivered;
       if (load.delivered == 2) owed_[load.ctx].pop_front();
       beat_load_.reset();
@@ -720,6 +813,11 @@ class Bench {
           if (entry.load) {
             entry.load->squashed = true;
             ++stats_.squashed_loads;
+            if (entry.load->dispatch_cycle <= now - kLandSettle) {
+              for (int beat = entry.load->written; beat < entry.load->delivered; ++beat) {
+                if (entry.load->arrive_cycle[beat] <= now - kLandSettle) ++stats_.trap_beats_queued;
+              }
+            }
           }
           if (entry.kind == Kind::kStore) {
             if (entry.store_reads > 0) fail("issued store squashed", ctx);
@@ -971,6 +1069,45 @@ int main(int argc, char** argv) {
       return rate >= 0.98 && stats.window_ready_low == 0;
     });
   }
+
+  // one context traps with its load writes queued while the others stream loads; grants are
+  // withheld before each flush so that the write-request buffer is full when it comes
+  auto flush_held = [&](const std::string& name, uint64_t seed, int contexts, const std::string& trapping,
+                        int hold, double trapping_write) {
+    Cfg cfg;
+    cfg.name = name;
+    cfg.seed = seed;
+    cfg.cycles = 6000;
+    for (int ctx = 0; ctx < kCtxN; ++ctx) {
+      cfg.ctx_on[ctx] = ctx < contexts;
+      cfg.ctx_pattern[ctx] = "L";
+    }
+    cfg.ctx_pattern[0] = trapping;
+    cfg.ctx_p_write[0] = trapping_write;
+    cfg.stream_first = 0;
+    cfg.flush_grant_hold = hold;
+    cfg.p_write = 1.0;
+    cfg.iq_write_limit = kIqAfull;
+    cfg.other_latency = 40;
+    cfg.other_latency_span = 8;
+    cfg.p_drop = 0.0;
+    cfg.p_fault = 0.0;
+    cfg.p_tlast_error = 0.0;
+    cfg.p_tvalid = 1.0;
+    cfg.p_tready = 1.0;
+    cfg.p_ld_gnt = 1.0;
+    cfg.p_st_gnt = 1.0;
+    cfg.p_rename = 1.0;
+    run(cfg, [](const Stats& stats, std::string& note) {
+      note = "  flushes with beats held " + std::to_string(stats.held_flushes) + ", held beats " +
+             std::to_string(stats.held_beats) + ", first write +1 " + std::to_string(stats.held_first_next) +
+             " +2 " + std::to_string(stats.held_first_second) + ", cut " + std::to_string(stats.held_cut) +
+             ", trapping context's beats queued " + std::to_string(stats.trap_beats_queued);
+      return stats.held_flushes >= 80 && stats.trap_beats_queued >= 300;
+    });
+  };
+  flush_held("flush with writes queued, 2", 51, 2, "TLLLLLLLLL", 10, 0.25);
+  flush_held("flush with writes queued, 4", 52, 4, "TLLLLLLLLL", 10, 0.25);
 
   int passed = 0;
   int failed = 0;

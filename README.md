@@ -85,5 +85,4 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
 - Verilator's coverage has no points on continuous assignments, so assign-only logic (`jv_vrf`, `jv_top`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) is not measured, and neither is toggle or expression coverage.
 - Three of the 30 mutants survive the tests: one is proved equivalent by a SymbiYosys miter (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons.
-- A flush can leave up to three dead entries in the memory path's write-request buffer, which then cost other contexts up to three load-write cycles.
 - A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.

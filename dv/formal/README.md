@@ -9,7 +9,7 @@ Ordering and ownership are checked by following one item that the solver picks: 
 | `jv_issue/order` | per-context queue order, nothing lost or duplicated, decoded op word, accept, discard and drop outcomes, almost-full decode, load numbering | k-induction at depth 4, unbounded | `jv_issue_twin` |
 | `jv_issue/contract` | no op dropped when the core keeps the almost-full contract | k-induction at depth 4, unbounded | `a_overflow_broken` in `jv_issue_chk` |
 | `jv_sched_queue/depth8`, `depth4` | unit-queue order, nothing lost or duplicated, count, room and head valid, at depths 8 and 4 with an 8-bit entry | k-induction at depth 4, unbounded | `jv_sched_queue_twin` |
-| `jv_vmem_load/pointers` | landing and load-queue bounds, no landing write when full, no read when empty, request-buffer room and packing, `ld_wr_aged` exactly after eight waiting cycles | k-induction at depth 4, unbounded | `jv_vmem_chk`, `jv_vmem_land_twin` |
+| `jv_vmem_load/pointers` | landing and load-queue bounds, no landing write when full, no read when empty, request-buffer room and packing, no request-buffer entry or landing read in flight of a context after its flush cycle, `ld_wr_aged` exactly after eight waiting cycles | k-induction at depth 4, unbounded | `jv_vmem_chk`, `jv_vmem_land_twin` |
 | `jv_vmem_load/beats` | per context, every live beat written once, in dispatch order, half 0 before half 1, with its own data and fault lane, and dead and squashed beats never written | BMC at depth 12 (the reset cycle and 11 more), contexts 0 and 1 | `jv_vmem_load_twin` |
 | `jv_rename/own` | every physical register exactly one of free, committed-mapped or pending | BMC at depth 7 (the reset cycle and 6 more) | `a_partition` in `jv_rename_chk` |
 | `jv_rename/counters` | free count and per-context held counts equal the vectors they count | BMC at depth 6 (the reset cycle and 5 more) | `a_free_count`, `a_held` in `jv_rename_chk` |
