@@ -1,48 +1,71 @@
 `ifndef JV_DEFS_VH
 `define JV_DEFS_VH
 
-// block sizes
+// primary counts, each open to a +define+ override
+// contexts must be a power of two, and physical registers a multiple of the banks
+`ifndef JV_CTX_N
 `define JV_CTX_N 4
-`define JV_CTX_W 2
+`endif
+`ifndef JV_AREG_N
 `define JV_AREG_N 32
-`define JV_AREG_W 5
+`endif
+`ifndef JV_PREG_N
 `define JV_PREG_N 160
-`define JV_PREG_W 8
+`endif
+`ifndef JV_BANK_N
 `define JV_BANK_N 4
-`define JV_BANK_W 2
-`define JV_PORT_N 8
-`define JV_ROW_N 40
-`define JV_ROW_W 6
+`endif
+`ifndef JV_ROB_N
 `define JV_ROB_N 16
-`define JV_ROB_W 4
+`endif
+`ifndef JV_IQ_DEPTH
 `define JV_IQ_DEPTH 8
-`define JV_IQ_CNT_W 4
+`endif
+`ifndef JV_IQ_AFULL_FREE
 `define JV_IQ_AFULL_FREE 3
+`endif
+`ifndef JV_UQ_DEPTH
 `define JV_UQ_DEPTH 8
+`endif
+`ifndef JV_LANE_N
 `define JV_LANE_N 16
-`define JV_LANE_W 4
-`define JV_VLEN 512
-`define JV_HALF_W 256
+`endif
+`ifndef JV_LAND_DEPTH
+`define JV_LAND_DEPTH 16
+`endif
+`ifndef JV_RESERVE
+`define JV_RESERVE 2
+`endif
+
+// widths fixed by the op word, the formats and the register map
 `define JV_TAG_W 8
 `define JV_SCALAR_W 16
 `define JV_FLAG_W 5
-`define JV_ELEM_W 5
 `define JV_LDSEQ_W 5
 `define JV_WEIGHT_W 4
-`define JV_RESERVE 2
-`define JV_SHARED_REGS 24
-`define JV_LAND_DEPTH 16
 
-// op word
-`define JV_OP_W 51
-`define JV_OP_OPC 3:0
-`define JV_OP_RM 6:4
-`define JV_OP_VD 11:7
-`define JV_OP_VA 16:12
-`define JV_OP_VB 21:17
-`define JV_OP_VC 26:22
-`define JV_OP_SCALAR 42:27
-`define JV_OP_TAG 50:43
+// derived sizes
+`define JV_CTX_W ((`JV_CTX_N > 1) ? $clog2(`JV_CTX_N) : 1)
+`define JV_AREG_W ($clog2(`JV_AREG_N))
+`define JV_BANK_W ($clog2(`JV_BANK_N))
+`define JV_PORT_N (2 * `JV_BANK_N)
+`define JV_ROW_N (`JV_PREG_N / `JV_BANK_N)
+`define JV_ROW_W ($clog2(`JV_ROW_N))
+`define JV_PREG_W (`JV_ROW_W + `JV_BANK_W)
+`define JV_ROB_W ($clog2(`JV_ROB_N))
+`define JV_IQ_CNT_W ($clog2(`JV_IQ_DEPTH + 1))
+`define JV_LANE_W ($clog2(`JV_LANE_N))
+`define JV_VLEN (32 * `JV_LANE_N)
+`define JV_HALF_W (`JV_VLEN / 2)
+`define JV_ELEM_W (`JV_LANE_W + 1)
+
+// registers free at reset, their count width, and the part of them outside the reserves
+`define JV_FREE_N (`JV_PREG_N - `JV_CTX_N * `JV_AREG_N)
+`define JV_FREE_W ($clog2(`JV_FREE_N + 1))
+`define JV_SHARED_REGS (`JV_FREE_N - `JV_CTX_N * `JV_RESERVE)
+
+// a field of width w whose lowest bit is lsb
+`define JV_FIELD(lsb, w) ((lsb) + (w) - 1):(lsb)
 
 // opcodes
 `define JV_OPC_W 4
@@ -99,54 +122,103 @@
 `define JV_F32_QNAN 32'h7fc00000
 `define JV_BF16_QNAN 16'h7fc0
 
+// op word
+`define JV_OP_OPC_LSB 0
+`define JV_OP_RM_LSB (`JV_OP_OPC_LSB + `JV_OPC_W)
+`define JV_OP_VD_LSB (`JV_OP_RM_LSB + `JV_RM_W)
+`define JV_OP_VA_LSB (`JV_OP_VD_LSB + `JV_AREG_W)
+`define JV_OP_VB_LSB (`JV_OP_VA_LSB + `JV_AREG_W)
+`define JV_OP_VC_LSB (`JV_OP_VB_LSB + `JV_AREG_W)
+`define JV_OP_SCALAR_LSB (`JV_OP_VC_LSB + `JV_AREG_W)
+`define JV_OP_TAG_LSB (`JV_OP_SCALAR_LSB + `JV_SCALAR_W)
+`define JV_OP_W (`JV_OP_TAG_LSB + `JV_TAG_W)
+`define JV_OP_OPC `JV_FIELD(`JV_OP_OPC_LSB, `JV_OPC_W)
+`define JV_OP_RM `JV_FIELD(`JV_OP_RM_LSB, `JV_RM_W)
+`define JV_OP_VD `JV_FIELD(`JV_OP_VD_LSB, `JV_AREG_W)
+`define JV_OP_VA `JV_FIELD(`JV_OP_VA_LSB, `JV_AREG_W)
+`define JV_OP_VB `JV_FIELD(`JV_OP_VB_LSB, `JV_AREG_W)
+`define JV_OP_VC `JV_FIELD(`JV_OP_VC_LSB, `JV_AREG_W)
+`define JV_OP_SCALAR `JV_FIELD(`JV_OP_SCALAR_LSB, `JV_SCALAR_W)
+`define JV_OP_TAG `JV_FIELD(`JV_OP_TAG_LSB, `JV_TAG_W)
+
 // decoded op in the issue queue
-`define JV_UOP_W 57
-`define JV_UOP_OPC 2:0
-`define JV_UOP_ILLEGAL 3
-`define JV_UOP_RM 6:4
-`define JV_UOP_TRAP_EN 7
-`define JV_UOP_VD 12:8
-`define JV_UOP_VA 17:13
-`define JV_UOP_VB 22:18
-`define JV_UOP_VC 27:23
-`define JV_UOP_SCALAR 43:28
-`define JV_UOP_TAG 51:44
-`define JV_UOP_LDSEQ 56:52
+`define JV_UOP_OPC_LSB 0
+`define JV_UOP_ILLEGAL (`JV_UOP_OPC_LSB + `JV_UOPC_W)
+`define JV_UOP_RM_LSB (`JV_UOP_ILLEGAL + 1)
+`define JV_UOP_TRAP_EN (`JV_UOP_RM_LSB + `JV_RM_W)
+`define JV_UOP_VD_LSB (`JV_UOP_TRAP_EN + 1)
+`define JV_UOP_VA_LSB (`JV_UOP_VD_LSB + `JV_AREG_W)
+`define JV_UOP_VB_LSB (`JV_UOP_VA_LSB + `JV_AREG_W)
+`define JV_UOP_VC_LSB (`JV_UOP_VB_LSB + `JV_AREG_W)
+`define JV_UOP_SCALAR_LSB (`JV_UOP_VC_LSB + `JV_AREG_W)
+`define JV_UOP_TAG_LSB (`JV_UOP_SCALAR_LSB + `JV_SCALAR_W)
+`define JV_UOP_LDSEQ_LSB (`JV_UOP_TAG_LSB + `JV_TAG_W)
+`define JV_UOP_W (`JV_UOP_LDSEQ_LSB + `JV_LDSEQ_W)
+`define JV_UOP_OPC `JV_FIELD(`JV_UOP_OPC_LSB, `JV_UOPC_W)
+`define JV_UOP_RM `JV_FIELD(`JV_UOP_RM_LSB, `JV_RM_W)
+`define JV_UOP_VD `JV_FIELD(`JV_UOP_VD_LSB, `JV_AREG_W)
+`define JV_UOP_VA `JV_FIELD(`JV_UOP_VA_LSB, `JV_AREG_W)
+`define JV_UOP_VB `JV_FIELD(`JV_UOP_VB_LSB, `JV_AREG_W)
+`define JV_UOP_VC `JV_FIELD(`JV_UOP_VC_LSB, `JV_AREG_W)
+`define JV_UOP_SCALAR `JV_FIELD(`JV_UOP_SCALAR_LSB, `JV_SCALAR_W)
+`define JV_UOP_TAG `JV_FIELD(`JV_UOP_TAG_LSB, `JV_TAG_W)
+`define JV_UOP_LDSEQ `JV_FIELD(`JV_UOP_LDSEQ_LSB, `JV_LDSEQ_W)
 
 // dispatch bus from rename to the scheduler and the memory path
-`define JV_DISP_W 97
-`define JV_DISP_CTX 1:0
-`define JV_DISP_ROB 5:2
-`define JV_DISP_OPC 8:6
-`define JV_DISP_RM 11:9
-`define JV_DISP_PD0 19:12
-`define JV_DISP_PD1 27:20
-`define JV_DISP_PA0 35:28
-`define JV_DISP_PA1 43:36
-`define JV_DISP_PB 51:44
-`define JV_DISP_PC0 59:52
-`define JV_DISP_PC1 67:60
-`define JV_DISP_SCALAR 83:68
-`define JV_DISP_LDSEQ 88:84
-`define JV_DISP_TAG 96:89
+`define JV_DISP_CTX_LSB 0
+`define JV_DISP_ROB_LSB (`JV_DISP_CTX_LSB + `JV_CTX_W)
+`define JV_DISP_OPC_LSB (`JV_DISP_ROB_LSB + `JV_ROB_W)
+`define JV_DISP_RM_LSB (`JV_DISP_OPC_LSB + `JV_UOPC_W)
+`define JV_DISP_PD0_LSB (`JV_DISP_RM_LSB + `JV_RM_W)
+`define JV_DISP_PD1_LSB (`JV_DISP_PD0_LSB + `JV_PREG_W)
+`define JV_DISP_PA0_LSB (`JV_DISP_PD1_LSB + `JV_PREG_W)
+`define JV_DISP_PA1_LSB (`JV_DISP_PA0_LSB + `JV_PREG_W)
+`define JV_DISP_PB_LSB (`JV_DISP_PA1_LSB + `JV_PREG_W)
+`define JV_DISP_PC0_LSB (`JV_DISP_PB_LSB + `JV_PREG_W)
+`define JV_DISP_PC1_LSB (`JV_DISP_PC0_LSB + `JV_PREG_W)
+`define JV_DISP_SCALAR_LSB (`JV_DISP_PC1_LSB + `JV_PREG_W)
+`define JV_DISP_LDSEQ_LSB (`JV_DISP_SCALAR_LSB + `JV_SCALAR_W)
+`define JV_DISP_TAG_LSB (`JV_DISP_LDSEQ_LSB + `JV_LDSEQ_W)
+`define JV_DISP_W (`JV_DISP_TAG_LSB + `JV_TAG_W)
+`define JV_DISP_CTX `JV_FIELD(`JV_DISP_CTX_LSB, `JV_CTX_W)
+`define JV_DISP_ROB `JV_FIELD(`JV_DISP_ROB_LSB, `JV_ROB_W)
+`define JV_DISP_OPC `JV_FIELD(`JV_DISP_OPC_LSB, `JV_UOPC_W)
+`define JV_DISP_RM `JV_FIELD(`JV_DISP_RM_LSB, `JV_RM_W)
+`define JV_DISP_PD0 `JV_FIELD(`JV_DISP_PD0_LSB, `JV_PREG_W)
+`define JV_DISP_PD1 `JV_FIELD(`JV_DISP_PD1_LSB, `JV_PREG_W)
+`define JV_DISP_PA0 `JV_FIELD(`JV_DISP_PA0_LSB, `JV_PREG_W)
+`define JV_DISP_PA1 `JV_FIELD(`JV_DISP_PA1_LSB, `JV_PREG_W)
+`define JV_DISP_PB `JV_FIELD(`JV_DISP_PB_LSB, `JV_PREG_W)
+`define JV_DISP_PC0 `JV_FIELD(`JV_DISP_PC0_LSB, `JV_PREG_W)
+`define JV_DISP_PC1 `JV_FIELD(`JV_DISP_PC1_LSB, `JV_PREG_W)
+`define JV_DISP_SCALAR `JV_FIELD(`JV_DISP_SCALAR_LSB, `JV_SCALAR_W)
+`define JV_DISP_LDSEQ `JV_FIELD(`JV_DISP_LDSEQ_LSB, `JV_LDSEQ_W)
+`define JV_DISP_TAG `JV_FIELD(`JV_DISP_TAG_LSB, `JV_TAG_W)
 
 // group completion event to the reorder buffers
-`define JV_DONE_W 17
-`define JV_DONE_CTX 1:0
-`define JV_DONE_ROB 5:2
-`define JV_DONE_GRP 6
-`define JV_DONE_FLAGS 11:7
-`define JV_DONE_EXC 12
-`define JV_DONE_LANE 16:13
+`define JV_DONE_CTX_LSB 0
+`define JV_DONE_ROB_LSB (`JV_DONE_CTX_LSB + `JV_CTX_W)
+`define JV_DONE_GRP (`JV_DONE_ROB_LSB + `JV_ROB_W)
+`define JV_DONE_FLAGS_LSB (`JV_DONE_GRP + 1)
+`define JV_DONE_EXC (`JV_DONE_FLAGS_LSB + `JV_FLAG_W)
+`define JV_DONE_LANE_LSB (`JV_DONE_EXC + 1)
+`define JV_DONE_W (`JV_DONE_LANE_LSB + `JV_LANE_W)
+`define JV_DONE_CTX `JV_FIELD(`JV_DONE_CTX_LSB, `JV_CTX_W)
+`define JV_DONE_ROB `JV_FIELD(`JV_DONE_ROB_LSB, `JV_ROB_W)
+`define JV_DONE_FLAGS `JV_FIELD(`JV_DONE_FLAGS_LSB, `JV_FLAG_W)
+`define JV_DONE_LANE `JV_FIELD(`JV_DONE_LANE_LSB, `JV_LANE_W)
 
 // execution tag carried through the fma and convert pipelines
-`define JV_XTAG_W 15
-`define JV_XTAG_CTX 1:0
-`define JV_XTAG_ROB 5:2
-`define JV_XTAG_GRP 6
-`define JV_XTAG_PD 14:7
+`define JV_XTAG_CTX_LSB 0
+`define JV_XTAG_ROB_LSB (`JV_XTAG_CTX_LSB + `JV_CTX_W)
+`define JV_XTAG_GRP (`JV_XTAG_ROB_LSB + `JV_ROB_W)
+`define JV_XTAG_PD_LSB (`JV_XTAG_GRP + 1)
+`define JV_XTAG_W (`JV_XTAG_PD_LSB + `JV_PREG_W)
+`define JV_XTAG_CTX `JV_FIELD(`JV_XTAG_CTX_LSB, `JV_CTX_W)
+`define JV_XTAG_ROB `JV_FIELD(`JV_XTAG_ROB_LSB, `JV_ROB_W)
+`define JV_XTAG_PD `JV_FIELD(`JV_XTAG_PD_LSB, `JV_PREG_W)
 
-// apb register map
+// apb register map, one block per context from the context base
 `define JV_APB_ADDR_W 12
 `define JV_REG_ID 12'h000
 `define JV_REG_STATUS 12'h004

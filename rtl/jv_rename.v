@@ -44,22 +44,25 @@ module jv_rename (
   localparam PREG_N = `JV_PREG_N;
   localparam PREG_W = `JV_PREG_W;
   localparam BANK_N = `JV_BANK_N;
+  localparam BANK_W = `JV_BANK_W;
   localparam UOP_W = `JV_UOP_W;
   localparam ROB_W = `JV_ROB_W;
   localparam WEIGHT_W = `JV_WEIGHT_W;
   localparam DISP_W = `JV_DISP_W;
   localparam MAP_W = AREG_N * PREG_W;
-  localparam [1:0] RESERVE = `JV_RESERVE;
+  localparam PAIR_N = BANK_N / 2;
+  localparam RESERVE_W = $clog2(`JV_RESERVE + 1);
+  localparam [RESERVE_W-1:0] RESERVE = `JV_RESERVE;
   localparam SHARED_REGS = `JV_SHARED_REGS;
 
-  // held and free counts never pass 32
-  localparam COUNT_W = 6;
+  // held and free counts never pass the registers free at reset
+  localparam COUNT_W = `JV_FREE_W;
   localparam NEED_W = 2;
   localparam NEED_N = 3;
   localparam FIT_N = 5;
   localparam STEP_N = 7;
-  localparam WSUM_W = WEIGHT_W + 2;
-  localparam SHARE_W = 12;
+  localparam WSUM_W = WEIGHT_W + CTX_W;
+  localparam SHARE_W = $clog2((`JV_FREE_N + STEP_N) * CTX_N * ((1 << WEIGHT_W) - 1));
 
   // map reads per head op: sources, then the mappings a destination replaces
   localparam READ_PA0 = 0;
@@ -76,7 +79,8 @@ module jv_rename (
   localparam LIMIT_N = 2 + `JV_RESERVE;
   localparam [SHARE_W-1:0] LIMIT_STEPS = LIMIT_N[SHARE_W-1:0];
   localparam [SHARE_W-1:0] SHARED_WIDE = SHARED_REGS[SHARE_W-1:0];
-  localparam [COUNT_W-1:0] RESERVE_WIDE = {{(COUNT_W - 2) {1'b0}}, RESERVE};
+  localparam [COUNT_W-1:0] RESERVE_WIDE = {{(COUNT_W - RESERVE_W) {1'b0}}, RESERVE};
+  localparam [PREG_W-1:0] AREG_STRIDE = AREG_N;
 
   // head ops
   reg     [   CTX_N*NEED_W-1:0] head_need;
@@ -165,8 +169,8 @@ module jv_rename (
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [        COUNT_W-1:0] free_count;
   wire    [  BANK_N*PREG_W-1:0] single_pd;
-  wire    [       2*PREG_W-1:0] pair_pd0;
-  wire    [       2*PREG_W-1:0] pair_pd1;
+  wire    [  PAIR_N*PREG_W-1:0] pair_pd0;
+  wire    [  PAIR_N*PREG_W-1:0] pair_pd1;
 
   // allocation tests for the next cycle
   reg     [   CTX_N*NEED_N-1:0] rule1_reg;
@@ -185,8 +189,8 @@ module jv_rename (
   reg     [   CTX_N*STEP_N-1:0] share_fit;
   reg     [    CTX_N*FIT_N-1:0] reserve_fit;
   reg     [    CTX_N*FIT_N-1:0] free_fit;
-  reg     [        CTX_N*2-1:0] reserve_left;
-  reg     [                2:0] reserve_others;
+  reg     [CTX_N*RESERVE_W-1:0] reserve_left;
+  reg     [        COUNT_W-1:0] reserve_others;
   reg     [        COUNT_W-1:0] free_after;
   reg     [         NEED_W-1:0] excess;
   reg     [         NEED_W-1:0] own_take;
@@ -270,11 +274,11 @@ module jv_rename (
       head_vc = head_uop[`JV_UOP_VC];
       // new registers by the bank rule, also ahead of the pick
       if (need == 2'd2) begin
-        head_pd0[PREG_W*head_ctx+:PREG_W] = pair_pd0[PREG_W*head_vd[1]+:PREG_W];
-        head_pd1[PREG_W*head_ctx+:PREG_W] = pair_pd1[PREG_W*head_vd[1]+:PREG_W];
+        head_pd0[PREG_W*head_ctx+:PREG_W] = pair_pd0[PREG_W*head_vd[BANK_W-1:1]+:PREG_W];
+        head_pd1[PREG_W*head_ctx+:PREG_W] = pair_pd1[PREG_W*head_vd[BANK_W-1:1]+:PREG_W];
       end else begin
-        head_pd0[PREG_W*head_ctx+:PREG_W] = single_pd[PREG_W*head_vd[1:0]+:PREG_W];
-        head_pd1[PREG_W*head_ctx+:PREG_W] = single_pd[PREG_W*head_vd[1:0]+:PREG_W];
+        head_pd0[PREG_W*head_ctx+:PREG_W] = single_pd[PREG_W*head_vd[BANK_W-1:0]+:PREG_W];
+        head_pd1[PREG_W*head_ctx+:PREG_W] = single_pd[PREG_W*head_vd[BANK_W-1:0]+:PREG_W];
       end
 
       head_reads[READ_W*head_ctx+:READ_W] = {
@@ -418,7 +422,7 @@ module jv_rename (
     weight_sum   = {WSUM_W{1'b0}};
     for (test_ctx = 0; test_ctx < CTX_N; test_ctx = test_ctx + 1) begin
       if (counted_next[test_ctx]) begin
-        weight_sum = weight_sum + {2'b00, csr_weight[WEIGHT_W*test_ctx+:WEIGHT_W]};
+        weight_sum = weight_sum + {{CTX_W{1'b0}}, csr_weight[WEIGHT_W*test_ctx+:WEIGHT_W]};
       end
     end
     weight_sum_wide = {{(SHARE_W - WSUM_W) {1'b0}}, weight_sum};
@@ -439,28 +443,29 @@ module jv_rename (
         reserve_fit[FIT_N*test_ctx+test_step] =
             (held_now + {{(COUNT_W - 3) {1'b0}}, test_step[2:0]}) <= RESERVE_WIDE;
       end
-      reserve_left[2*test_ctx+:2] = (held_now >= RESERVE_WIDE) ? 2'd0 : RESERVE - held_now[1:0];
+      reserve_left[RESERVE_W*test_ctx+:RESERVE_W] = (held_now >= RESERVE_WIDE) ?
+          {RESERVE_W{1'b0}} : RESERVE - held_now[RESERVE_W-1:0];
     end
 
     free_after = free_count + return_count;
     for (test_ctx = 0; test_ctx < CTX_N; test_ctx = test_ctx + 1) begin
-      reserve_others = 3'd0;
+      reserve_others = {COUNT_W{1'b0}};
       for (test_other = 0; test_other < CTX_N; test_other = test_other + 1) begin
         if (test_other != test_ctx)
-          reserve_others = reserve_others + {1'b0, reserve_left[2*test_other+:2]};
+          reserve_others = reserve_others +
+              {{(COUNT_W - RESERVE_W) {1'b0}}, reserve_left[RESERVE_W*test_other+:RESERVE_W]};
       end
       for (test_step = 0; test_step < FIT_N; test_step = test_step + 1) begin
         free_fit[FIT_N*test_ctx+test_step] =
-            free_after >= ({{(COUNT_W - 3) {1'b0}}, reserve_others} +
-                           {{(COUNT_W - 3) {1'b0}}, test_step[2:0]});
+            free_after >= (reserve_others + {{(COUNT_W - 3) {1'b0}}, test_step[2:0]});
       end
     end
   end
 
   // the pick selects which precomputed test each context sees next cycle
   always @* begin
-    excess = (sel_need > reserve_left[2*pick_ctx+:2]) ? sel_need - reserve_left[2*pick_ctx+:2] :
-        2'd0;
+    excess = (sel_need > reserve_left[RESERVE_W*pick_ctx+:RESERVE_W]) ?
+        sel_need - reserve_left[RESERVE_W*pick_ctx+:RESERVE_W] : 2'd0;
     for (next_ctx = 0; next_ctx < CTX_N; next_ctx = next_ctx + 1) begin
       own_take = pick[next_ctx] ? sel_need : 2'd0;
       other_take = pick[next_ctx] ? sel_need : excess;
@@ -491,12 +496,10 @@ module jv_rename (
       held_reg <= {(CTX_N * COUNT_W) {1'b0}};
       for (reset_ctx = 0; reset_ctx < CTX_N; reset_ctx = reset_ctx + 1) begin
         for (reset_areg = 0; reset_areg < AREG_N; reset_areg = reset_areg + 1) begin
-          spec_map_reg[MAP_W*reset_ctx+PREG_W*reset_areg+:PREG_W] <= {
-            {(PREG_W - CTX_W - AREG_W) {1'b0}}, reset_ctx[CTX_W-1:0], reset_areg[AREG_W-1:0]
-          };
-          committed_map_reg[MAP_W*reset_ctx+PREG_W*reset_areg+:PREG_W] <= {
-            {(PREG_W - CTX_W - AREG_W) {1'b0}}, reset_ctx[CTX_W-1:0], reset_areg[AREG_W-1:0]
-          };
+          spec_map_reg[MAP_W*reset_ctx+PREG_W*reset_areg+:PREG_W] <=
+              reset_ctx[PREG_W-1:0] * AREG_STRIDE + reset_areg[PREG_W-1:0];
+          committed_map_reg[MAP_W*reset_ctx+PREG_W*reset_areg+:PREG_W] <=
+              reset_ctx[PREG_W-1:0] * AREG_STRIDE + reset_areg[PREG_W-1:0];
         end
       end
     end else begin

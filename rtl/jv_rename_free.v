@@ -1,19 +1,19 @@
 `include "jv_defs.vh"
 
 module jv_rename_free #(
-    parameter COUNT_W = 6
+    parameter COUNT_W = `JV_FREE_W
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire [           `JV_PREG_N-1:0] take_vec,
-    input  wire [                      1:0] take_count,
-    input  wire [           `JV_PREG_N-1:0] return_vec,
-    input  wire [              COUNT_W-1:0] return_count,
-    output wire [           `JV_PREG_N-1:0] free_vec,
-    output wire [              COUNT_W-1:0] free_count,
-    output reg  [`JV_BANK_N*`JV_PREG_W-1:0] single_pd,
-    output reg  [         2*`JV_PREG_W-1:0] pair_pd0,
-    output reg  [         2*`JV_PREG_W-1:0] pair_pd1
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire [             `JV_PREG_N-1:0] take_vec,
+    input  wire [                        1:0] take_count,
+    input  wire [             `JV_PREG_N-1:0] return_vec,
+    input  wire [                COUNT_W-1:0] return_count,
+    output wire [             `JV_PREG_N-1:0] free_vec,
+    output wire [                COUNT_W-1:0] free_count,
+    output reg  [  `JV_BANK_N*`JV_PREG_W-1:0] single_pd,
+    output reg  [`JV_BANK_N/2*`JV_PREG_W-1:0] pair_pd0,
+    output reg  [`JV_BANK_N/2*`JV_PREG_W-1:0] pair_pd1
 );
 
   localparam PREG_N = `JV_PREG_N;
@@ -25,14 +25,15 @@ module jv_rename_free #(
   localparam PAIR_N = BANK_N / 2;
   localparam FIRST_SPARE_ROW = `JV_CTX_N * `JV_AREG_N / BANK_N;
   localparam [ROW_N-1:0] BANK_RESET = {ROW_N{1'b1}} << FIRST_SPARE_ROW;
-  localparam SPARE_N = PREG_N - `JV_CTX_N * `JV_AREG_N;
+  localparam SPARE_N = `JV_FREE_N;
   localparam [COUNT_W-1:0] COUNT_RESET = SPARE_N[COUNT_W-1:0];
   localparam GROUP_SIZE = 8;
   localparam INDEX_W = 3;
-  localparam GROUP_N = ROW_N / GROUP_SIZE;
+  localparam GROUP_N = (ROW_N + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam GROUP_W = ROW_W - INDEX_W;
+  localparam SCAN_W = GROUP_N * GROUP_SIZE;
 
-  // one 40-bit vector per bank, bit ROW_N*bank+row
+  // one vector of ROW_N bits per bank, bit ROW_N*bank+row
   reg     [      PREG_N-1:0] free_reg;
   reg     [      PREG_N-1:0] free_next;
   reg     [     COUNT_W-1:0] count_reg;
@@ -65,6 +66,7 @@ module jv_rename_free #(
   // any, at least two, lowest and highest free row of one bank, in two levels of eight rows
   function automatic [2*ROW_W+1:0] scan_rows;
     input [ROW_N-1:0] rows;
+    reg [SCAN_W-1:0] padded;
     reg [GROUP_N-1:0] group_any;
     reg [GROUP_N-1:0] group_two;
     reg [GROUP_N*INDEX_W-1:0] group_low;
@@ -77,8 +79,10 @@ module jv_rename_free #(
     integer group;
     integer bit_index;
     begin
+      padded = {SCAN_W{1'b0}};
+      padded[ROW_N-1:0] = rows;
       for (group = 0; group < GROUP_N; group = group + 1) begin
-        group_rows = rows[GROUP_SIZE*group+:GROUP_SIZE];
+        group_rows = padded[GROUP_SIZE*group+:GROUP_SIZE];
         group_any[group] = |group_rows;
         group_two[group] = 1'b0;
         group_low[INDEX_W*group+:INDEX_W] = {INDEX_W{1'b0}};

@@ -92,16 +92,7 @@ module jv_sched (
     input [PORT_N*HALF_W-1:0] data;
     input [PORT_W-1:0] port;
     begin
-      case (port)
-        3'd0: port_data = data[0*HALF_W+:HALF_W];
-        3'd1: port_data = data[1*HALF_W+:HALF_W];
-        3'd2: port_data = data[2*HALF_W+:HALF_W];
-        3'd3: port_data = data[3*HALF_W+:HALF_W];
-        3'd4: port_data = data[4*HALF_W+:HALF_W];
-        3'd5: port_data = data[5*HALF_W+:HALF_W];
-        3'd6: port_data = data[6*HALF_W+:HALF_W];
-        default: port_data = data[7*HALF_W+:HALF_W];
-      endcase
+      port_data = data[port*HALF_W+:HALF_W];
     end
   endfunction
 
@@ -284,7 +275,7 @@ module jv_sched (
       .insert(buffer_insert),
       .insert_ctx(cvt_out_tag[`JV_XTAG_CTX]),
       .insert_row(arrive_row),
-      .insert_data({4{arrive_data}}),
+      .insert_data({BANK_N{arrive_data}}),
       .fma_next_bank(resv_valid[1] ? ({{(BANK_N - 1) {1'b0}}, 1'b1} << resv_bank[BANK_W+:BANK_W]) :
                                      {BANK_N{1'b0}}),
       .direct_next(direct_next),

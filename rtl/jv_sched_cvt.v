@@ -98,18 +98,7 @@ module jv_sched_cvt (
     input [BANK_W-1:0] bank;
     input half;
     begin
-      case ({
-        bank, half
-      })
-        3'd0: port_data = data[0*HALF_W+:HALF_W];
-        3'd1: port_data = data[1*HALF_W+:HALF_W];
-        3'd2: port_data = data[2*HALF_W+:HALF_W];
-        3'd3: port_data = data[3*HALF_W+:HALF_W];
-        3'd4: port_data = data[4*HALF_W+:HALF_W];
-        3'd5: port_data = data[5*HALF_W+:HALF_W];
-        3'd6: port_data = data[6*HALF_W+:HALF_W];
-        default: port_data = data[7*HALF_W+:HALF_W];
-      endcase
+      port_data = data[{bank, half}*HALF_W+:HALF_W];
     end
   endfunction
 
@@ -239,17 +228,17 @@ module jv_sched_cvt (
   always @* begin
     for (port = 0; port < PORT_N; port = port + 1) begin
       owed = {1'b0, buffer_count[port*2+:2]};
-      owed = owed + {2'b00, read_valid_reg & (read_pd_reg[BANK_W-1:0] == port[2:1]) &
+      owed = owed + {2'b00, read_valid_reg & (read_pd_reg[BANK_W-1:0] == port[BANK_W:1]) &
                             read_halves_reg[port[0]] & ~read_direct_reg[port[0]]};
-      owed = owed + {2'b00, data_valid_reg & (data_pd_reg[BANK_W-1:0] == port[2:1]) &
+      owed = owed + {2'b00, data_valid_reg & (data_pd_reg[BANK_W-1:0] == port[BANK_W:1]) &
                             data_halves_reg[port[0]] & ~data_direct_reg[port[0]]};
-      owed = owed + {2'b00, lane_valid_reg & (lane_bank_reg == port[2:1]) &
+      owed = owed + {2'b00, lane_valid_reg & (lane_bank_reg == port[BANK_W:1]) &
                             lane_halves_reg[port[0]] & ~lane_direct_reg[port[0]]};
-      owed = owed + {2'b00, out_valid_reg & (out_bank_reg == port[2:1]) &
+      owed = owed + {2'b00, out_valid_reg & (out_bank_reg == port[BANK_W:1]) &
                             out_halves_reg[port[0]] & ~out_direct_reg[port[0]]};
       buffer_full[port] = owed >= 3'd2;
 
-      direct_next[port] = lane_valid_reg & (lane_bank_reg == port[2:1]) &
+      direct_next[port] = lane_valid_reg & (lane_bank_reg == port[BANK_W:1]) &
                           lane_halves_reg[port[0]] & lane_direct_reg[port[0]];
     end
   end

@@ -23,8 +23,8 @@ module jv_sched_fma_arb (
   localparam WEIGHT_W = `JV_WEIGHT_W;
   localparam SLOTS_W = 3;
   localparam LEAD_W = 12;
-  localparam ALLOW_W = 11;
-  localparam PRICE_W = WEIGHT_W + 3;
+  localparam PRICE_W = WEIGHT_W + CTX_W + 1;
+  localparam ALLOW_W = PRICE_W + 4;
   localparam WAIT_W = 4;
   localparam [WAIT_W-1:0] URGENT_WAIT = 8;
   localparam [SLOTS_W-1:0] TURN_SLOTS = 2;

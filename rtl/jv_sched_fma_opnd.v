@@ -30,18 +30,7 @@ module jv_sched_fma_opnd (
     input [BANK_W-1:0] bank;
     input half;
     begin
-      case ({
-        bank, half
-      })
-        3'd0: port_data = data[0*HALF_W+:HALF_W];
-        3'd1: port_data = data[1*HALF_W+:HALF_W];
-        3'd2: port_data = data[2*HALF_W+:HALF_W];
-        3'd3: port_data = data[3*HALF_W+:HALF_W];
-        3'd4: port_data = data[4*HALF_W+:HALF_W];
-        3'd5: port_data = data[5*HALF_W+:HALF_W];
-        3'd6: port_data = data[6*HALF_W+:HALF_W];
-        default: port_data = data[7*HALF_W+:HALF_W];
-      endcase
+      port_data = data[{bank, half}*HALF_W+:HALF_W];
     end
   endfunction
 

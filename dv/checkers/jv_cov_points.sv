@@ -350,7 +350,12 @@ module jv_cov_points (
   end
 
   // free registers at the trap, one cycle before the flush
-  wire [HELD_W-1:0] held_total = held_now[0] + held_now[1] + held_now[2] + held_now[3];
+  logic [HELD_W-1:0] held_total;
+
+  always_comb begin
+    held_total = '0;
+    for (int i = 0; i < `JV_CTX_N; i++) held_total += held_now[i];
+  end
 
   always @(posedge clk) begin
     free_empty_prev_reg <= rst_n && held_total == HELD_W'(FREE_REGS);

@@ -27,10 +27,10 @@ module jv_rename_chk (
     input wire [                      `JV_CTX_N-1:0] retire_valid,
     input wire [            `JV_CTX_N*`JV_TAG_W-1:0] retire_tag,
     input wire [                     `JV_PREG_N-1:0] free_vec,
-    input wire [                                5:0] free_count,
+    input wire [                     `JV_FREE_W-1:0] free_count,
     input wire [           `JV_CTX_N*`JV_PREG_N-1:0] alloc_mask_reg,
     input wire [`JV_CTX_N*`JV_AREG_N*`JV_PREG_W-1:0] committed_map_reg,
-    input wire [                    `JV_CTX_N*6-1:0] held_reg,
+    input wire [           `JV_CTX_N*`JV_FREE_W-1:0] held_reg,
     input wire [        `JV_CTX_N*(`JV_ROB_W+1)-1:0] rob_count,
     input wire [                      `JV_CTX_N-1:0] cvt_pending,
     input wire [                      `JV_CTX_N-1:0] eligible,
@@ -46,9 +46,9 @@ module jv_rename_chk (
   localparam ROB_N = `JV_ROB_N;
   localparam ROB_W = `JV_ROB_W;
   localparam TAG_W = `JV_TAG_W;
-  localparam COUNT_W = 6;
+  localparam COUNT_W = `JV_FREE_W;
   localparam MAP_W = AREG_N * PREG_W;
-  localparam integer SPARE_N = PREG_N - CTX_N * AREG_N;
+  localparam integer SPARE_N = `JV_FREE_N;
 
   // ownership of every physical register
   int unsigned owners[PREG_N];

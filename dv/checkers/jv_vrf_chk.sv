@@ -8,8 +8,8 @@ module jv_vrf_chk (
     input wire [`JV_PORT_N*`JV_ROW_W-1:0] wr_row
 );
 
-  // rows 0 to 39, never read and written together; checks start at the
-  // second edge because the first samples the scheduler before its reset
+  // rows below the row count, never read and written together; checks start at
+  // the second edge because the first samples the scheduler before its reset
   genvar port;
   generate
     for (port = 0; port < `JV_PORT_N; port = port + 1) begin : g_port
@@ -17,9 +17,9 @@ module jv_vrf_chk (
       wire [`JV_ROW_W-1:0] write_row = wr_row[port*`JV_ROW_W+:`JV_ROW_W];
 
       a_rd_row :
-      assert property (@(posedge clk) ##1 !rd_en[port] || read_row < `JV_ROW_N);
+      assert property (@(posedge clk) ##1 !rd_en[port] || int'(read_row) < `JV_ROW_N);
       a_wr_row :
-      assert property (@(posedge clk) ##1 !wr_en[port] || write_row < `JV_ROW_N);
+      assert property (@(posedge clk) ##1 !wr_en[port] || int'(write_row) < `JV_ROW_N);
       a_same_row :
       assert property (@(posedge clk) ##1 !(rd_en[port] && wr_en[port] && read_row == write_row));
     end

@@ -35,7 +35,7 @@ module jv_rename_formal (
   localparam ELEM_W = `JV_ELEM_W;
   localparam CAUSE_W = `JV_CAUSE_W;
   localparam MAP_W = AREG_N * PREG_W;
-  localparam COUNT_W = 6;
+  localparam COUNT_W = `JV_FREE_W;
   localparam RECORD_W = CAUSE_W + TAG_W + ELEM_W + FLAG_W;
 
   // outputs that these proofs do not read
