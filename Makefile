@@ -10,7 +10,7 @@ BUILD     := build
 VERILATOR ?= verilator
 NPROC     := $(shell nproc)
 
-.PHONY: all lint test elab synth mutants clean
+.PHONY: all lint test elab reduced format synth mutants clean
 
 all: lint test elab
 
@@ -24,6 +24,18 @@ test:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+
+# lint, elaboration and smoke test at the reduced size, also run by make test
+reduced:
+	bash dv/run_reduced.sh
+
+format:
+	@command -v verible-verilog-format > /dev/null || { echo "verible-verilog-format not found"; exit 1; }
+	@bad=""; \
+	for file in rtl/*.v; do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || bad="$$bad $$file"; \
+	done; \
+	if [ -n "$$bad" ]; then echo "not in Verible's format:$$bad"; exit 1; fi
 
 synth:
 	bash syn/run_synth.sh $(TOP)

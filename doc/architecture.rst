@@ -231,6 +231,49 @@ Reset
 
 Reset is synchronous and there is one clock domain, so one reset covers the whole block, including both streams, the issue, trap and retire ports and APB. All control state is reset. Register-file and landing-RAM contents are not, so an architectural register read before any write returns an undefined value, and the reference model treats it as unknown.
 
+Configuration
+-------------
+
+The block is sized by a few primary counts in ``rtl/jv_defs.vh``: contexts, architectural and physical registers, banks, reorder-buffer depth, issue and unit queue depths, lanes, landing depth per context and the register reserve. Every width and field position of the buses and tags is derived from them, and each count can be overridden by a define (``+define+JV_CTX_N=2`` or ``-DJV_CTX_N=2``). The contexts must be a power of two and the physical registers a multiple of the banks. The rules above hold at any size with the counts put in. The registers above those mapped at reset are free, and the shared registers of the allocation rule are the free count less the reserves of all contexts.
+
+``jv_sched`` and ``jv_rename`` are each over 40,000 cells at full size, so the release layout runs them in a reduced build of two contexts and 96 physical registers (``JV_CTX_N=2``, ``JV_PREG_N=96``). Each context keeps 32 architectural registers and the free list keeps 32 registers, so the allocation rule and the bank rule work as at full size. ``make test`` lints and elaborates the reduced build and runs the top-level ``smoke`` test on it, with the testbench driving only the two contexts. The other top-level tests assume four contexts and run at full size only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - full size
+     - reduced
+   * - contexts
+     - 4
+     - 2
+   * - physical registers
+     - 160
+     - 96
+   * - free at reset
+     - 32 (128 to 159)
+     - 32 (64 to 95)
+   * - shared registers of the allocation rule
+     - 24
+     - 28
+   * - rows per bank
+     - 40
+     - 24
+   * - physical register number
+     - 8 bits
+     - 7 bits
+   * - dispatch bus, execution tag, completion event
+     - 97, 15 and 17 bits
+     - 89, 13 and 16 bits
+   * - landing RAM rows
+     - 64
+     - 32
+   * - APB context blocks
+     - 0x100 to 0x1FF
+     - 0x100 to 0x17F
+
+Each bank half keeps four ``fakeregfile_64x64`` macros side by side, of whose 64 rows 24 are used in the reduced build and 40 at full size, so the 64-row macros still fit and the register file keeps its 32 macros. The op word and the decoded op keep their widths, because the architectural register count does not change. The STATUS register keeps its field positions, trap bits from bit 0 and idle bits from bit 4, so it has room for four contexts at most.
+
 Targets
 -------
 

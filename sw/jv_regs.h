@@ -3,7 +3,10 @@
 
 /* Joinville-VPU APB register map. Byte offsets from the block base. */
 
+/* contexts, four unless the block is built at a reduced size */
+#ifndef JV_CTX_N
 #define JV_CTX_N 4u
+#endif
 
 /* block registers */
 #define JV_REG_ID 0x000u
@@ -31,7 +34,7 @@
 
 /* reset values */
 #define JV_ID_RESET 0x4A560100u
-#define JV_STATUS_RESET 0x000000F0u
+#define JV_STATUS_RESET JV_STATUS_IDLE_MASK
 #define JV_CTRL_RESET 0x00000001u
 #define JV_FLAGS_RESET 0x00000000u
 #define JV_ERROR_RESET 0x00000000u
@@ -43,9 +46,9 @@
 
 /* STATUS */
 #define JV_STATUS_TRAP_SHIFT 0u
-#define JV_STATUS_TRAP_MASK 0x0000000Fu
+#define JV_STATUS_TRAP_MASK (((1u << JV_CTX_N) - 1u) << JV_STATUS_TRAP_SHIFT)
 #define JV_STATUS_IDLE_SHIFT 4u
-#define JV_STATUS_IDLE_MASK 0x000000F0u
+#define JV_STATUS_IDLE_MASK (((1u << JV_CTX_N) - 1u) << JV_STATUS_IDLE_SHIFT)
 
 /* CTRL */
 #define JV_CTRL_WEIGHT_SHIFT 0u

@@ -3,10 +3,18 @@
 set -u
 cd "$(dirname "$0")/../.."
 
-build=build/tb
-list=dv/tb/tests.txt
+build=${TB_BUILD:-build/tb}
+list=${TB_LIST:-dv/tb/tests.txt}
 known=dv/tb/known_failures.txt
 jobs=${JOBS:-$(nproc)}
+
+# TB_DEFINES holds NAME=VALUE overrides of the primary counts, given to the RTL and the testbench alike
+rtl_defines=()
+c_defines=""
+for define in ${TB_DEFINES:-}; do
+  rtl_defines+=("+define+$define")
+  c_defines+=" -D$define"
+done
 mkdir -p "$build/logs"
 rm -f "$build"/logs/*.log "$build"/logs/*.rc
 
@@ -24,8 +32,8 @@ count=$(echo "$tests" | grep -c .)
 
 if [ -z "${TB_PREBUILT:-}" ] && ! verilator --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique --coverage-user \
     -Wno-fatal -Wno-lint -Wno-style --top-module jv_top --prefix Vjv_top -Mdir "$build/obj" -o Vjv_tb \
-    "${sim[@]}" "${rtl[@]}" dv/checkers/*.sv dv/tb/*.cpp "${model[@]}" \
-    -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/tb -I$PWD/sw" > "$build/logs/build.log" 2>&1; then
+    "${rtl_defines[@]}" "${sim[@]}" "${rtl[@]}" dv/checkers/*.sv dv/tb/*.cpp "${model[@]}" \
+    -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/tb -I$PWD/sw$c_defines" > "$build/logs/build.log" 2>&1; then
   grep -E '%Error|error:' "$build/logs/build.log" | head -n 20
   echo "FAIL build: see $build/logs/build.log"
   echo "0 passed, $count failed"

@@ -181,7 +181,12 @@ Env::Env(VerilatedContext* context, Vjv_top* top, const std::string& test_name, 
     : name(test_name), seed(test_seed), rng(mix_hash(test_seed, 0x7e57)), context_(context), top_(top) {
   g_env = this;
   trace_ = std::getenv("JV_TB_TRACE") != nullptr;
-  for (int c = 0; c < kCtx; c++) core[c].ctx = c;
+  for (int c = 0; c < kCtx; c++) {
+    core[c].ctx = c;
+    ctrl_weight[c] = 1;
+    last_fma_in[c] = last_ldproto_cycle[c] = -1;
+    last_drop_cycle_[c] = -100;
+  }
   init_mirror();
   top_->clk = 0;
   top_->rst_n = 0;
@@ -213,14 +218,14 @@ void Env::measure(const char* format, ...) {
 
 void Env::init_mirror() {
   for (int c = 0; c < kCtx; c++) {
-    for (int r = 0; r < kArchRegs; r++) cmap_[c][r] = smap_[c][r] = 32 * c + r;
+    for (int r = 0; r < kArchRegs; r++) cmap_[c][r] = smap_[c][r] = kArchRegs * c + r;
     for (auto& e : rob_[c]) e = RobEntry();
     rob_order_[c].clear();
     renamable_[c].clear();
   }
   for (int p = 0; p < kPhysRegs; p++) {
-    phys_[p] = p < 128 ? PHYS_MAPPED : PHYS_FREE;
-    phys_owner_[p] = p < 128 ? p / 32 : -1;
+    phys_[p] = p < kCtx * kArchRegs ? PHYS_MAPPED : PHYS_FREE;
+    phys_owner_[p] = p < kCtx * kArchRegs ? p / kArchRegs : -1;
     phys_free_since_[p] = -100;
     fma_wb_[p] = -1;
   }
@@ -371,7 +376,7 @@ void Env::drive() {
 }
 
 void Env::drive_cores() {
-  uint32_t words[7] = {};
+  uint32_t words[(51 * kCtx + 31) / 32] = {};
   unsigned wr_mask = 0;
   unsigned ack_mask = 0;
   for (int c = 0; c < kCtx; c++) {
@@ -443,7 +448,7 @@ void Env::drive_cores() {
     if (ack_[c]) ack_mask |= 1u << c;
   }
   top_->issue_wr_en = wr_mask;
-  for (int i = 0; i < 7; i++) top_->issue_op[i] = words[i];
+  for (int i = 0; i < (51 * kCtx + 31) / 32; i++) top_->issue_op[i] = words[i];
   top_->trap_ack = ack_mask;
 }
 
@@ -502,7 +507,7 @@ void Env::drive_load() {
     top_->s_axis_load_tuser = b.fault;
   } else {
     for (int i = 0; i < 8; i++) top_->s_axis_load_tdata[i] = uint32_t(mix_hash(cycle, i, 3));
-    top_->s_axis_load_tid = cycle & 3;
+    top_->s_axis_load_tid = cycle & (kCtx - 1);
     top_->s_axis_load_tlast = cycle & 1;
     top_->s_axis_load_tuser = 0;
   }
@@ -773,7 +778,7 @@ void Env::handle_trap(int c) {
   int64_t from = oldest_since_[c];
   bool equal = true;
   for (int j = 1; j < kCtx; j++) equal = equal && ctrl_weight[j] == ctrl_weight[0];
-  bool weighted = ctrl_weight[0] == 4 && ctrl_weight[1] == 2 && ctrl_weight[2] == 1 && ctrl_weight[3] == 1;
+  bool weighted = kCtx == 4 && ctrl_weight[0] == 4 && ctrl_weight[1] == 2 && ctrl_weight[2] == 1 && ctrl_weight[3] == 1;
   const char* base = "oldest";
   if (rec.cause == 3) {
     if (e.live && e.last_beat > from) from = e.last_beat;
@@ -978,7 +983,7 @@ void Env::handle_disp(const Disp& d) {
     }
     int free_now = free_count();
     bool within_reserve = held + n <= 2;
-    bool shared = (held + n - 2) * total_weight <= 24 * int(ctrl_weight[c]) && free_now - n >= reserve;
+    bool shared = (held + n - 2) * total_weight <= kSharedRegs * int(ctrl_weight[c]) && free_now - n >= reserve;
     if (!within_reserve && !shared)
       error("ctx %d: tag %02x renamed against the allocation rule (held %d, n %d, W %d, w %u, free %d, reserve %d)",
             c, d.tag, held, n, total_weight, ctrl_weight[c], free_now, reserve);

@@ -8,15 +8,22 @@
 #include <vector>
 
 #include "jv_model.h"
+#include "jv_regs.h"
+
+// the block's sizes, overridden together with the RTL's for a reduced build
+#ifndef JV_PREG_N
+#define JV_PREG_N 160
+#endif
 
 class Vjv_top;
 class VerilatedContext;
 
 namespace tb {
 
-constexpr int kCtx = 4;
+constexpr int kCtx = JV_CTX_N;
 constexpr int kArchRegs = 32;
-constexpr int kPhysRegs = 160;
+constexpr int kPhysRegs = JV_PREG_N;
+constexpr int kSharedRegs = kPhysRegs - kCtx * kArchRegs - 2 * kCtx;  // free at reset less the reserves
 constexpr int kRobEntries = 16;
 constexpr int kMaxLoadsOwed = 31;
 
@@ -230,7 +237,7 @@ class Env {
   double store_ready_prob = 1.0;
   bool load_random_order = true;
   bool load_hold[kCtx] = {};
-  Profile load_profile[kCtx] = {PROF_NORMAL, PROF_NORMAL, PROF_NORMAL, PROF_NORMAL};
+  Profile load_profile[kCtx] = {};
   size_t loads_owed(int ctx) const { return owed_[ctx].size(); }
   int beats_owed(int ctx) const;
   bool store_mid_packet() const { return store_beat0_valid_ >= 0; }
@@ -240,7 +247,7 @@ class Env {
   bool trap_valid(int ctx) const { return (port_trap_valid_ >> ctx) & 1; }
   bool afull(int ctx) const { return (port_afull_ >> ctx) & 1; }
   bool rst_n() const { return rst_n_; }
-  unsigned ctrl_weight[kCtx] = {1, 1, 1, 1};
+  unsigned ctrl_weight[kCtx];
   bool ctrl_trap_en[kCtx] = {};
   unsigned ctrl_rm[kCtx] = {};
 
@@ -256,7 +263,7 @@ class Env {
   int64_t fma_slots[kCtx] = {};
   int64_t cvt_in_count[kCtx] = {};
   std::vector<std::pair<int64_t, int>> slot_events;  // cycle, context; one per slot
-  int64_t last_fma_in[kCtx] = {-1, -1, -1, -1};
+  int64_t last_fma_in[kCtx];
   int64_t late_writes = 0;
   int load_latency_worst = -1;   // load beat accepted to its register write
   int load_stall_worst = 0;      // consecutive cycles with a load beat valid and not ready
@@ -279,7 +286,7 @@ class Env {
   int64_t ambiguous[kCtx] = {};      // written in a trap cycle: squashed or discarded
   int64_t discarded[kCtx] = {};
   int64_t ldproto_beats[kCtx] = {};
-  int64_t last_ldproto_cycle[kCtx] = {-1, -1, -1, -1};
+  int64_t last_ldproto_cycle[kCtx];
   int64_t afull_cycles[kCtx] = {};
   int64_t load_beats_accepted = 0;
   int64_t store_beats_sent = 0;
@@ -447,7 +454,7 @@ class Env {
   bool accrued_unknown_[kCtx] = {};
   bool ctx_quiet_prev_[kCtx] = {};
   int64_t ctx_quiet_change_[kCtx] = {};
-  int64_t last_drop_cycle_[kCtx] = {-100, -100, -100, -100};
+  int64_t last_drop_cycle_[kCtx];
   bool drop_seen_[kCtx] = {};
   bool ldproto_seen_[kCtx] = {};
   bool apb_setup_now_ = false;

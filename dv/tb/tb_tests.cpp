@@ -156,7 +156,7 @@ void test_smoke(Env& e) {
 
 // 2
 void test_fmaw_chain(Env& e) {
-  Profile profile[kCtx] = {PROF_WIDE, PROF_NORMAL, PROF_WIDE, PROF_NORMAL};
+  Profile profile[4] = {PROF_WIDE, PROF_NORMAL, PROF_WIDE, PROF_NORMAL};
   for (int c = 0; c < kCtx; c++) {
     e.set_ctrl(c, 1, false, kRoundingModes[(c + 1) % 5]);
     init_regs(e, c, profile[c]);

@@ -166,8 +166,8 @@ void test_weight_change(Env& e) {
   for (int c = 0; c < kCtx; c++)
     if (e.core[c].script.empty()) e.error("ctx %d ran out of ops before the end of the measurement", c);
 
-  static const double equal[kCtx] = {25.0, 25.0, 25.0, 25.0};
-  static const double weighted[kCtx] = {50.0, 25.0, 12.5, 12.5};
+  static const double equal[4] = {25.0, 25.0, 25.0, 25.0};
+  static const double weighted[4] = {50.0, 25.0, 12.5, 12.5};
   e.measure("CTRL writes from cycle %lld, last completes at %lld; windows at 4:2:1:1 start from %lld to %lld",
             (long long)change, (long long)changed, (long long)settle, (long long)(stop - kWindow));
   report_shares(e, "1:1:1:1 before the change", window_shares(e, begin + kWindow, change, equal), equal);
@@ -189,7 +189,7 @@ void test_weight_change(Env& e) {
 // one core writes as fast as the contract allows and keeps trapping, while another streams at or below its
 // share. Each victim op's latency from its issue-queue head to its retire is compared with a run without the flood.
 struct FloodCase {
-  unsigned weight[kCtx];
+  unsigned weight[4];
   int flood;
   int victim;
   int period;
@@ -485,7 +485,7 @@ void test_store_precision(Env& e) {
 
 // trap isolation at 15:1:1:1, a stated limitation: the shift is reported, correctness is checked
 void test_isolation_15111(Env& e) {
-  static const unsigned w[kCtx] = {15, 1, 1, 1};
+  static const unsigned w[4] = {15, 1, 1, 1};
   IsolationShift below = isolation_shift(e, w, false);
   IsolationShift backlog = isolation_shift(e, w, true);
   e.measure("weights 15:1:1:1, contexts 1 to 3 below their share: commit cycle shift from %lld to %+lld",
@@ -591,7 +591,7 @@ void test_load_stall_300(Env& e) {
       first = ev.first;
       break;
     }
-  static const double equal[kCtx] = {25.0, 25.0, 25.0, 25.0};
+  static const double equal[4] = {25.0, 25.0, 25.0, 25.0};
   Shares first_window = window_shares(e, release, release + kWindow, equal);
   e.measure("LD written at %lld, beats from %lld, ctx 0 reorder entries held during the stall %d, "
             "first fma slot at %lld; first window share of ctx 0 %.2f%%",

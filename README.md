@@ -67,7 +67,9 @@ Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, i
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/jv.f`; waivers in `rtl/jv_lint.vlt` with their reasons | yes |
 | `make elab` | Yosys `read_slang`: no latch, combinational loop, undriven or multiply driven net | yes |
-| `make test` | arithmetic checks against softfloatpy and ml-dtypes, unit tests, the top-level test list (`dv/tb/tests.txt`) | yes |
+| `make test` | arithmetic checks against softfloatpy and ml-dtypes, unit tests, the top-level test list (`dv/tb/tests.txt`), and `make reduced` | yes |
+| `make reduced` | Verilator `-Wall`, slang, Yosys elaboration and the `smoke` test in the reduced build of two contexts and 96 physical registers (`JV_CTX_N=2 JV_PREG_N=96`, specification, Configuration) | yes, in `make test` |
+| `make format` | every `rtl/*.v` file is in Verible's format, or the files that are not are listed | no |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test | yes |
 | `make coverage` | line and branch coverage of `rtl/` over the top-level tests, and the cover points of `doc/test_plan.rst` | yes |
 | `make formal` | SymbiYosys proofs in `dv/formal/` (depths and assumptions in its README) | yes |
@@ -81,7 +83,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is missed at 4:2:1:1 with one bank conflict per op: 23 cycles with seed 16 (`target_trap_latency/16`), 20 with seed 1. An op whose groups need three read cycles (all operands in one bank) can exceed it further. The eight-cycle urgent grant, kept through both arbitration designs, is not enough in that case.
 - The convert-latency monitor of the testbench can report a late convert falsely when a convert select is squashed by a flush before it enters the unit; this was seen with extra seeds of `random_mix` on earlier versions of the scheduler, and those seeds (17, 29, 54, 58) pass with the current one.
-- No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them at reduced size, which needs the field positions in `rtl/jv_defs.vh` derived from the context and register counts.
+- No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them in the reduced build, which has not been laid out or synthesized yet.
 - The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
 - Verilator's coverage has no points on continuous assignments, so assign-only logic (`jv_vrf`, `jv_top`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) is not measured, and neither is toggle or expression coverage.
 - Three of the 30 mutants survive the tests: one is proved equivalent by a SymbiYosys miter (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons.
