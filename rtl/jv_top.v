@@ -1,149 +1,149 @@
 `include "jv_defs.vh"
 
 module jv_top (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire [`JV_CTX_N-1:0]                 issue_wr_en,
-    input  wire [`JV_CTX_N*`JV_OP_W-1:0]        issue_op,
-    output wire [`JV_CTX_N-1:0]                 issue_afull,
+    input  wire [         `JV_CTX_N-1:0] issue_wr_en,
+    input  wire [`JV_CTX_N*`JV_OP_W-1:0] issue_op,
+    output wire [         `JV_CTX_N-1:0] issue_afull,
 
-    output wire [`JV_CTX_N-1:0]                 trap_valid,
-    output wire [`JV_CTX_N*`JV_CAUSE_W-1:0]     trap_cause,
-    output wire [`JV_CTX_N*`JV_TAG_W-1:0]       trap_tag,
-    output wire [`JV_CTX_N*`JV_ELEM_W-1:0]      trap_element,
-    output wire [`JV_CTX_N*`JV_FLAG_W-1:0]      trap_flags,
-    input  wire [`JV_CTX_N-1:0]                 trap_ack,
+    output wire [            `JV_CTX_N-1:0] trap_valid,
+    output wire [`JV_CTX_N*`JV_CAUSE_W-1:0] trap_cause,
+    output wire [  `JV_CTX_N*`JV_TAG_W-1:0] trap_tag,
+    output wire [ `JV_CTX_N*`JV_ELEM_W-1:0] trap_element,
+    output wire [ `JV_CTX_N*`JV_FLAG_W-1:0] trap_flags,
+    input  wire [            `JV_CTX_N-1:0] trap_ack,
 
-    output wire [`JV_CTX_N-1:0]                 retire_valid,
-    output wire [`JV_CTX_N*`JV_TAG_W-1:0]       retire_tag,
-    output wire [`JV_CTX_N*`JV_FLAG_W-1:0]      retire_flags,
+    output wire [           `JV_CTX_N-1:0] retire_valid,
+    output wire [ `JV_CTX_N*`JV_TAG_W-1:0] retire_tag,
+    output wire [`JV_CTX_N*`JV_FLAG_W-1:0] retire_flags,
 
-    input  wire                                 s_axis_load_tvalid,
-    output wire                                 s_axis_load_tready,
-    input  wire [`JV_HALF_W-1:0]                s_axis_load_tdata,
-    input  wire [`JV_CTX_W-1:0]                 s_axis_load_tid,
-    input  wire                                 s_axis_load_tlast,
-    input  wire [`JV_LANE_N-1:0]                s_axis_load_tuser,
+    input  wire                  s_axis_load_tvalid,
+    output wire                  s_axis_load_tready,
+    input  wire [`JV_HALF_W-1:0] s_axis_load_tdata,
+    input  wire [ `JV_CTX_W-1:0] s_axis_load_tid,
+    input  wire                  s_axis_load_tlast,
+    input  wire [`JV_LANE_N-1:0] s_axis_load_tuser,
 
-    output wire                                 m_axis_store_tvalid,
-    input  wire                                 m_axis_store_tready,
-    output wire [`JV_HALF_W-1:0]                m_axis_store_tdata,
-    output wire [`JV_CTX_W-1:0]                 m_axis_store_tid,
-    output wire                                 m_axis_store_tlast,
+    output wire                  m_axis_store_tvalid,
+    input  wire                  m_axis_store_tready,
+    output wire [`JV_HALF_W-1:0] m_axis_store_tdata,
+    output wire [ `JV_CTX_W-1:0] m_axis_store_tid,
+    output wire                  m_axis_store_tlast,
 
-    input  wire                                 s_apb_psel,
-    input  wire                                 s_apb_penable,
-    input  wire                                 s_apb_pwrite,
-    input  wire [`JV_APB_ADDR_W-1:0]            s_apb_paddr,
-    input  wire [31:0]                          s_apb_pwdata,
-    input  wire [3:0]                           s_apb_pstrb,
-    input  wire [2:0]                           s_apb_pprot,
-    output wire [31:0]                          s_apb_prdata,
-    output wire                                 s_apb_pready,
-    output wire                                 s_apb_pslverr
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [`JV_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [              31:0] s_apb_pwdata,
+    input  wire [               3:0] s_apb_pstrb,
+    input  wire [               2:0] s_apb_pprot,
+    output wire [              31:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr
 );
 
   // configuration
-  wire [`JV_CTX_N*`JV_RM_W-1:0]     csr_rm;
-  wire [`JV_CTX_N-1:0]              csr_trap_en;
+  wire [    `JV_CTX_N*`JV_RM_W-1:0] csr_rm;
+  wire [             `JV_CTX_N-1:0] csr_trap_en;
   wire [`JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight;
 
   // issue queue heads
-  wire [`JV_CTX_N-1:0]              iq_valid;
-  wire [`JV_CTX_N*`JV_UOP_W-1:0]    iq_uop;
-  wire [`JV_CTX_N-1:0]              iq_pop;
+  wire [             `JV_CTX_N-1:0] iq_valid;
+  wire [   `JV_CTX_N*`JV_UOP_W-1:0] iq_uop;
+  wire [             `JV_CTX_N-1:0] iq_pop;
 
   // load order notes
-  wire [`JV_CTX_N-1:0]              ld_note_valid;
-  wire [`JV_CTX_N*`JV_LDSEQ_W-1:0]  ld_note_seq;
-  wire [`JV_CTX_N-1:0]              ld_note_live;
+  wire [             `JV_CTX_N-1:0] ld_note_valid;
+  wire [ `JV_CTX_N*`JV_LDSEQ_W-1:0] ld_note_seq;
+  wire [             `JV_CTX_N-1:0] ld_note_live;
 
   // dispatch
   wire                              disp_valid;
-  wire [`JV_DISP_W-1:0]             disp_bus;
-  wire [`JV_CTX_N-1:0]              fma_room;
-  wire [`JV_CTX_N-1:0]              cvt_room;
-  wire [`JV_CTX_N-1:0]              ld_room;
-  wire [`JV_CTX_N-1:0]              st_room;
+  wire [            `JV_DISP_W-1:0] disp_bus;
+  wire [             `JV_CTX_N-1:0] fma_room;
+  wire [             `JV_CTX_N-1:0] cvt_room;
+  wire [             `JV_CTX_N-1:0] ld_room;
+  wire [             `JV_CTX_N-1:0] st_room;
 
   // completion
   wire                              fma_done_valid;
-  wire [`JV_DONE_W-1:0]             fma_done;
+  wire [            `JV_DONE_W-1:0] fma_done;
   wire                              cvt_done_valid;
-  wire [`JV_DONE_W-1:0]             cvt_done;
+  wire [            `JV_DONE_W-1:0] cvt_done;
   wire                              ld_done_valid;
-  wire [`JV_DONE_W-1:0]             ld_done;
+  wire [            `JV_DONE_W-1:0] ld_done;
   wire                              st_done_valid;
-  wire [`JV_DONE_W-1:0]             st_done;
-  wire [`JV_CTX_N-1:0]              cvt_pending;
+  wire [            `JV_DONE_W-1:0] st_done;
+  wire [             `JV_CTX_N-1:0] cvt_pending;
 
   // reorder state and rollback
-  wire [`JV_CTX_N*`JV_ROB_W-1:0]    rob_head;
-  wire [`JV_CTX_N-1:0]              rob_head_valid;
-  wire [`JV_CTX_N-1:0]              rob_empty;
-  wire [`JV_CTX_N-1:0]              flush;
+  wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head;
+  wire [             `JV_CTX_N-1:0] rob_head_valid;
+  wire [             `JV_CTX_N-1:0] rob_empty;
+  wire [             `JV_CTX_N-1:0] flush;
 
   // register file ports
-  wire [`JV_PORT_N-1:0]             vrf_rd_en;
-  wire [`JV_PORT_N*`JV_ROW_W-1:0]   vrf_rd_row;
-  wire [`JV_PORT_N*`JV_HALF_W-1:0]  vrf_rd_data;
-  wire [`JV_PORT_N-1:0]             vrf_wr_en;
-  wire [`JV_PORT_N*`JV_ROW_W-1:0]   vrf_wr_row;
-  wire [`JV_PORT_N*`JV_HALF_W-1:0]  vrf_wr_data;
+  wire [            `JV_PORT_N-1:0] vrf_rd_en;
+  wire [  `JV_PORT_N*`JV_ROW_W-1:0] vrf_rd_row;
+  wire [ `JV_PORT_N*`JV_HALF_W-1:0] vrf_rd_data;
+  wire [            `JV_PORT_N-1:0] vrf_wr_en;
+  wire [  `JV_PORT_N*`JV_ROW_W-1:0] vrf_wr_row;
+  wire [ `JV_PORT_N*`JV_HALF_W-1:0] vrf_wr_data;
 
   // fma pipeline
   wire                              fma_in_valid;
-  wire [`JV_XTAG_W-1:0]             fma_in_tag;
-  wire [`JV_RM_W-1:0]               fma_in_rm;
-  wire [`JV_VLEN-1:0]               fma_in_a;
-  wire [`JV_VLEN-1:0]               fma_in_b;
-  wire [`JV_VLEN-1:0]               fma_in_c;
+  wire [            `JV_XTAG_W-1:0] fma_in_tag;
+  wire [              `JV_RM_W-1:0] fma_in_rm;
+  wire [              `JV_VLEN-1:0] fma_in_a;
+  wire [              `JV_VLEN-1:0] fma_in_b;
+  wire [              `JV_VLEN-1:0] fma_in_c;
   wire                              fma_out_valid;
-  wire [`JV_XTAG_W-1:0]             fma_out_tag;
-  wire [`JV_VLEN-1:0]               fma_out_result;
-  wire [`JV_FLAG_W-1:0]             fma_out_flags;
+  wire [            `JV_XTAG_W-1:0] fma_out_tag;
+  wire [              `JV_VLEN-1:0] fma_out_result;
+  wire [            `JV_FLAG_W-1:0] fma_out_flags;
   wire                              fma_out_ovf;
-  wire [`JV_LANE_W-1:0]             fma_out_ovf_lane;
+  wire [            `JV_LANE_W-1:0] fma_out_ovf_lane;
 
   // convert pipeline
   wire                              cvt_in_valid;
-  wire [`JV_XTAG_W-1:0]             cvt_in_tag;
-  wire [`JV_CVTK_W-1:0]             cvt_in_kind;
-  wire [`JV_RM_W-1:0]               cvt_in_rm;
-  wire [`JV_VLEN-1:0]               cvt_in_data;
+  wire [            `JV_XTAG_W-1:0] cvt_in_tag;
+  wire [            `JV_CVTK_W-1:0] cvt_in_kind;
+  wire [              `JV_RM_W-1:0] cvt_in_rm;
+  wire [              `JV_VLEN-1:0] cvt_in_data;
   wire                              cvt_out_valid;
-  wire [`JV_XTAG_W-1:0]             cvt_out_tag;
-  wire [`JV_CVTK_W-1:0]             cvt_out_kind;
-  wire [`JV_VLEN-1:0]               cvt_out_result;
-  wire [`JV_FLAG_W-1:0]             cvt_out_flags;
+  wire [            `JV_XTAG_W-1:0] cvt_out_tag;
+  wire [            `JV_CVTK_W-1:0] cvt_out_kind;
+  wire [              `JV_VLEN-1:0] cvt_out_result;
+  wire [            `JV_FLAG_W-1:0] cvt_out_flags;
   wire                              cvt_out_ovf;
-  wire [`JV_LANE_W-1:0]             cvt_out_ovf_lane;
+  wire [            `JV_LANE_W-1:0] cvt_out_ovf_lane;
 
   // memory path register access
   wire                              ld_wr_req;
-  wire [`JV_PREG_W-1:0]             ld_wr_pd;
+  wire [            `JV_PREG_W-1:0] ld_wr_pd;
   wire                              ld_wr_half;
-  wire [`JV_HALF_W-1:0]             ld_wr_data;
+  wire [            `JV_HALF_W-1:0] ld_wr_data;
   wire                              ld_wr_aged;
   wire                              ld_wr_gnt;
   wire                              st_rd_req;
-  wire [`JV_PREG_W-1:0]             st_rd_pd;
+  wire [            `JV_PREG_W-1:0] st_rd_pd;
   wire                              st_rd_half;
   wire                              st_rd_aged;
   wire                              st_rd_gnt;
-  wire [`JV_HALF_W-1:0]             st_rd_data;
+  wire [            `JV_HALF_W-1:0] st_rd_data;
 
   // counter events and error pulses
-  wire [`JV_CTX_N-1:0]              ev_accept;
-  wire [`JV_CTX_N-1:0]              ev_discard;
-  wire [`JV_CTX_N-1:0]              ev_afull;
-  wire [`JV_CTX_N-1:0]              err_overflow;
-  wire [`JV_CTX_N-1:0]              ev_fma_slot;
-  wire [`JV_CTX_N-1:0]              ev_cvt_group;
-  wire [`JV_CTX_N-1:0]              ev_fma_lost;
-  wire [`JV_CTX_N-1:0]              err_ldproto;
-  wire [`JV_CTX_N-1:0]              ctx_idle;
+  wire [             `JV_CTX_N-1:0] ev_accept;
+  wire [             `JV_CTX_N-1:0] ev_discard;
+  wire [             `JV_CTX_N-1:0] ev_afull;
+  wire [             `JV_CTX_N-1:0] err_overflow;
+  wire [             `JV_CTX_N-1:0] ev_fma_slot;
+  wire [             `JV_CTX_N-1:0] ev_cvt_group;
+  wire [             `JV_CTX_N-1:0] ev_fma_lost;
+  wire [             `JV_CTX_N-1:0] err_ldproto;
+  wire [             `JV_CTX_N-1:0] ctx_idle;
 
   assign ctx_idle = rob_empty & ~iq_valid & ~trap_valid;
 
