@@ -236,43 +236,57 @@ Configuration
 
 The block is sized by a few primary counts in ``rtl/jv_defs.vh``: contexts, architectural and physical registers, banks, reorder-buffer depth, issue and unit queue depths, lanes, landing depth per context and the register reserve. Every width and field position of the buses and tags is derived from them, and each count can be overridden by a define (``+define+JV_CTX_N=2`` or ``-DJV_CTX_N=2``). The contexts must be a power of two and the physical registers a multiple of the banks. The rules above hold at any size with the counts put in. The registers above those mapped at reset are free, and the shared registers of the allocation rule are the free count less the reserves of all contexts.
 
-``jv_sched`` and ``jv_rename`` are each over 40,000 cells at full size, so the release layout runs them in a reduced build of two contexts and 96 physical registers (``JV_CTX_N=2``, ``JV_PREG_N=96``). Each context keeps 32 architectural registers and the free list keeps 32 registers, so the allocation rule and the bank rule work as at full size. ``make test`` lints and elaborates the reduced build and runs the top-level ``smoke`` test on it, with the testbench driving only the two contexts. The other top-level tests assume four contexts and run at full size only.
+``jv_sched`` and ``jv_rename`` are each over 40,000 cells at full size, so the release layout runs them at a reduced size. The reduced build has two contexts and 96 physical registers (``JV_CTX_N=2``, ``JV_PREG_N=96``). Each context keeps its 32 architectural registers and the free list keeps 32 registers, so the allocation rule and the bank rule work as at full size. The scheduler's size is set mostly by its 512-bit operand, bypass and write-buffer paths, which do not depend on these counts, so the layout build also narrows the lanes to four (``JV_LANE_N=4``, 128-bit registers and 64-bit halves). ``make test`` lints and elaborates both builds and runs the top-level ``smoke`` test on the reduced build, with the testbench driving only its two contexts. The testbench is written for sixteen lanes, so the layout build is not simulated, and the other top-level tests assume four contexts and run at full size only.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
      - full size
-     - reduced
+     - reduced build
+     - layout build
    * - contexts
      - 4
+     - 2
      - 2
    * - physical registers
      - 160
      - 96
+     - 96
    * - free at reset
      - 32 (128 to 159)
+     - 32 (64 to 95)
      - 32 (64 to 95)
    * - shared registers of the allocation rule
      - 24
      - 28
+     - 28
    * - rows per bank
      - 40
+     - 24
      - 24
    * - physical register number
      - 8 bits
      - 7 bits
+     - 7 bits
+   * - lanes, register width
+     - 16, 512 bits
+     - 16, 512 bits
+     - 4, 128 bits
    * - dispatch bus, execution tag, completion event
      - 97, 15 and 17 bits
      - 89, 13 and 16 bits
+     - 89, 13 and 14 bits
    * - landing RAM rows
      - 64
+     - 32
      - 32
    * - APB context blocks
      - 0x100 to 0x1FF
      - 0x100 to 0x17F
+     - 0x100 to 0x17F
 
-Each bank half keeps four ``fakeregfile_64x64`` macros side by side, of whose 64 rows 24 are used in the reduced build and 40 at full size, so the 64-row macros still fit and the register file keeps its 32 macros. The op word and the decoded op keep their widths, because the architectural register count does not change. The STATUS register keeps its field positions, trap bits from bit 0 and idle bits from bit 4, so it has room for four contexts at most.
+In both smaller builds each bank half keeps its ``fakeregfile_64x64`` macros side by side (four for a 256-bit half, one for a 64-bit half), of whose 64 rows 24 are used instead of 40, so the 64-row macros still fit. The op word and the decoded op keep their widths, because the architectural register count does not change. The STATUS register keeps its field positions, trap bits from bit 0 and idle bits from bit 4, so it has room for four contexts at most.
 
 Targets
 -------

@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
-# lint, elaboration and the smoke test of the reduced build that the layout of jv_sched and jv_rename uses
+# lint and elaboration of the reduced builds, and the smoke test of the one the testbench can drive
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
-defines=(JV_CTX_N=2 JV_PREG_N=96)
+# the testbench is written for sixteen lanes, so only the layout build narrows them
+reduced=(JV_CTX_N=2 JV_PREG_N=96)
+layout=(JV_CTX_N=2 JV_PREG_N=96 JV_LANE_N=4)
 out=build/reduced
 mkdir -p "$out"
 passed=0
@@ -23,19 +25,29 @@ check() {
   fi
 }
 
+lint() {
+  verilator --lint-only -Wall -Irtl "${@/#/+define+}" rtl/jv_lint.vlt -f rtl/jv.f \
+    dv/models/fakeregfile_64x64.v --top-module jv_top &&
+    slang -q -Irtl "${@/#/-D}" -f rtl/jv.f dv/models/fakeregfile_64x64.v --top jv_top
+}
+
+elab() {
+  DEFINES="$*" yosys -q -c syn/elab.tcl
+}
+
 # the smoke test must have run and passed, not merely left an empty list
 smoke() {
-  TB_DEFINES="${defines[*]}" TB_BUILD=build/tb_reduced TB_LIST=dv/tb/tests_reduced.txt \
+  TB_DEFINES="$*" TB_BUILD=build/tb_reduced TB_LIST=dv/tb/tests_reduced.txt \
     bash dv/tb/run_tests.sh && grep -q '^PASS  smoke/1$' "$out/smoke.log"
 }
 
-echo "reduced build: ${defines[*]}"
-
-check lint_verilator verilator --lint-only -Wall -Irtl "${defines[@]/#/+define+}" rtl/jv_lint.vlt \
-  -f rtl/jv.f dv/models/fakeregfile_64x64.v --top-module jv_top
-check lint_slang slang -q -Irtl "${defines[@]/#/-D}" -f rtl/jv.f dv/models/fakeregfile_64x64.v --top jv_top
-check elab env DEFINES="${defines[*]}" yosys -q -c syn/elab.tcl
-check smoke smoke
+echo "reduced build: ${reduced[*]}"
+echo "layout build: ${layout[*]}"
+check lint lint "${reduced[@]}"
+check elab elab "${reduced[@]}"
+check smoke smoke "${reduced[@]}"
+check lint_layout lint "${layout[@]}"
+check elab_layout elab "${layout[@]}"
 
 echo "reduced: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

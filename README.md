@@ -59,7 +59,7 @@ Every figure below was measured by `make test` (the top-level test named in brac
 | load stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_load`) |
 | store stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_store`) |
 
-Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement): 297,318 cells and 36 macros (32 register-file and 4 landing-RAM `fakeregfile_64x64`), worst setup slack +237 ps, worst hold slack +47.9 ps, and the netlist leaves reset with every control output known when started from X in Icarus. Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT`: `jv_fma` 105,273 (one lane 6,896), `jv_sched` 102,596, `jv_rename` 61,356, `jv_vmem` 20,984, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33. The run takes about 30 minutes, so it is not part of CI. These figures are from the RTL before the last two changes to the FMA arbitration in `jv_sched` (fair queuing with kept turns, and the convert-flood fix); `jv_sched` synthesized alone after them keeps positive register-to-register slack (+187 ps), but the whole block has not been synthesized again.
+Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement): 297,318 cells and 36 macros (32 register-file and 4 landing-RAM `fakeregfile_64x64`), worst setup slack +237 ps, worst hold slack +47.9 ps, and the netlist leaves reset with every control output known when started from X in Icarus. Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT`: `jv_fma` 105,273 (one lane 6,896), `jv_sched` 102,596, `jv_rename` 61,356, `jv_vmem` 20,984, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33. The run takes about 30 minutes, so it is not part of CI. These figures are from the RTL before the last two changes to the FMA arbitration in `jv_sched` (fair queuing with kept turns, and the convert-flood fix); `jv_sched` synthesized alone after them keeps positive register-to-register slack (+187 ps), but the whole block has not been synthesized again. Synthesized alone the same way from the current RTL, with the defines of the smaller builds (specification, Configuration) added to the file list, `jv_rename` has 27,863 cells and `jv_sched` 80,096 in the reduced build, `jv_sched` has 49,206 with eight lanes, and in the layout build `jv_rename` has 26,997 and `jv_sched` 34,314.
 
 ## Checks
 
@@ -68,7 +68,7 @@ Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, i
 | `make lint` | Verilator `-Wall` and slang on `rtl/jv.f`; waivers in `rtl/jv_lint.vlt` with their reasons | yes |
 | `make elab` | Yosys `read_slang`: no latch, combinational loop, undriven or multiply driven net | yes |
 | `make test` | arithmetic checks against softfloatpy and ml-dtypes, unit tests, the top-level test list (`dv/tb/tests.txt`), and `make reduced` | yes |
-| `make reduced` | Verilator `-Wall`, slang, Yosys elaboration and the `smoke` test in the reduced build of two contexts and 96 physical registers (`JV_CTX_N=2 JV_PREG_N=96`, specification, Configuration) | yes, in `make test` |
+| `make reduced` | Verilator `-Wall`, slang and Yosys elaboration of the reduced build (`JV_CTX_N=2 JV_PREG_N=96`) and of the layout build (`JV_CTX_N=2 JV_PREG_N=96 JV_LANE_N=4`), and the `smoke` test of the reduced build (specification, Configuration) | yes, in `make test` |
 | `make format` | every `rtl/*.v` file is in Verible's format, or the files that are not are listed | no |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test | yes |
 | `make coverage` | line and branch coverage of `rtl/` over the top-level tests, and the cover points of `doc/test_plan.rst` | yes |
@@ -83,7 +83,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is missed at 4:2:1:1 with one bank conflict per op: 23 cycles with seed 16 (`target_trap_latency/16`), 20 with seed 1. An op whose groups need three read cycles (all operands in one bank) can exceed it further. The eight-cycle urgent grant, kept through both arbitration designs, is not enough in that case.
 - The convert-latency monitor of the testbench can report a late convert falsely when a convert select is squashed by a flush before it enters the unit; this was seen with extra seeds of `random_mix` on earlier versions of the scheduler, and those seeds (17, 29, 54, 58) pass with the current one.
-- No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them in the reduced build, which has not been laid out or synthesized yet.
+- No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them in the layout build (`JV_CTX_N=2 JV_PREG_N=96 JV_LANE_N=4`), which has been synthesized (above) but not laid out. The testbench is written for sixteen lanes, so the layout build is linted and elaborated but not simulated.
 - The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
 - Verilator's coverage has no points on continuous assignments, so assign-only logic (`jv_vrf`, `jv_top`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) is not measured, and neither is toggle or expression coverage.
 - Three of the 30 mutants survive the tests: one is proved equivalent by a SymbiYosys miter (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons.
