@@ -60,6 +60,8 @@ module jv_rename (
   localparam STEP_N = 7;
   localparam WSUM_W = WEIGHT_W + 2;
   localparam SHARE_W = 12;
+  localparam DECODE_W = PREG_W / 2;
+  localparam DECODE_N = 1 << DECODE_W;
 
   // map reads per head op: sources, then the mappings a destination replaces
   localparam READ_PA0 = 0;
@@ -182,6 +184,8 @@ module jv_rename (
   reg     [        SHARE_W-1:0] held_product;
   reg     [        SHARE_W-1:0] share_limit;
   reg     [        SHARE_W-1:0] step_weight;
+  reg                           share_over;
+  reg     [        SHARE_W-1:0] share_room;
   reg     [   CTX_N*STEP_N-1:0] share_fit;
   reg     [    CTX_N*FIT_N-1:0] reserve_fit;
   reg     [    CTX_N*FIT_N-1:0] free_fit;
@@ -216,12 +220,20 @@ module jv_rename (
   integer                       reset_ctx;
   integer                       reset_areg;
 
+  // two predecoded halves, with the enable folded into the upper one
   function automatic [PREG_N-1:0] preg_onehot;
+    input enable;
     input [PREG_W-1:0] preg_number;
+    reg [DECODE_N-1:0] upper;
+    reg [DECODE_N-1:0] lower;
     integer i;
     begin
+      for (i = 0; i < DECODE_N; i = i + 1) begin
+        upper[i] = enable & (preg_number[PREG_W-1:DECODE_W] == i[DECODE_W-1:0]);
+        lower[i] = preg_number[DECODE_W-1:0] == i[DECODE_W-1:0];
+      end
       for (i = 0; i < PREG_N; i = i + 1) begin
-        preg_onehot[i] = (preg_number == i[PREG_W-1:0]);
+        preg_onehot[i] = upper[i[PREG_W-1:DECODE_W]] & lower[i[DECODE_W-1:0]];
       end
     end
   endfunction
@@ -324,9 +336,7 @@ module jv_rename (
     old0 = sel_reads[PREG_W*READ_OLD0+:PREG_W];
     old1 = sel_reads[PREG_W*READ_OLD1+:PREG_W];
 
-    take_vec = {PREG_N{1'b0}};
-    if (sel_need != 2'd0) take_vec = take_vec | preg_onehot(pd0);
-    if (sel_pair) take_vec = take_vec | preg_onehot(pd1);
+    take_vec = preg_onehot(sel_need != 2'd0, pd0) | preg_onehot(sel_pair, pd1);
 
     disp_word = {DISP_W{1'b0}};
     disp_word[`JV_DISP_CTX] = pick_ctx;
@@ -382,16 +392,10 @@ module jv_rename (
     return_count = {COUNT_W{1'b0}};
     for (mask_ctx = 0; mask_ctx < CTX_N; mask_ctx = mask_ctx + 1) begin
       release_need = commit_now[mask_ctx] ? commit_need[NEED_W*mask_ctx+:NEED_W] : 2'd0;
-      commit_take  = {PREG_N{1'b0}};
-      commit_give  = {PREG_N{1'b0}};
-      if (release_need != 2'd0) begin
-        commit_take = preg_onehot(commit_new0[PREG_W*mask_ctx+:PREG_W]);
-        commit_give = preg_onehot(commit_old0[PREG_W*mask_ctx+:PREG_W]);
-      end
-      if (release_need == 2'd2) begin
-        commit_take = commit_take | preg_onehot(commit_new1[PREG_W*mask_ctx+:PREG_W]);
-        commit_give = commit_give | preg_onehot(commit_old1[PREG_W*mask_ctx+:PREG_W]);
-      end
+      commit_take = preg_onehot(release_need != 2'd0, commit_new0[PREG_W*mask_ctx+:PREG_W]) |
+          preg_onehot(release_need == 2'd2, commit_new1[PREG_W*mask_ctx+:PREG_W]);
+      commit_give = preg_onehot(release_need != 2'd0, commit_old0[PREG_W*mask_ctx+:PREG_W]) |
+          preg_onehot(release_need == 2'd2, commit_old1[PREG_W*mask_ctx+:PREG_W]);
 
       if (trap_now[mask_ctx]) begin
         alloc_mask_next[PREG_N*mask_ctx+:PREG_N] = {PREG_N{1'b0}};
@@ -429,9 +433,12 @@ module jv_rename (
       held_product = {{(SHARE_W - COUNT_W) {1'b0}}, held_now} * weight_sum_wide;
       share_limit = SHARED_WIDE * {{(SHARE_W - WEIGHT_W) {1'b0}}, weight} +
           LIMIT_STEPS * weight_sum_wide;
+      // each step is compared with the room left above the held registers
+      share_over = held_product > share_limit;
+      share_room = share_limit - held_product;
       for (test_step = 0; test_step < STEP_N; test_step = test_step + 1) begin
         step_weight = {{(SHARE_W - 3) {1'b0}}, test_step[2:0]} * weight_sum_wide;
-        share_fit[STEP_N*test_ctx+test_step] = (held_product + step_weight) <= share_limit;
+        share_fit[STEP_N*test_ctx+test_step] = ~share_over & (step_weight <= share_room);
       end
 
       held_now = held_base[COUNT_W*test_ctx+:COUNT_W];

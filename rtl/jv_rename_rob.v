@@ -63,6 +63,16 @@ module jv_rename_rob #(
   localparam PORT_ST = 3;
   localparam [`JV_CTX_W-1:0] CTX_ID = CTX;
 
+  // fields that only commit and the trap record read, kept in a register-file macro
+  localparam PAYLOAD_W = 64;
+  localparam P_TAG = 0;
+  localparam P_VD = P_TAG + TAG_W;
+  localparam P_NEW0 = P_VD + AREG_W;
+  localparam P_NEW1 = P_NEW0 + PREG_W;
+  localparam P_OLD0 = P_NEW1 + PREG_W;
+  localparam P_OLD1 = P_OLD0 + PREG_W;
+  localparam P_USED = P_OLD1 + PREG_W;
+
   // entry state
   reg     [        ROB_N-1:0] valid_reg;
   reg     [        ROB_N-1:0] valid_next;
@@ -78,15 +88,18 @@ module jv_rename_rob #(
   reg     [ ROB_N*ELEM_W-1:0] elem_next;
 
   // entry payload, written at rename
-  reg     [  ROB_N*TAG_W-1:0] tag_reg;
   reg     [ ROB_N*UOPC_W-1:0] opc_reg;
   reg     [        ROB_N-1:0] illegal_reg;
   reg     [        ROB_N-1:0] trap_en_reg;
-  reg     [ ROB_N*AREG_W-1:0] vd_reg;
-  reg     [ ROB_N*PREG_W-1:0] new0_reg;
-  reg     [ ROB_N*PREG_W-1:0] new1_reg;
-  reg     [ ROB_N*PREG_W-1:0] old0_reg;
-  reg     [ ROB_N*PREG_W-1:0] old1_reg;
+  wire    [    PAYLOAD_W-1:0] ren_payload;
+  // the pad bits above the fields are never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [    PAYLOAD_W-1:0] ram_payload;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [       P_USED-1:0] head_payload;
+  wire                        payload_bypass;
+  reg                         payload_bypass_reg;
+  reg     [       P_USED-1:0] bypass_payload_reg;
 
   // pointers
   reg     [        ROB_W-1:0] head_reg;
@@ -278,20 +291,60 @@ module jv_rename_rob #(
     head_ready_next = ready_next_vec[head_next];
   end
 
+  // the macro reads the next head a cycle ahead, and an entry written in that cycle is
+  // taken from a copy instead, because the macro must not read the row it writes
+  assign ren_payload = {
+    {(PAYLOAD_W - P_USED) {1'b0}},
+    ren_old1,
+    ren_old0,
+    ren_pd1,
+    ren_pd0,
+    ren_uop[`JV_UOP_VD],
+    ren_uop[`JV_UOP_TAG]
+  };
+  assign payload_bypass = ren_valid & (tail_reg == head_next);
+
+  jv_ram_1r1w #(
+      .DEPTH(ROB_N),
+      .WIDTH(PAYLOAD_W)
+  ) u_payload (
+      .clk    (clk),
+      .rd_en  (~payload_bypass),
+      .rd_addr(head_next),
+      .rd_data(ram_payload),
+      .wr_en  (ren_valid),
+      .wr_addr(tail_reg),
+      .wr_data(ren_payload)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      payload_bypass_reg <= 1'b0;
+    end else begin
+      payload_bypass_reg <= payload_bypass;
+    end
+  end
+
+  always @(posedge clk) begin
+    bypass_payload_reg <= ren_payload[P_USED-1:0];
+  end
+
+  assign head_payload = payload_bypass_reg ? bypass_payload_reg : ram_payload[P_USED-1:0];
+
   assign head_illegal = illegal_reg[head_reg];
   assign head_opc = opc_reg[UOPC_W*head_reg+:UOPC_W];
   assign head_flags = flags_reg[FLAG_W*head_reg+:FLAG_W];
   assign head_elem = elem_reg[ELEM_W*head_reg+:ELEM_W];
-  assign head_tag = tag_reg[TAG_W*head_reg+:TAG_W];
+  assign head_tag = head_payload[P_TAG+:TAG_W];
 
   assign trap_now = head_trap_reg;
   assign commit_now = head_ready_reg & ~cvt_pending;
 
-  assign commit_vd = vd_reg[AREG_W*head_reg+:AREG_W];
-  assign commit_new0 = new0_reg[PREG_W*head_reg+:PREG_W];
-  assign commit_new1 = new1_reg[PREG_W*head_reg+:PREG_W];
-  assign commit_old0 = old0_reg[PREG_W*head_reg+:PREG_W];
-  assign commit_old1 = old1_reg[PREG_W*head_reg+:PREG_W];
+  assign commit_vd = head_payload[P_VD+:AREG_W];
+  assign commit_new0 = head_payload[P_NEW0+:PREG_W];
+  assign commit_new1 = head_payload[P_NEW1+:PREG_W];
+  assign commit_old0 = head_payload[P_OLD0+:PREG_W];
+  assign commit_old1 = head_payload[P_OLD1+:PREG_W];
   assign commit_need  = (head_opc == `JV_UOPC_FMAW_VV || head_opc == `JV_UOPC_FMAW_VF ||
       head_opc == `JV_UOPC_CVT_W) ? 2'd2 : (head_opc == `JV_UOPC_ST) ? 2'd0 : 2'd1;
 
@@ -343,15 +396,9 @@ module jv_rename_rob #(
   always @(posedge clk) begin
     for (write_entry = 0; write_entry < ROB_N; write_entry = write_entry + 1) begin
       if (ren_write[write_entry]) begin
-        tag_reg[TAG_W*write_entry+:TAG_W] <= ren_uop[`JV_UOP_TAG];
         opc_reg[UOPC_W*write_entry+:UOPC_W] <= ren_opc;
         illegal_reg[write_entry] <= ren_uop[`JV_UOP_ILLEGAL];
         trap_en_reg[write_entry] <= ren_uop[`JV_UOP_TRAP_EN];
-        vd_reg[AREG_W*write_entry+:AREG_W] <= ren_uop[`JV_UOP_VD];
-        new0_reg[PREG_W*write_entry+:PREG_W] <= ren_pd0;
-        new1_reg[PREG_W*write_entry+:PREG_W] <= ren_pd1;
-        old0_reg[PREG_W*write_entry+:PREG_W] <= ren_old0;
-        old1_reg[PREG_W*write_entry+:PREG_W] <= ren_old1;
       end
     end
   end

@@ -21,14 +21,16 @@ hold: smtbmc yices
 reach: smtbmc yices
 
 [script]
-own: read_slang -I. -DPARTITION jv_rename_free.v jv_rename_rob.v jv_rename.v jv_rename_formal.sv --top jv_rename_formal
-counters: read_slang -I. -DCOUNTERS jv_rename_free.v jv_rename_rob.v jv_rename.v jv_rename_formal.sv --top jv_rename_formal
-hold: read_slang -I. -DHOLD jv_rename_free.v jv_rename_rob.v jv_rename.v jv_rename_formal.sv --top jv_rename_formal
-reach: read_slang -I. jv_rename_free.v jv_rename_rob.v jv_rename.v jv_rename_formal.sv --top jv_rename_formal
+own: read_slang -I. -DPARTITION jv_ram_1r1w.v fakeregfile_64x64.v jv_rename_free.v jv_rename_rob.v jv_rename.v jv_rename_formal.sv --top jv_rename_formal
+counters: read_slang -I. -DCOUNTERS jv_ram_1r1w.v fakeregfile_64x64.v jv_rename_free.v jv_rename_rob.v jv_rename.v jv_rename_formal.sv --top jv_rename_formal
+hold: read_slang -I. -DHOLD jv_ram_1r1w.v fakeregfile_64x64.v jv_rename_free.v jv_rename_rob.v jv_rename.v jv_rename_formal.sv --top jv_rename_formal
+reach: read_slang -I. jv_ram_1r1w.v fakeregfile_64x64.v jv_rename_free.v jv_rename_rob.v jv_rename.v jv_rename_formal.sv --top jv_rename_formal
 prep -top jv_rename_formal
 
 [files]
 ../../rtl/jv_defs.vh
+../../rtl/jv_ram_1r1w.v
+../../dv/models/fakeregfile_64x64.v
 ../../rtl/jv_rename_free.v
 ../../rtl/jv_rename_rob.v
 ../../rtl/jv_rename.v
