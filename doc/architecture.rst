@@ -19,9 +19,9 @@ Joinville-VPU is a vector floating-point unit shared by four scalar cores. Each 
    * - ``jv_issue``
      - four 8-entry op queues written from the issue ports, almost-full, DYN and trap-enable capture, illegal-op decode, load order numbering
    * - ``jv_rename``
-     - round-robin rename of one op per cycle, speculative and committed maps, reorder buffers, free list, allocation rule, commit, flag merge, trap and rollback
+     - round-robin rename of one op per cycle, speculative and committed maps, reorder buffers (the fields read at commit in one ``fakeregfile_64x64`` macro per context), free list, allocation rule, commit, flag merge, trap and rollback
    * - ``jv_sched``
-     - per-context FMA and convert queues, ready bits, weighted FMA arbitration, convert arbitration, register-file port control, operand routing, bypass and convert write buffers
+     - per-context FMA and convert queues (the four convert queues in one ``fakeregfile_64x64`` macro), ready bits, weighted FMA arbitration, convert arbitration, register-file port control, operand routing, bypass and convert write buffers
    * - ``jv_vrf``
      - 160 x 512 bits in four banks of two 256-bit halves, 32 ``fakeregfile_64x64`` macros behind the RAM wrapper
    * - ``jv_fma``

@@ -13,6 +13,7 @@ rtl/jv_rename_free.v
 rtl/jv_rename_rob.v
 rtl/jv_rename.v
 rtl/jv_sched_queue.v
+rtl/jv_sched_shared_queue.v
 rtl/jv_sched_fma_arb.v
 rtl/jv_sched_fma_opnd.v
 rtl/jv_sched_fma.v

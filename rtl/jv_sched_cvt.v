@@ -55,7 +55,6 @@ module jv_sched_cvt (
   localparam VLEN = `JV_VLEN;
   localparam KIND_W = `JV_CVTK_W;
   localparam DEPTH = `JV_UQ_DEPTH;
-  localparam CNT_W = $clog2(DEPTH) + 1;
   localparam FWD_N = 3;
   localparam WAIT_W = 4;
   localparam [WAIT_W-1:0] AGED_WAIT = 8;
@@ -147,26 +146,22 @@ module jv_sched_cvt (
   wire [CTX_N-1:0] pop;
   reg [CTX_N-1:0] select;
 
-  genvar gctx;
-  generate
-    for (gctx = 0; gctx < CTX_N; gctx = gctx + 1) begin : g_queue
-      jv_sched_queue #(
-          .WIDTH(ENTRY_W),
-          .DEPTH(DEPTH)
-      ) u_queue (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .clear     (flush[gctx]),
-          .push      (disp_cvt & (disp_ctx == gctx)),
-          .push_entry(disp_entry),
-          .pop       (pop[gctx]),
-          .head_valid(head_valid[gctx]),
-          .head_entry(head_entry[gctx*ENTRY_W+:ENTRY_W]),
-          .room      (cvt_room[gctx]),
-          .count     (queue_count[gctx*CNT_W+:CNT_W])
-      );
-    end
-  endgenerate
+  // one op is dispatched and one popped per cycle, so the four queues share one macro
+  jv_sched_shared_queue #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (flush),
+      .push      (disp_cvt ? ({{(CTX_N - 1) {1'b0}}, 1'b1} << disp_ctx) : {CTX_N{1'b0}}),
+      .push_entry(disp_entry),
+      .pop       (pop),
+      .head_valid(head_valid),
+      .head_entry(head_entry),
+      .room      (cvt_room),
+      .count     (queue_count)
+  );
 
   // recent fma writebacks, newest first
   reg     [       FWD_N-1:0] fwd_valid_reg;

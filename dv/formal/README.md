@@ -9,6 +9,7 @@ Ordering and ownership are checked by following one item that the solver picks: 
 | `jv_issue/order` | per-context queue order, nothing lost or duplicated, decoded op word, accept, discard and drop outcomes, almost-full decode, load numbering | k-induction at depth 4, unbounded | `jv_issue_twin` |
 | `jv_issue/contract` | no op dropped when the core keeps the almost-full contract | k-induction at depth 4, unbounded | `a_overflow_broken` in `jv_issue_chk` |
 | `jv_sched_queue/depth8`, `depth4` | unit-queue order, nothing lost or duplicated, count, room and head valid, at depths 8 and 4 with an 8-bit entry | k-induction at depth 4, unbounded | `jv_sched_queue_twin` |
+| `jv_sched_shared_queue/depth8`, `depth4` | the four convert queues in one macro: per-context order, nothing lost or duplicated, count, room and head valid, at depths 8 and 4 with an 8-bit entry | k-induction at depth 4, unbounded | `jv_sched_shared_queue_chk` |
 | `jv_vmem_load/pointers` | landing and load-queue bounds, no landing write when full, no read when empty, request-buffer room and packing, `ld_wr_aged` exactly after eight waiting cycles | k-induction at depth 4, unbounded | `jv_vmem_chk`, `jv_vmem_land_twin` |
 | `jv_vmem_load/beats` | per context, every live beat written once, in dispatch order, half 0 before half 1, with its own data and fault lane, and dead and squashed beats never written | BMC at depth 12 (the reset cycle and 11 more), contexts 0 and 1 | `jv_vmem_load_twin` |
 | `jv_rename/own` | every physical register exactly one of free, committed-mapped or pending | BMC at depth 7 (the reset cycle and 6 more) | `a_partition` in `jv_rename_chk` |
@@ -22,7 +23,7 @@ The `reach` and `reach_contract` tasks are cover runs that show the assumptions 
 
 - Every harness starts in reset. Reset of the block resets the cores and the load-store unit.
 - Issue: rename raises `trap_valid` with `flush`, holds it until the acknowledge cycle and drops it after. The CSR rounding mode is never reserved. The contract task adds the core contract: at most three writes from the first almost-full cycle.
-- Unit queue: a push only with `room`.
+- Unit queue: a push only with `room`. The shared queue takes at most one push and one pop per cycle, as the convert side gives it.
 - Load path: load numbers come from issue in write order. A note is not live in its context's flush cycle. At most 31 loads of a context are owed. A beat is sent only for an LD written in an earlier cycle, in load order, and is held with its payload until taken. Rename dispatches the live loads of a context in order, only with `ld_room` and never in the flush cycle. The grant is free.
 - Beat data is a label (dead bit, beat, live index) repeated in every byte, and pd0 and the reorder index of a dispatched LD are its context and live index. The load path never looks at either, so the labels lose no behaviour and make every misplaced beat visible.
 - Rename: issue never presents an odd pair base on a legal op, and weights are never 0. Head ops, rooms, completion events, `cvt_pending` and acknowledges are otherwise free every cycle.
