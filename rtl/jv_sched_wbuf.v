@@ -53,40 +53,33 @@ module jv_sched_wbuf (
 
       integer                ctx;
 
+      // close the gap left by a drain or a flush, then append the new result, with each
+      // data bit an and-or of one-hot sources
+      wire                   young_moves = ~keep_old & keep_young;
+      wire                   insert_old = ~keep_old & ~keep_young & insert[gport];
+      wire                   insert_young = insert[gport] & (keep_old ^ keep_young);
+      wire                   old_holds = ~young_moves & ~insert_old;
+      wire    [  HALF_W-1:0] insert_half = insert_data[gport*HALF_W+:HALF_W];
+
       always @* begin
-        valid_next = 2'b00;
+        valid_next = {(keep_old & keep_young) | insert_young, keep_old | young_moves | insert_old};
         ctx_next   = ctx_reg;
         row_next   = row_reg;
-        data_next  = data_reg;
-
-        // close the gap left by a drain or a flush, then append the new result
-        if (keep_old) begin
-          valid_next[0] = 1'b1;
-          if (keep_young) begin
-            valid_next[1] = 1'b1;
-          end else if (insert[gport]) begin
-            valid_next[1]             = 1'b1;
-            ctx_next[CTX_W+:CTX_W]    = insert_ctx;
-            row_next[ROW_W+:ROW_W]    = insert_row;
-            data_next[HALF_W+:HALF_W] = insert_data[gport*HALF_W+:HALF_W];
-          end
-        end else if (keep_young) begin
-          valid_next[0]        = 1'b1;
-          ctx_next[0+:CTX_W]   = ctx_reg[CTX_W+:CTX_W];
-          row_next[0+:ROW_W]   = row_reg[ROW_W+:ROW_W];
-          data_next[0+:HALF_W] = data_reg[HALF_W+:HALF_W];
-          if (insert[gport]) begin
-            valid_next[1]             = 1'b1;
-            ctx_next[CTX_W+:CTX_W]    = insert_ctx;
-            row_next[ROW_W+:ROW_W]    = insert_row;
-            data_next[HALF_W+:HALF_W] = insert_data[gport*HALF_W+:HALF_W];
-          end
-        end else if (insert[gport]) begin
-          valid_next[0]        = 1'b1;
-          ctx_next[0+:CTX_W]   = insert_ctx;
-          row_next[0+:ROW_W]   = insert_row;
-          data_next[0+:HALF_W] = insert_data[gport*HALF_W+:HALF_W];
+        if (young_moves) begin
+          ctx_next[0+:CTX_W] = ctx_reg[CTX_W+:CTX_W];
+          row_next[0+:ROW_W] = row_reg[ROW_W+:ROW_W];
+        end else if (insert_old) begin
+          ctx_next[0+:CTX_W] = insert_ctx;
+          row_next[0+:ROW_W] = insert_row;
         end
+        if (insert_young) begin
+          ctx_next[CTX_W+:CTX_W] = insert_ctx;
+          row_next[ROW_W+:ROW_W] = insert_row;
+        end
+        data_next[0+:HALF_W] = ({HALF_W{old_holds}} & data_reg[0+:HALF_W]) |
+            ({HALF_W{young_moves}} & data_reg[HALF_W+:HALF_W]) |
+            ({HALF_W{insert_old}} & insert_half);
+        data_next[HALF_W+:HALF_W] = insert_young ? insert_half : data_reg[HALF_W+:HALF_W];
 
         // the next cycle's slot is known now, so the drain is booked a cycle ahead
         drain_slot_next = valid_next[0] & ~fma_next_bank[gport>>1] & ~direct_next[gport] &
