@@ -144,6 +144,13 @@ module jv_rename (
   reg     [         PREG_N-1:0] commit_give;
   reg     [         AREG_W-1:0] map_vd;
   reg     [         AREG_W-1:0] map_name;
+  reg                           spec_restore;
+  reg                           spec_write0;
+  reg                           spec_write1;
+  reg                           spec_keep;
+  reg                           committed_write0;
+  reg                           committed_write1;
+  reg                           committed_keep;
 
   // reorder buffers
   wire    [    CTX_N*ROB_W-1:0] rob_tail;
@@ -367,21 +374,25 @@ module jv_rename (
         map_slot = MAP_W * map_ctx + PREG_W * map_areg;
         map_name = map_areg[AREG_W-1:0];
 
-        spec_map_next[map_slot+:PREG_W] = spec_map_reg[map_slot+:PREG_W];
-        if (trap_now[map_ctx]) begin
-          spec_map_next[map_slot+:PREG_W] = committed_map_reg[map_slot+:PREG_W];
-        end else if (pick[map_ctx] && (sel_need != 2'd0) && (sel_vd == map_name)) begin
-          spec_map_next[map_slot+:PREG_W] = pd0;
-        end else if (pick[map_ctx] && sel_pair && ({sel_vd[AREG_W-1:1], 1'b1} == map_name)) begin
-          spec_map_next[map_slot+:PREG_W] = pd1;
-        end
+        // each entry is an and-or of one-hot sources
+        spec_restore = trap_now[map_ctx];
+        spec_write0 = ~spec_restore & pick[map_ctx] & (sel_need != 2'd0) & (sel_vd == map_name);
+        spec_write1 = ~spec_restore & ~spec_write0 & pick[map_ctx] & sel_pair &
+            ({sel_vd[AREG_W-1:1], 1'b1} == map_name);
+        spec_keep = ~spec_restore & ~spec_write0 & ~spec_write1;
+        spec_map_next[map_slot+:PREG_W] =
+            ({PREG_W{spec_keep}} & spec_map_reg[map_slot+:PREG_W]) |
+            ({PREG_W{spec_restore}} & committed_map_reg[map_slot+:PREG_W]) |
+            ({PREG_W{spec_write0}} & pd0) | ({PREG_W{spec_write1}} & pd1);
 
-        committed_map_next[map_slot+:PREG_W] = committed_map_reg[map_slot+:PREG_W];
-        if ((map_need != 2'd0) && (map_vd == map_name)) begin
-          committed_map_next[map_slot+:PREG_W] = commit_new0[PREG_W*map_ctx+:PREG_W];
-        end else if ((map_need == 2'd2) && ({map_vd[AREG_W-1:1], 1'b1} == map_name)) begin
-          committed_map_next[map_slot+:PREG_W] = commit_new1[PREG_W*map_ctx+:PREG_W];
-        end
+        committed_write0 = (map_need != 2'd0) & (map_vd == map_name);
+        committed_write1 = ~committed_write0 & (map_need == 2'd2) &
+            ({map_vd[AREG_W-1:1], 1'b1} == map_name);
+        committed_keep = ~committed_write0 & ~committed_write1;
+        committed_map_next[map_slot+:PREG_W] =
+            ({PREG_W{committed_keep}} & committed_map_reg[map_slot+:PREG_W]) |
+            ({PREG_W{committed_write0}} & commit_new0[PREG_W*map_ctx+:PREG_W]) |
+            ({PREG_W{committed_write1}} & commit_new1[PREG_W*map_ctx+:PREG_W]);
       end
     end
   end
