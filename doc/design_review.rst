@@ -21,7 +21,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The core launched three ops before it saw the trap and acknowledges after the second, so the third enters an empty queue and retires.
      - high
      - Ops written in the acknowledge cycle are discarded too, and the core may acknowledge only after its last op launched before it saw the trap.
-     - Top-level test ``corner_ack_after_three`` (three ops launched after the trap, acknowledge at the earliest legal cycle); the core contract is asserted at the port by the top-level monitor.
+     - Top-level test ``corner_ack_after_three`` (three ops launched after the trap, acknowledge at the earliest legal cycle). The almost-full rule is asserted at the port by the top-level monitor, and the acknowledge rule by the bound checker ``jv_core_chk`` in every test, which ``core_ack_early`` shows firing on a core that acknowledges too early.
    * - 3
      - At 4:2:1:1 a weight-1 context's FMAW becomes oldest in an empty reorder buffer while the others are backlogged. Its two groups are granted a round apart and the record comes 25 cycles after the entry became oldest.
      - high
@@ -46,7 +46,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A low-weight context's early load beats block the shared load stream while its LDs wait to rename, and context 0 loses about 4 points of share.
      - medium
      - Beats land in a 64 x 256 landing RAM with sixteen beats per context.
-     - Top-level test ``share_early_beats`` and the memory-path unit test (landing isolation).
+     - Top-level test ``share_early_beats`` (every context's share at 4:2:1:1 within 2 points, and the others' op latencies within the flooding bound) and the memory-path unit test (landing isolation).
    * - 8
      - Reset while a load beat is owed leaves the first LD after reset one load behind, and a store packet cut by reset heads the next packet.
      - medium

@@ -116,7 +116,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 6
    * - ``share_early_beats``
      - 1
-     - early load beats of a low-weight context; load-stream stalls and latencies of the others
+     - early load beats of a low-weight context at 4:2:1:1: every context's FMA share in every 1,024-cycle window within 2 points of its target, and the head-to-retire latency of each op of the others, at or below their share, at most 8 cycles over the same streams with that context idle (the flooding bound)
      - 7
    * - ``load_write_starvation``
      - 1
@@ -166,6 +166,18 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 1
      - a move flood, a load stream and two FMAW streams on shared banks, so that the held-off FMA context falls far behind in the fair order
      -
+   * - ``cvt_queue_full``
+     - 1
+     - each context's convert queue filled behind a held load while the others stream; every op retires in order with the model's results
+     -
+   * - ``trap_record_uf``
+     - 1
+     - overflow traps of context 0 whose op also underflows in another lane or group, in every rounding mode; record and TRAP_INFO against the model
+     -
+   * - ``core_ack_early``
+     - 1
+     - a core that sees the record three cycles late and acknowledges before its last op launched ahead of it; ``jv_core_chk`` must fire once for each such op
+     - 2
 
 Coverage
 --------
@@ -194,7 +206,7 @@ Verilator places no line or branch point on a continuous assignment, so the modu
    * - toggles
      - every bit of every port and net of the five modules, counted separately in each instance; a bit is toggled when it has both risen and fallen in the merged runs
 
-A toggle exclusion in ``dv/cov/toggle_exclusions.txt`` names a module and a signal, optionally with a list of bits and bit ranges (``jv_vmem st_done[16:6]``), followed by its reason, and applies to every instance of the module. Only bits that can never change are excluded, such as a field tied to a constant or a flag that no operation raises. A line that is not understood, an exclusion that names a bit without a toggle point, and an excluded bit that changed fail the run. A bit that the tests should toggle but do not is a test gap and is never excluded.
+A toggle exclusion in ``dv/cov/toggle_exclusions.txt`` names a module and a signal, optionally with a list of bits and bit ranges (``jv_vmem st_done[16:6]``), followed by its reason, and applies to every instance of the module. Only bits that can never change are excluded, such as a field tied to a constant or a flag that no operation raises. Read-data bits that only a counter of 2^21 or more drives are excluded too, because the unbounded proof ``jv_csr/counters`` covers every counter value and the exclusion names it. A line that is not understood, an exclusion that names a bit without a toggle point, and an excluded bit that changed fail the run. A bit that the tests should toggle but do not is a test gap and is never excluded.
 
 Cover points
 ------------

@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")"
 out=../../build/formal
-proofs=(jv_issue jv_sched_queue jv_vmem_load jv_rename jv_sched)
+proofs=(jv_issue jv_sched_queue jv_vmem_load jv_rename jv_sched jv_csr)
 export TMPDIR=/tmp
 mkdir -p "$out"
 

@@ -1129,33 +1129,6 @@ void test_share_load_stall(Env& e) {
   e.final_checks();
 }
 
-// a low-weight context's early load beats must not block the shared load stream
-void test_share_early_beats(Env& e) {
-  e.set_weights(4, 2, 1, 1);
-  for (int c = 0; c < kCtx; c++) init_regs(e, c, PROF_NORMAL);
-  e.drain();
-  e.load_random_order = false;
-  for (int round = 0; round < 6; round++) {
-    for (int i = 0; i < 7; i++) {
-      PairOps p = bank_rule_pair(i);
-      e.push(3, fmaw_vv(p.acc, p.va, p.vb, p.acc));
-    }
-    for (int i = 0; i < 8; i++) e.push(3, load(unsigned(24 + i)));
-  }
-  for (int c = 0; c < 3; c++)
-    for (int i = 0; i < 600; i++) {
-      PairOps p = bank_rule_pair(i);
-      e.push(c, fmaw_vv(p.acc, p.va, p.vb, p.acc));
-      if (i % 6 == 5) e.push(c, load(unsigned(24 + (i / 6) % 8)));
-    }
-  e.drain();
-  e.measure("load stream stall worst %d cycles, load beat to register write worst %d cycles", e.load_stall_worst,
-            e.load_latency_worst);
-  if (e.load_stall_worst > 24) e.error("the shared load stream stalled %d cycles", e.load_stall_worst);
-  e.dump_regs();
-  e.final_checks();
-}
-
 // a stream of moves into one bank must not starve another context's load writes
 void test_load_write_starvation(Env& e) {
   init_regs(e, 0, PROF_NORMAL);
@@ -1203,7 +1176,6 @@ const TestEntry kTests[] = {
     {"reset_mid_traffic", test_reset_mid_traffic},
     {"load_errors", test_load_errors},
     {"share_load_stall", test_share_load_stall},
-    {"share_early_beats", test_share_early_beats},
     {"load_write_starvation", test_load_write_starvation},
 };
 

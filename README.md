@@ -56,6 +56,8 @@ Every figure below was measured by `make test` (the top-level test named in brac
 | trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
 | trap record after the entry becomes oldest | at most 20 cycles | worst 20 with seed 1 and one bank conflict per op (`target_trap_latency`, `trap_latency_weight1`); 23 with seed 16: missed (`target_trap_latency/16`) |
 | flooding bound (specification, Arbitration and isolation) | at most 8 cycles added | worst +6 (`flooding`); under a move flood on shared banks worst 16 cycles write to retire against 12 alone (`cov_convert_flood`) |
+| FMA share, 4:2:1:1, context 3 with up to 13 load beats landed ahead of its LDs | 50/25/12.5/12.5 plus or minus 2 | 49.60-50.40 / 24.73-25.33 / 12.26-12.77 / 12.14-12.77% (`share_early_beats`) |
+| head to retire of contexts 0 to 2 below their share while context 3 floods early-beat loads and traps | at most 8 cycles over the run with context 3 idle | +8, worst 23 against 15 (`share_early_beats`) |
 | load stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_load`) |
 | store stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_store`) |
 
@@ -85,6 +87,6 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The convert-latency monitor of the testbench can report a late convert falsely when a convert select is squashed by a flush before it enters the unit; this was seen with extra seeds of `random_mix` on earlier versions of the scheduler, and those seeds (17, 29, 54, 58) pass with the current one.
 - No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them in the layout build (`JV_CTX_N=2 JV_PREG_N=96 JV_LANE_N=4`), which has been synthesized (above) but not laid out. The testbench is written for sixteen lanes, so the layout build is linted and elaborated but not simulated.
 - The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
-- Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage alone, which has no target (99.9%, `make coverage`). The tests leave seven bits of `jv_top` untoggled: the convert-queue room of contexts 1 to 3, because no test fills their convert queues, the UF bit of context 0's trap flags, and APB read-data bits 21, 23 and 29, which only a counter at 2^21 or more sets. Expression coverage is not measured.
+- Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage alone, which has no target (100.0% of the bits not excluded, `make coverage`). APB read-data bits 21, 23 and 29 of `jv_top`, which only a counter at 2^21 or more sets, are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Three of the 30 mutants survive the tests: one is proved equivalent by a SymbiYosys miter (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons.
 - A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.

@@ -15,8 +15,9 @@ Ordering and ownership are checked by following one item that the solver picks: 
 | `jv_rename/counters` | free count and per-context held counts equal the vectors they count | BMC at depth 6 (the reset cycle and 5 more) | `a_free_count`, `a_held` in `jv_rename_chk` |
 | `jv_rename/hold` | a trap record stays on the port, unchanged, until its acknowledge, and the trapped context renames and retires nothing meanwhile | k-induction at depth 3, unbounded | `a_trap_hold` in `jv_rename_chk`, `jv_rename_trap_twin` |
 | `jv_sched/aged` | an aged load write or store read is granted within 16 cycles, with the real FMA and convert pipelines attached | k-induction at depth 18, unbounded | `a_ld_aged_served`, `a_st_aged_served` in `jv_sched_chk` |
+| `jv_csr/counters` | every counter register of every context reads back, without an error, as the number of its events since reset modulo 2^32 (a read in an event's cycle returns the value before it), and a write to it completes without an error and changes nothing, so only reset clears it | k-induction at depth 2, unbounded | `jv_csr_count_twin` |
 
-The `reach` and `reach_contract` tasks are cover runs that show the assumptions leave the interesting states reachable: a full queue turning over, a tracked item with seven ahead of it, discards in the acknowledge cycle, overflow without the contract, a dead beat dropped ahead of a live one, a flushed beat in the request buffer, an aged load write granted, an aged request granted after two cycles of waiting in the scheduler, and a commit beside a rename and a rollback beside a retire.
+The `reach` and `reach_contract` tasks are cover runs that show the assumptions leave the interesting states reachable: a full queue turning over, a tracked item with seven ahead of it, discards in the acknowledge cycle, overflow without the contract, a dead beat dropped ahead of a live one, a flushed beat in the request buffer, an aged load write granted, an aged request granted after two cycles of waiting in the scheduler, a counter read in the cycle of its event and a write to a counter, and a commit beside a rename and a rollback beside a retire.
 
 ## Environment
 
@@ -26,6 +27,7 @@ The `reach` and `reach_contract` tasks are cover runs that show the assumptions 
 - Load path: load numbers come from issue in write order. A note is not live in its context's flush cycle. At most 31 loads of a context are owed. A beat is sent only for an LD written in an earlier cycle, in load order, and is held with its payload until taken. Rename dispatches the live loads of a context in order, only with `ld_room` and never in the flush cycle. The grant is free.
 - Beat data is a label (dead bit, beat, live index) repeated in every byte, and pd0 and the reorder index of a dispatched LD are its context and live index. The load path never looks at either, so the labels lose no behaviour and make every misplaced beat visible.
 - Rename: issue never presents an odd pair base on a legal op, and weights are never 0. Head ops, rooms, completion events, `cvt_pending` and acknowledges are otherwise free every cycle.
+- Register block: the requester keeps the APB4 setup and access phases, and `flush` rises with `trap_valid`. Event inputs are otherwise free, in reset too.
 - Scheduler: the real FMA and convert pipelines are attached. Rename dispatches only into a queue with room and never in the flush cycle, and a context does not flush in two cycles running. A memory request is held with its register and half until granted, and may be withdrawn only by a flush. The aged bits may rise at any time while their request waits and stay high until the grant.
 
 ## Limits
