@@ -3,6 +3,8 @@ Test plan
 
 Joinville-VPU is verified at the top level by one Verilator testbench. A C++ harness drives the four core models, the load-store model and the APB driver, and a transaction-level reference model written from the specification predicts every retire, trap record, register dump, store packet and register read. Bound SystemVerilog checkers carry the handshake, queue and invariant assertions, and a bound monitor passes the observation points of the unit interfaces to the harness. The hardest units also have their own unit tests, and the model's arithmetic is checked against softfloatpy and ml-dtypes. Every test below runs from random initial state with assertions on, and the convert-latency and trap-latency monitors run in every test.
 
+The convert-latency monitor follows the groups that enter the convert unit (``cvt_in_valid``), and it checks every group whose source was written back by the FMA no earlier than the convert's dispatch. It also takes every convert select from the scheduler's group count event, which is high the cycle after the select. Each select must be followed by its group entering the unit one cycle after that event, unless a flush of its context comes first, so no group is lost and no squashed select is checked. A late group is excused only for cycles in which the unit selected another group (squashed ones included), a write buffer it needs could be full, or its source's read port was busy after the bypass window.
+
 ``make test`` runs every suite. ``make coverage`` builds the same testbench with line and user coverage, runs the whole top-level list and checks the figures and cover points below.
 
 Top-level tests
@@ -27,7 +29,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - chained FMAW/CVT.N pairs in all four contexts, every rounding mode, DYN resolved from CTRL
      -
    * - ``random_mix``
-     - 1 to 8
+     - 1 to 17, 29, 54, 58, 142, 148, 197, 233, 254, 266
      - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic
      -
    * - ``corner_group1_overflow``
@@ -102,9 +104,21 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 1
      - commit-cycle shift of contexts 1 to 3 when context 0 traps, below their share and backlogged; 15:1:1:1 reported only
      - 12
+   * - ``trap_isolation_<w>_<load>_ack<d>``
+     - 1 to 4
+     - the same comparison with context 0's acknowledge 2, 16 or 64 cycles after its record, at 1:1:1:1 and 4:2:1:1 (``equal``, ``4211``), contexts 1 to 3 below their share (context 3's chain written at 5/4 of its share period) or all four backlogged (``below``, ``backlog``); the seed picks the trapping op, the start of contexts 1 to 3 and their data, and each run prints the worst earlier and later shift per context
+     - 12
+   * - ``trap_load_latency``
+     - 1, 2
+     - context 1 streams loads with FMAW.VF ops chained on them while context 0 traps (overflow and load fault) with up to five of its own beats between acceptance and register write; every beat-to-write latency of context 1 equals that of the run without the trap
+     -
    * - ``target_trap_latency``, ``trap_latency_weight1``
-     - 1
+     - 1 (and 16)
      - oldest-to-record latency of a weight-1 context's overflowing FMAW with the others backlogged, with and without bank conflicts
+     - 3
+   * - ``trap_latency_equal``, ``trap_latency_equal_conflict``, ``trap_latency_4211``, ``trap_latency_4211_conflict_w4``, ``trap_latency_4211_conflict_w2``
+     - 1 to 8
+     - the same latency at 1:1:1:1 with and without bank conflicts, at 4:2:1:1 without them, and at 4:2:1:1 with conflicts in the weight-4 and in the weight-2 context; the seed picks the data and the spacing of the eight traps
      - 3
    * - ``flooding``
      - 1, 2

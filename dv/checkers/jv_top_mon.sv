@@ -44,6 +44,7 @@ module jv_top_mon (
     input wire [            `JV_CTX_N-1:0] rob_head_valid,
     input wire [            `JV_CTX_N-1:0] flush,
     input wire [            `JV_CTX_N-1:0] ev_accept,
+    input wire [            `JV_CTX_N-1:0] ev_cvt_group,
     input wire [           `JV_PORT_N-1:0] vrf_rd_en,
     input wire [ `JV_PORT_N*`JV_ROW_W-1:0] vrf_rd_row,
     input wire [           `JV_PORT_N-1:0] vrf_wr_en,
@@ -101,7 +102,8 @@ module jv_top_mon (
     input int head_valid,
     input int flush_mask,
     input int pending_mask,
-    input int accept_mask
+    input int accept_mask,
+    input int select_mask
   );
   import "DPI-C" function void jv_mon_fail(
     input string what,
@@ -159,7 +161,7 @@ module jv_top_mon (
         end
       end
       jv_mon_state(int'(rob_head), int'(rob_head_valid), int'(flush), int'(cvt_pending),
-                   int'(ev_accept));
+                   int'(ev_accept), int'(ev_cvt_group));
     end
   end
 
@@ -332,6 +334,7 @@ bind jv_top jv_top_mon u_top_mon (
     .rob_head_valid     (rob_head_valid),
     .flush              (flush),
     .ev_accept          (ev_accept),
+    .ev_cvt_group       (ev_cvt_group),
     .vrf_rd_en          (vrf_rd_en),
     .vrf_rd_row         (vrf_rd_row),
     .vrf_wr_en          (vrf_wr_en),

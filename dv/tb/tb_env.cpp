@@ -228,6 +228,7 @@ void Env::init_mirror() {
     committing_valid_[c] = false;
     last_fma_key_[c] = last_cvt_key_[c] = 0;
     last_cvt_select_[c] = -1;
+    cvt_selects_[c].clear();
   }
   for (auto& pending : cvt_writes_) pending.clear();
 }
@@ -295,7 +296,10 @@ void Env::reset_agents() {
     retire_log[c].clear();
     trap_latency_log[c].clear();
     store_log[c].clear();
+    load_beat_log[c].clear();
+    ack_log[c].clear();
   }
+  cvt_selected = cvt_squashed = 0;
   load_valid_ = false;
   store_beat0_valid_ = -1;
   apb_phase_ = 0;
@@ -441,6 +445,7 @@ void Env::drive_cores() {
     set_wide_bits(words, 51 * c, 51, word);
     if (wr_en_[c]) wr_mask |= 1u << c;
     if (ack_[c]) ack_mask |= 1u << c;
+    if (ack_[c] && rst_n_ && trap_valid(c)) ack_log[c].push_back(cycle);
   }
   top_->issue_wr_en = wr_mask;
   for (int i = 0; i < 7; i++) top_->issue_op[i] = words[i];
@@ -621,8 +626,10 @@ void Env::process() {
 
   for (auto& d : disps_) handle_disp(d);
   disps_.clear();
+  handle_cvt_selects();
   for (auto& x : xtags_) handle_xtag(x);
   xtags_.clear();
+  retire_cvt_selects();
   for (auto& d : dones_) handle_done(d);
   dones_.clear();
   vrf_writes_.clear();
@@ -689,6 +696,7 @@ void Env::trace_cycle() {
   for (auto& x : xtags_) printf(" %s%d=%d.%d", unit_name[x.unit], x.ctx, x.rob, x.group);
   for (auto& d : dones_)
     if (d.port == 2) printf(" ld%d=%d.%d", d.ctx, d.rob, d.group);
+  for (auto& w : vrf_writes_) printf(" vw%d.%d", w.port, w.row);
   if (load_valid_ && load_ready_)
     printf(" lb%d=%02x.%d%s", load_ctx_, owed_[load_ctx_].front().tag, owed_[load_ctx_].front().next,
            owed_[load_ctx_].front().live ? "" : "x");
@@ -809,6 +817,7 @@ void Env::handle_flush(int c) {
   renamable_[c].clear();
   for (int r = 0; r < kArchRegs; r++) smap_[c][r] = cmap_[c][r];
   for (auto& l : owed_[c]) l.live = false;
+  beats_queued_at_flush[c] = int(beat_times_[c].size());
   beat_times_[c].clear();
   for (auto& pending : cvt_writes_)
     for (auto it = pending.begin(); it != pending.end();)
@@ -1043,8 +1052,54 @@ void Env::handle_disp(const Disp& d) {
   rob_order_[c].push_back(d.rob);
 }
 
+// the scheduler's group count event follows each convert select by one cycle, and the group enters the unit
+// one cycle after that unless a flush of its context comes first. A select in the flush cycle is dropped too.
+void Env::handle_cvt_selects() {
+  if (!select_mask_) return;
+  int64_t select = cycle - 1;
+  cvt_select_at_[select & 63] = select;
+  for (int c = 0; c < kCtx; c++) {
+    if (!((select_mask_ >> c) & 1)) continue;
+    cvt_selected++;
+    if (!flush_cycles[c].empty() && flush_cycles[c].back() == select)
+      cvt_squashed++;
+    else
+      cvt_selects_[c].push_back(select);
+  }
+}
+
+void Env::retire_cvt_selects() {
+  for (int c = 0; c < kCtx; c++) {
+    auto& pending = cvt_selects_[c];
+    if ((flush_mask_ >> c) & 1) {
+      cvt_squashed += int64_t(pending.size());
+      pending.clear();
+      continue;
+    }
+    while (!pending.empty() && pending.front() + 2 <= cycle) {
+      error("ctx %d: convert group selected at cycle %lld never entered the convert unit", c,
+            (long long)pending.front());
+      pending.pop_front();
+    }
+  }
+}
+
 void Env::handle_xtag(const Xtag& x) {
   static const char* unit_name[3] = {"fma_in", "fma_out", "cvt_in"};
+  if (x.unit == 2) {
+    auto& pending = cvt_selects_[x.ctx];
+    if (pending.empty() || pending.front() != cycle - 2) {
+      error("ctx %d: convert group (reorder entry %d group %d) entered the unit without a select two cycles earlier",
+            x.ctx, x.rob, x.group);
+    } else {
+      pending.pop_front();
+    }
+    // the unit drops a group that reaches it in its context's flush cycle
+    if ((flush_mask_ >> x.ctx) & 1) {
+      cvt_squashed++;
+      return;
+    }
+  }
   RobEntry& e = rob_[x.ctx][x.rob];
   if (!e.live) {
     error("ctx %d: %s for reorder entry %d group %d, which holds no live op", x.ctx, unit_name[x.unit], x.rob,
@@ -1094,7 +1149,6 @@ void Env::handle_xtag(const Xtag& x) {
     int64_t select = cycle - 2;
     int64_t previous = last_cvt_select_[x.ctx];
     last_cvt_select_[x.ctx] = select;
-    cvt_select_at_[select & 63] = select;
 
     // destination bank halves, for the write-buffer occupancy
     int ports[2], rows[2], n = 0;
@@ -1181,6 +1235,7 @@ void Env::handle_done(const Done& d) {
       error("ctx %d: load beat written with no accepted beat waiting", d.ctx);
     } else {
       load_latency_worst = std::max(load_latency_worst, int(cycle - beat_times_[d.ctx].front()));
+      load_beat_log[d.ctx].push_back({beat_times_[d.ctx].front(), cycle});
       beat_times_[d.ctx].pop_front();
     }
   }
@@ -1550,8 +1605,15 @@ void Env::final_checks() {
             c, (long long)retired[c], (long long)traps[c], ops_accepted, ops_discarded, slots, groups, afull_count,
             lost);
   }
+  int64_t entered = 0;
+  for (int c = 0; c < kCtx; c++) entered += cvt_in_count[c];
   measure("trap latency worst %d over %d traps; convert latency worst %d over %d chained groups, %d late, %d of them behind an older convert, a busy unit or port, or a full write buffer",
           trap_latency_worst, trap_latency_count, cvt_worst, cvt_checked, cvt_late, cvt_excused);
+  measure("convert groups selected %lld, entered the unit %lld, squashed before entering %lld",
+          (long long)cvt_selected, (long long)entered, (long long)cvt_squashed);
+  if (entered + cvt_squashed != cvt_selected)
+    error("%lld convert selects, but %lld groups entered the unit and %lld were squashed", (long long)cvt_selected,
+          (long long)entered, (long long)cvt_squashed);
   measure("load beat to register write worst %d cycles; longest load stream stall %d cycles", load_latency_worst,
           load_stall_worst);
   measure("mirror: %lld dispatches, %lld group events, %lld done events, %lld register writes checked; store packets %lld",
@@ -1590,8 +1652,9 @@ void Env::on_vrf_read(int port, int row) {
   read_busy_[cycle & 63] |= 1u << port;
 }
 
-void Env::on_state(int head, int head_valid, int flush, int pending, int accept) {
+void Env::on_state(int head, int head_valid, int flush, int pending, int accept, int select) {
   (void)pending;
+  select_mask_ = unsigned(select);
   head_ = unsigned(head);
   head_valid_ = unsigned(head_valid);
   flush_mask_ = unsigned(flush);
@@ -1633,8 +1696,8 @@ void jv_mon_vrf_read(int port, int row) {
   if (tb::g_env) tb::g_env->on_vrf_read(port, row);
 }
 
-void jv_mon_state(int head, int head_valid, int flush_mask, int pending_mask, int accept_mask) {
-  if (tb::g_env) tb::g_env->on_state(head, head_valid, flush_mask, pending_mask, accept_mask);
+void jv_mon_state(int head, int head_valid, int flush_mask, int pending_mask, int accept_mask, int select_mask) {
+  if (tb::g_env) tb::g_env->on_state(head, head_valid, flush_mask, pending_mask, accept_mask, select_mask);
 }
 
 void jv_mon_fail(const char* what, int ctx) {

@@ -255,6 +255,8 @@ class Env {
   int64_t fma_in_last = -1;
   int64_t fma_slots[kCtx] = {};
   int64_t cvt_in_count[kCtx] = {};
+  int64_t cvt_selected = 0;      // convert selects on the scheduler's group event
+  int64_t cvt_squashed = 0;      // of those, dropped by a flush before or as they reach the unit
   std::vector<std::pair<int64_t, int>> slot_events;  // cycle, context; one per slot
   int64_t last_fma_in[kCtx] = {-1, -1, -1, -1};
   int64_t late_writes = 0;
@@ -290,6 +292,9 @@ class Env {
   std::vector<std::pair<int64_t, unsigned>> retire_log[kCtx];
   std::vector<std::pair<int64_t, int>> trap_latency_log[kCtx];  // trap_valid rise, latency as checked
   std::vector<Packet> store_log[kCtx];                          // every store packet, in stream order
+  std::vector<std::pair<int64_t, int64_t>> load_beat_log[kCtx];  // beat accepted, beat written, for live LDs
+  std::vector<int64_t> ack_log[kCtx];                           // trap_ack driven with a record pending
+  int beats_queued_at_flush[kCtx] = {};  // accepted beats of live LDs not yet written when the last flush came
   bool check_convert_latency = true;
   bool check_trap_latency = true;
   int free_count() const;
@@ -303,7 +308,7 @@ class Env {
   void on_done(int port, int ctx, int rob, int group, int flags, int exc, int lane);
   void on_vrf_write(int port, int row, const uint32_t* data);
   void on_vrf_read(int port, int row);
-  void on_state(int head, int head_valid, int flush, int pending, int accept);
+  void on_state(int head, int head_valid, int flush, int pending, int accept, int select);
   void on_fail(const char* what, int ctx);
 
   jv::Model model;
@@ -462,6 +467,10 @@ class Env {
   uint64_t last_cvt_key_[kCtx] = {};
   int64_t last_cvt_select_[kCtx] = {};
   int64_t cvt_select_at_[64] = {};
+  unsigned select_mask_ = 0;
+  std::deque<int64_t> cvt_selects_[kCtx];  // selected, not yet entered or squashed
+  void handle_cvt_selects();
+  void retire_cvt_selects();
   struct CvtWrite {
     int ctx;
     int row;
@@ -487,12 +496,27 @@ class Env {
 
 extern Env* g_env;
 
-// commit-cycle shift of contexts 1 to 3 between the trap-isolation runs without and with a trap in context 0
+// trap-isolation stimulus: context 0 streams FMAW ops and one of them overflows, contexts 1 to 3 run below their
+// share or backlogged
+struct IsolationCase {
+  unsigned weight[kCtx] = {1, 1, 1, 1};
+  bool backlogged = false;
+  int ack_delay = 0;  // cycles from the trap record to the core's acknowledge
+  int trap_op = 100;  // index of the overflowing op in context 0's stream
+  int phase = 0;      // extra cycles before contexts 1 to 3 start
+  bool paced_chain = false;  // below share: context 3's chain written at 5/4 of its share period, not at once
+};
+
+// commit-cycle shift of contexts 1 to 3 between the runs without and with the trap in context 0
 struct IsolationShift {
   int64_t earliest = 0;
   int64_t latest = 0;
+  int64_t ctx_earliest[kCtx] = {};
+  int64_t ctx_latest[kCtx] = {};
+  int64_t earliest_at[kCtx] = {};  // trap-free commit cycle of those ops, counted from the trap record
+  int64_t latest_at[kCtx] = {};
 };
-IsolationShift isolation_shift(Env& e, const unsigned* weight, bool backlogged);
+IsolationShift isolation_shift(Env& e, const IsolationCase& setup);
 
 // tests kept in other files register themselves here
 struct TestEntry {

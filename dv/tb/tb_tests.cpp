@@ -196,6 +196,8 @@ void test_random_mix(Env& e) {
     e.set_ctrl(c, unsigned(r.range(1, 4)), trap, r.below(5));
     init_regs(e, c, c == 2 ? PROF_WIDE : PROF_NORMAL);
   }
+  e.measure("%s mix, weights %u:%u:%u:%u", names[kind], e.ctrl_weight[0], e.ctrl_weight[1], e.ctrl_weight[2],
+            e.ctrl_weight[3]);
   for (int c = 0; c < kCtx; c++)
     for (int i = 0; i < 1000; i++) e.push(c, random_op(r, mix, true));
   int64_t stop = e.cycle + 400000;
@@ -838,7 +840,9 @@ void test_target_share_4211(Env& e) {
 }
 
 // 7: trap isolation, one run without and one with a trap in context 0
-void isolation_run(Env& e, const unsigned* weight, bool trap, bool backlogged, std::vector<int64_t>* ctx_cycles) {
+void isolation_run(Env& e, const IsolationCase& setup, bool trap, std::vector<int64_t>* ctx_cycles) {
+  const unsigned* weight = setup.weight;
+  bool backlogged = setup.backlogged;
   e.reset(10);
   e.rng.seed(mix_hash(e.seed, 0x150));
   e.load_random_order = false;
@@ -848,12 +852,15 @@ void isolation_run(Env& e, const unsigned* weight, bool trap, bool backlogged, s
   e.drain();
   e.set_ctrl(0, weight[0], trap, RM_RNE);
   e.core[0].cfg.replay = true;
+  e.core[0].cfg.see_delay = 0;
+  e.core[0].cfg.ack_delay_min = e.core[0].cfg.ack_delay_max = setup.ack_delay;
   e.run(20);
-  int64_t start = e.cycle + 5;
+  int64_t start = e.cycle + 5 + setup.phase;
   unsigned total = weight[0] + weight[1] + weight[2] + weight[3];
+  int64_t chain_period = int64_t(5 * total / weight[3]) / 2;
   for (int i = 0; i < 300; i++) {
     PairOps p = bank_rule_pair(i);
-    if (i == 100)
+    if (i == setup.trap_op)
       e.push(0, fmaw_vv(p.acc, 26, 27, p.acc));
     else
       e.push(0, fmaw_vv(p.acc, p.va, p.vb, p.acc));
@@ -864,8 +871,10 @@ void isolation_run(Env& e, const unsigned* weight, bool trap, bool backlogged, s
       PairOps p = bank_rule_pair(i);
       ScriptOp op = fmaw_vv(p.acc, p.va, p.vb, p.acc);
       // context 3 runs a dependent chain, lightly loaded but sensitive to every grant
-      if (!backlogged && c == 3) op = i == 0 ? at(fmaw_vv(0, 16, 17, 0), start) : fmaw_vv(0, 16, 17, 0);
+      if (!backlogged && c == 3 && setup.paced_chain) op = at(fmaw_vv(0, 16, 17, 0), start + i * chain_period);
+      else if (!backlogged && c == 3) op = i == 0 ? at(fmaw_vv(0, 16, 17, 0), start) : fmaw_vv(0, 16, 17, 0);
       else if (!backlogged) op = at(op, start + int64_t(i) * period);
+      else if (i == 0 && setup.phase) op = at(op, start);
       e.push(c, op);
     }
   }
@@ -875,16 +884,25 @@ void isolation_run(Env& e, const unsigned* weight, bool trap, bool backlogged, s
     ctx_cycles[c].clear();
     for (int64_t t : e.retire_cycles[c]) ctx_cycles[c].push_back(t - e.reset_end());
   }
+  if (trap && e.flush_cycles[0].size() && e.ack_log[0].size() == 1) {
+    int64_t delay = e.ack_log[0].back() - e.flush_cycles[0].back();
+    if (delay != setup.ack_delay)
+      e.error("context 0 acknowledged its trap %lld cycles after the record, expected %d", (long long)delay,
+              setup.ack_delay);
+  } else if (trap) {
+    e.error("context 0 acknowledged %zu trap records, expected one", e.ack_log[0].size());
+  }
   e.final_checks();
 }
 
 }  // namespace
 
-IsolationShift tb::isolation_shift(Env& e, const unsigned* weight, bool backlogged) {
+IsolationShift tb::isolation_shift(Env& e, const IsolationCase& setup) {
   std::vector<int64_t> clean[kCtx], trapped[kCtx];
-  isolation_run(e, weight, false, backlogged, clean);
+  isolation_run(e, setup, false, clean);
   int64_t clean_traps = e.traps[0];
-  isolation_run(e, weight, true, backlogged, trapped);
+  isolation_run(e, setup, true, trapped);
+  int64_t record = e.flush_cycles[0].empty() ? 0 : e.flush_cycles[0].back() - e.reset_end();
   if (clean_traps != 0 || e.traps[0] != 1)
     e.error("context 0 took %lld traps without and %lld with the trap enable, expected 0 and 1", (long long)clean_traps,
             (long long)e.traps[0]);
@@ -896,6 +914,8 @@ IsolationShift tb::isolation_shift(Env& e, const unsigned* weight, bool backlogg
     }
     for (size_t i = 0; i < clean[c].size(); i++) {
       int64_t delta = trapped[c][i] - clean[c][i];
+      if (delta < shift.ctx_earliest[c]) shift.ctx_earliest[c] = delta, shift.earliest_at[c] = clean[c][i] - record;
+      if (delta > shift.ctx_latest[c]) shift.ctx_latest[c] = delta, shift.latest_at[c] = clean[c][i] - record;
       shift.earliest = std::min(shift.earliest, delta);
       shift.latest = std::max(shift.latest, delta);
     }
@@ -905,71 +925,172 @@ IsolationShift tb::isolation_shift(Env& e, const unsigned* weight, bool backlogg
 
 namespace {
 
-void run_isolation(Env& e, const unsigned* weight, bool backlogged) {
-  IsolationShift shift = isolation_shift(e, weight, backlogged);
-  int64_t earliest = shift.earliest, latest = shift.latest;
-  e.measure("%s, weights %u:%u:%u:%u: commit cycle shift of contexts 1 to 3 from %lld to %+lld",
-            backlogged ? "all backlogged" : "contexts 1 to 3 below their share", weight[0], weight[1], weight[2],
-            weight[3], (long long)earliest, (long long)latest);
-  if (latest > 4 || earliest < -4) e.error("the trap in context 0 moved another context's commit by more than 4 cycles");
+void run_isolation(Env& e, const IsolationCase& setup) {
+  const unsigned* w = setup.weight;
+  IsolationShift shift = isolation_shift(e, setup);
+  e.measure("%s, weights %u:%u:%u:%u, acknowledge %d cycles after the record, trap at context 0's op %d, phase %d: "
+            "commit cycle shift of contexts 1 to 3 from %lld to %+lld",
+            setup.backlogged ? "all backlogged" : "contexts 1 to 3 below their share", w[0], w[1], w[2], w[3],
+            setup.ack_delay, setup.trap_op, setup.phase, (long long)shift.earliest, (long long)shift.latest);
+  for (int c = 1; c < kCtx; c++)
+    e.measure("ctx %d: worst earlier %lld cycles (op committing %+lld cycles from the trap record without the trap), "
+              "worst later %lld cycles (at %+lld)",
+              c, (long long)-shift.ctx_earliest[c], (long long)shift.earliest_at[c], (long long)shift.ctx_latest[c],
+              (long long)shift.latest_at[c]);
+  if (shift.latest > 4 || shift.earliest < -4)
+    e.error("the trap in context 0 moved another context's commit by more than 4 cycles");
 }
 
-void test_target_trap_isolation_equal(Env& e) {
-  static const unsigned w[4] = {1, 1, 1, 1};
-  run_isolation(e, w, false);
+IsolationCase isolation_case(unsigned w0, unsigned w1, unsigned w2, unsigned w3, bool backlogged) {
+  IsolationCase setup;
+  unsigned w[kCtx] = {w0, w1, w2, w3};
+  std::copy(w, w + kCtx, setup.weight);
+  setup.backlogged = backlogged;
+  return setup;
 }
 
-void test_target_trap_isolation_4211(Env& e) {
-  static const unsigned w[4] = {4, 2, 1, 1};
-  run_isolation(e, w, false);
-}
+void test_target_trap_isolation_equal(Env& e) { run_isolation(e, isolation_case(1, 1, 1, 1, false)); }
+
+void test_target_trap_isolation_4211(Env& e) { run_isolation(e, isolation_case(4, 2, 1, 1, false)); }
 
 void test_target_trap_isolation_backlog(Env& e) {
-  static const unsigned w1[4] = {1, 1, 1, 1};
-  static const unsigned w2[4] = {4, 2, 1, 1};
-  static const unsigned w3[4] = {15, 1, 1, 1};
-  run_isolation(e, w1, true);
-  run_isolation(e, w2, true);
-  // extreme weights are a stated limitation: reported only
-  int errors = e.errors;
-  run_isolation(e, w3, true);
-  if (e.errors > errors) e.measure("15:1:1:1 moved commits by more than 4 cycles, reported only");
-  e.errors = errors;
+  run_isolation(e, isolation_case(1, 1, 1, 1, true));
+  run_isolation(e, isolation_case(4, 2, 1, 1, true));
 }
 
-// 7: trap latency of a low-weight context's first op while the others are backlogged
+// the name gives the weights, the load of contexts 1 to 3 and the acknowledge delay; the seed picks the trapping
+// op, the phase of contexts 1 to 3 and their data
+struct IsolationScenario {
+  const char* name;
+  bool weighted;
+  bool backlogged;
+  int ack_delay;
+};
+
+const IsolationScenario kIsolationScenarios[] = {
+    {"trap_isolation_equal_below_ack2", false, false, 2},
+    {"trap_isolation_equal_below_ack16", false, false, 16},
+    {"trap_isolation_equal_below_ack64", false, false, 64},
+    {"trap_isolation_4211_below_ack2", true, false, 2},
+    {"trap_isolation_4211_below_ack16", true, false, 16},
+    {"trap_isolation_4211_below_ack64", true, false, 64},
+    {"trap_isolation_equal_backlog_ack2", false, true, 2},
+    {"trap_isolation_equal_backlog_ack16", false, true, 16},
+    {"trap_isolation_equal_backlog_ack64", false, true, 64},
+    {"trap_isolation_4211_backlog_ack2", true, true, 2},
+    {"trap_isolation_4211_backlog_ack16", true, true, 16},
+    {"trap_isolation_4211_backlog_ack64", true, true, 64},
+};
+
+void test_trap_isolation_scenario(Env& e) {
+  for (const auto& s : kIsolationScenarios) {
+    if (e.name != s.name) continue;
+    IsolationCase setup =
+        s.weighted ? isolation_case(4, 2, 1, 1, s.backlogged) : isolation_case(1, 1, 1, 1, s.backlogged);
+    setup.ack_delay = s.ack_delay;
+    setup.trap_op = 60 + int(mix_hash(e.seed, 0x7a9) % 81);
+    setup.phase = int(mix_hash(e.seed, 0x9a5e) % 16);
+    setup.paced_chain = true;
+    run_isolation(e, setup);
+    return;
+  }
+  e.error("no isolation scenario is named %s", e.name.c_str());
+}
+
+// 7: trap latency of the trapping context's overflowing FMAW, each time alone in its reorder buffer, while the
+// other three are backlogged
+void trap_latency_run(Env& e, const unsigned* w, int trapping, bool conflicts, Rng* spacing) {
+  e.set_weights(w[0], w[1], w[2], w[3]);
+  e.set_ctrl(trapping, w[trapping], true, RM_RNE);
+  for (int c = 0; c < kCtx; c++)
+    if (c != trapping) init_regs(e, c, PROF_NORMAL);
+  for (int r = 0; r < kArchRegs; r++)
+    e.push(trapping, load(unsigned(r), rvec(e, r == 2 || r == 4 || r == 5 ? PROF_BIG : PROF_NORMAL)));
+  e.drain();
+  for (int c = 0; c < kCtx; c++) {
+    if (c == trapping) continue;
+    for (int i = 0; i < 400; i++) {
+      PairOps p = conflicts ? colliding_pair(i) : bank_rule_pair(i);
+      e.push(c, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+    }
+  }
+  e.run(100);
+  e.trap_latency_worst = -1;
+  int worst = -1;
+  for (int trial = 0; trial < 8; trial++) {
+    size_t before = e.flush_cycles[trapping].size();
+    size_t disps = e.disp_log[trapping].size();
+    if (e.rob_count(trapping) != 0 || e.trap_valid(trapping))
+      e.error("trial %d: ctx %d is not empty before its op", trial, trapping);
+    // vb (v2) shares bank 2 with the accumulator v6, so group 0 needs a second read cycle
+    e.push(trapping, conflicts ? fmaw_vv(0, 4, 2, 6) : fmaw_vv(0, 2, 5, 6));
+    wait_trap(e, trapping, before);
+    // the entry is the oldest from the cycle after its rename
+    if (e.flush_cycles[trapping].size() > before && e.disp_log[trapping].size() > disps) {
+      int latency = int(e.flush_cycles[trapping].back() - (e.disp_log[trapping][disps].first + 1));
+      worst = std::max(worst, latency);
+      if (latency > 20)
+        e.error("trial %d: ctx %d's trap record %d cycles after its entry became oldest, the bound is 20", trial,
+                trapping, latency);
+    } else {
+      e.error("trial %d: no trap of ctx %d", trial, trapping);
+    }
+    e.run(7 + trial * 3 + (spacing ? int(spacing->below(8)) : 0));
+  }
+  e.measure("weights %u:%u:%u:%u%s: trap latency worst %d cycles", w[0], w[1], w[2], w[3],
+            conflicts ? " with bank conflicts" : "", e.trap_latency_worst);
+  if (spacing)
+    e.measure("ctx %d (weight %u) trapping%s: oldest to trap record worst %d cycles over 8 traps, bound 20", trapping,
+              w[trapping], conflicts ? " with one bank conflict per op, others streaming conflicting pairs" : "",
+              worst);
+  e.drain();
+}
+
 void test_target_trap_latency(Env& e) {
   static const unsigned sets[2][4] = {{4, 2, 1, 1}, {1, 1, 1, 1}};
-  for (int run = 0; run < 4; run++) {
-    const unsigned* w = sets[run % 2];
-    bool conflicts = run >= 2;
-    e.set_weights(w[0], w[1], w[2], w[3]);
-    e.set_ctrl(3, w[3], true, RM_RNE);
-    for (int c = 0; c < 3; c++) init_regs(e, c, PROF_NORMAL);
-    for (int r = 0; r < kArchRegs; r++)
-      e.push(3, load(unsigned(r), rvec(e, r == 2 || r == 4 || r == 5 ? PROF_BIG : PROF_NORMAL)));
-    e.drain();
-    for (int c = 0; c < 3; c++)
-      for (int i = 0; i < 400; i++) {
-        PairOps p = conflicts ? colliding_pair(i) : bank_rule_pair(i);
-        e.push(c, fmaw_vv(p.acc, p.va, p.vb, p.acc));
-      }
-    e.run(100);
-    e.trap_latency_worst = -1;
-    for (int trial = 0; trial < 8; trial++) {
-      size_t before = e.flush_cycles[3].size();
-      // vb (v2) shares bank 2 with the accumulator v6, so group 0 needs a second read cycle
-      e.push(3, conflicts ? fmaw_vv(0, 4, 2, 6) : fmaw_vv(0, 2, 5, 6));
-      wait_trap(e, 3, before);
-      e.run(7 + trial * 3);
-    }
-    e.measure("weights %u:%u:%u:%u%s: trap latency worst %d cycles", w[0], w[1], w[2], w[3],
-              conflicts ? " with bank conflicts" : "", e.trap_latency_worst);
-    e.drain();
-  }
+  for (int run = 0; run < 4; run++) trap_latency_run(e, sets[run % 2], 3, run >= 2, nullptr);
   if (e.trap_latency_count == 0) e.error("no trap latency was measured");
   e.final_checks();
 }
+
+// the seed picks the data and the spacing of the traps
+struct LatencyScenario {
+  const char* name;
+  bool weighted;
+  int trapping;
+  bool conflicts;
+};
+
+const LatencyScenario kLatencyScenarios[] = {
+    {"trap_latency_equal", false, 3, false},
+    {"trap_latency_equal_conflict", false, 3, true},
+    {"trap_latency_4211", true, 3, false},
+    {"trap_latency_4211_conflict_w4", true, 0, true},
+    {"trap_latency_4211_conflict_w2", true, 1, true},
+};
+
+void test_trap_latency_scenario(Env& e) {
+  static const unsigned equal[kCtx] = {1, 1, 1, 1};
+  static const unsigned weighted[kCtx] = {4, 2, 1, 1};
+  for (const auto& s : kLatencyScenarios) {
+    if (e.name != s.name) continue;
+    Rng spacing(mix_hash(e.seed, 0x5ace));
+    trap_latency_run(e, s.weighted ? weighted : equal, s.trapping, s.conflicts, &spacing);
+    if (e.trap_latency_count == 0) e.error("no trap latency was measured");
+    e.set_ctrl(s.trapping, s.weighted ? weighted[s.trapping] : 1, false, RM_RNE);
+    e.dump_regs();
+    e.final_checks();
+    return;
+  }
+  e.error("no trap-latency scenario is named %s", e.name.c_str());
+}
+
+const bool kScenariosRegistered = [] {
+  for (const auto& s : kIsolationScenarios)
+    registered_tests().push_back({s.name, test_trap_isolation_scenario, nullptr});
+  for (const auto& s : kLatencyScenarios) registered_tests().push_back({s.name, test_trap_latency_scenario, nullptr});
+  return true;
+}();
 
 // 8: reset in mid-traffic, and an access on every port in the first cycle after it
 void first_cycle_accesses(Env& e, Rng& r) {

@@ -485,9 +485,12 @@ void test_store_precision(Env& e) {
 
 // trap isolation at 15:1:1:1, a stated limitation: the shift is reported, correctness is checked
 void test_isolation_15111(Env& e) {
-  static const unsigned w[kCtx] = {15, 1, 1, 1};
-  IsolationShift below = isolation_shift(e, w, false);
-  IsolationShift backlog = isolation_shift(e, w, true);
+  IsolationCase setup;
+  unsigned w[kCtx] = {15, 1, 1, 1};
+  std::copy(w, w + kCtx, setup.weight);
+  IsolationShift below = isolation_shift(e, setup);
+  setup.backlogged = true;
+  IsolationShift backlog = isolation_shift(e, setup);
   e.measure("weights 15:1:1:1, contexts 1 to 3 below their share: commit cycle shift from %lld to %+lld",
             (long long)below.earliest, (long long)below.latest);
   e.measure("weights 15:1:1:1, all backlogged: commit cycle shift from %lld to %+lld", (long long)backlog.earliest,

@@ -54,7 +54,9 @@ Every figure below was measured by `make test` (the top-level test named in brac
 | trap isolation, contexts 1 to 3 below share | at most 4 cycles | -1 to 0 at 1:1:1:1, 0 to 0 at 4:2:1:1 (`target_trap_isolation_equal`, `target_trap_isolation_4211`) |
 | trap isolation, all four backlogged | at most 4 cycles | 0 at 1:1:1:1, 0 to +10 at 4:2:1:1: missed (`target_trap_isolation_backlog`) |
 | trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
-| trap record after the entry becomes oldest | at most 20 cycles | worst 20 with seed 1 and one bank conflict per op (`target_trap_latency`, `trap_latency_weight1`); 23 with seed 16: missed (`target_trap_latency/16`) |
+| trap isolation with the acknowledge 2, 16 and 64 cycles after the record, four seeds each | at most 4 cycles | below share: -4 to +4, except +5 and +6 with a 64-cycle acknowledge in 3 of 24 runs; backlogged: 0 to +4 at 1:1:1:1 with 2 cycles and in 2 of 4 runs with 16, the other 18 of 24 runs from -347 to +28: missed (`trap_isolation_*`) |
+| load beat to register write of one context while another traps with beats in the memory path | no change against the trap-free run | no change in 26 run pairs per seed (`trap_load_latency`) |
+| trap record after the entry becomes oldest | at most 20 cycles | worst 20 with seed 1 and one bank conflict per op (`target_trap_latency`, `trap_latency_weight1`); 23 with seed 16: missed (`target_trap_latency/16`); worst 18 at 1:1:1:1, 20 with conflicts, 16 at 4:2:1:1, 20 with conflicts in the weight-4 or weight-2 context, eight seeds each (`trap_latency_*`); 40 and 37 in two random mixes: missed (`random_mix/197`, `random_mix/254`) |
 | flooding bound (specification, Arbitration and isolation) | at most 8 cycles added | worst +6 (`flooding`); under a move flood on shared banks worst 16 cycles write to retire against 12 alone (`cov_convert_flood`) |
 | load stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_load`) |
 | store stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_store`) |
@@ -80,7 +82,8 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - Trap isolation with all four contexts backlogged at 4:2:1:1 is missed: the others' last commits move by up to +10 cycles (target 4) after context 0's stream ends, because context 0's squashed ops and kept turns are lost lane time (`target_trap_isolation_backlog`). This is the best figure after two attempts at the arbitration.
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is missed at 4:2:1:1 with one bank conflict per op: 23 cycles with seed 16 (`target_trap_latency/16`), 20 with seed 1. An op whose groups need three read cycles (all operands in one bank) can exceed it further. The eight-cycle urgent grant, kept through both arbitration designs, is not enough in that case.
-- The convert-latency monitor of the testbench can report a late convert falsely when a convert select is squashed by a flush before it enters the unit; this was seen with extra seeds of `random_mix` on earlier versions of the scheduler, and those seeds (17, 29, 54, 58) pass with the current one.
+- Trap isolation is missed when context 0's core acknowledges late: with contexts 1 to 3 below their share and a 64-cycle acknowledge, context 3 commits up to +6 cycles later just after context 0 returns (3 of 8 runs), and with all four backlogged the others' commits move from -347 to +28 cycles (18 of 24 runs; `trap_isolation_*` in `dv/tb/known_failures.txt`).
+- The trap-latency bound is missed in two random mixes: 40 cycles at 2:2:2:2, where an overflowing FMAW waits 29 cycles as the oldest entry before its first FMA select (`random_mix/197`), and 37 cycles at 4:2:1:1 (`random_mix/254`).
 - No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them at reduced size, which needs the field positions in `rtl/jv_defs.vh` derived from the context and register counts.
 - The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
 - Verilator's coverage has no points on continuous assignments, so assign-only logic (`jv_vrf`, `jv_top`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) is not measured, and neither is toggle or expression coverage.
