@@ -45,6 +45,10 @@ module jv_top_mon (
     input wire [            `JV_CTX_N-1:0] flush,
     input wire [            `JV_CTX_N-1:0] ev_accept,
     input wire [            `JV_CTX_N-1:0] ev_cvt_group,
+    input wire                             ld_wr_req,
+    input wire [           `JV_PREG_W-1:0] ld_wr_pd,
+    input wire                             ld_wr_half,
+    input wire                             ld_wr_gnt,
     input wire [           `JV_PORT_N-1:0] vrf_rd_en,
     input wire [ `JV_PORT_N*`JV_ROW_W-1:0] vrf_rd_row,
     input wire [           `JV_PORT_N-1:0] vrf_wr_en,
@@ -105,6 +109,11 @@ module jv_top_mon (
     input int accept_mask,
     input int select_mask
   );
+  import "DPI-C" function void jv_mon_ld_wr(
+    input int pd,
+    input int half,
+    input int gnt
+  );
   import "DPI-C" function void jv_mon_fail(
     input string what,
     input int ctx
@@ -159,6 +168,9 @@ module jv_top_mon (
           jv_mon_vrf_write(i, int'(vrf_wr_row[i*`JV_ROW_W+:`JV_ROW_W]),
                            vrf_wr_data[i*`JV_HALF_W+:`JV_HALF_W]);
         end
+      end
+      if (ld_wr_req) begin
+        jv_mon_ld_wr(int'(ld_wr_pd), int'(ld_wr_half), int'(ld_wr_gnt));
       end
       jv_mon_state(int'(rob_head), int'(rob_head_valid), int'(flush), int'(cvt_pending),
                    int'(ev_accept), int'(ev_cvt_group));
@@ -335,6 +347,10 @@ bind jv_top jv_top_mon u_top_mon (
     .flush              (flush),
     .ev_accept          (ev_accept),
     .ev_cvt_group       (ev_cvt_group),
+    .ld_wr_req          (ld_wr_req),
+    .ld_wr_pd           (ld_wr_pd),
+    .ld_wr_half         (ld_wr_half),
+    .ld_wr_gnt          (ld_wr_gnt),
     .vrf_rd_en          (vrf_rd_en),
     .vrf_rd_row         (vrf_rd_row),
     .vrf_wr_en          (vrf_wr_en),

@@ -299,7 +299,7 @@ void Env::reset_agents() {
     load_beat_log[c].clear();
     ack_log[c].clear();
   }
-  cvt_selected = cvt_squashed = 0;
+  cvt_selected = cvt_squashed = load_requests = 0;
   load_valid_ = false;
   store_beat0_valid_ = -1;
   apb_phase_ = 0;
@@ -573,6 +573,7 @@ void Env::process() {
     dones_.clear();
     vrf_writes_.clear();
     disps_.clear();
+    ld_wr_.clear();
     prev_trap_valid_ = 0;
     if (apb_phase_ == 1) apb_phase_ = 2;
     return;
@@ -626,6 +627,7 @@ void Env::process() {
 
   for (auto& d : disps_) handle_disp(d);
   disps_.clear();
+  handle_load_requests();
   handle_cvt_selects();
   for (auto& x : xtags_) handle_xtag(x);
   xtags_.clear();
@@ -1050,6 +1052,26 @@ void Env::handle_disp(const Disp& d) {
   e.seq = ++disp_seq_;
   std::memcpy(e.ld_data, r.ld_data, sizeof e.ld_data);
   rob_order_[c].push_back(d.rob);
+}
+
+// a load-write request belongs to a renamed LD that is still live; a flush may leave one only in its own cycle
+void Env::handle_load_requests() {
+  for (const auto& w : ld_wr_) {
+    load_requests++;
+    int p = w.pd;
+    bool flushed_now = p >= 0 && p < kPhysRegs && phys_free_since_[p] == cycle && phys_[p] == PHYS_FREE;
+    if (flushed_now) continue;
+    const RobEntry* owner = nullptr;
+    if (p >= 0 && p < kPhysRegs && phys_[p] == PHYS_PENDING) {
+      int c = phys_owner_[p];
+      for (int index : rob_order_[c])
+        if (rob_[c][index].live && rob_[c][index].op.opcode == OPC_LD && rob_[c][index].pd[0] == p)
+          owner = &rob_[c][index];
+    }
+    if (!owner)
+      error("load-write request for p%d half %d%s, which no live LD holds", p, w.half, w.gnt ? " granted" : "");
+  }
+  ld_wr_.clear();
 }
 
 // the scheduler's group count event follows each convert select by one cycle, and the group enters the unit
@@ -1609,8 +1631,8 @@ void Env::final_checks() {
   for (int c = 0; c < kCtx; c++) entered += cvt_in_count[c];
   measure("trap latency worst %d over %d traps; convert latency worst %d over %d chained groups, %d late, %d of them behind an older convert, a busy unit or port, or a full write buffer",
           trap_latency_worst, trap_latency_count, cvt_worst, cvt_checked, cvt_late, cvt_excused);
-  measure("convert groups selected %lld, entered the unit %lld, squashed before entering %lld",
-          (long long)cvt_selected, (long long)entered, (long long)cvt_squashed);
+  measure("convert groups selected %lld, entered the unit %lld, squashed before entering %lld; load-write requests %lld",
+          (long long)cvt_selected, (long long)entered, (long long)cvt_squashed, (long long)load_requests);
   if (entered + cvt_squashed != cvt_selected)
     error("%lld convert selects, but %lld groups entered the unit and %lld were squashed", (long long)cvt_selected,
           (long long)entered, (long long)cvt_squashed);
@@ -1662,6 +1684,8 @@ void Env::on_state(int head, int head_valid, int flush, int pending, int accept,
   state_seen_ = true;
 }
 
+void Env::on_ld_wr(int pd, int half, int gnt) { ld_wr_.push_back({pd, half, gnt}); }
+
 void Env::on_fail(const char* what, int ctx) {
   if (cycle < 2) return;  // power-up: the checker's history registers are not yet loaded
   if (std::strcmp(what, "core_contract") == 0) {
@@ -1698,6 +1722,10 @@ void jv_mon_vrf_read(int port, int row) {
 
 void jv_mon_state(int head, int head_valid, int flush_mask, int pending_mask, int accept_mask, int select_mask) {
   if (tb::g_env) tb::g_env->on_state(head, head_valid, flush_mask, pending_mask, accept_mask, select_mask);
+}
+
+void jv_mon_ld_wr(int pd, int half, int gnt) {
+  if (tb::g_env) tb::g_env->on_ld_wr(pd, half, gnt);
 }
 
 void jv_mon_fail(const char* what, int ctx) {

@@ -257,6 +257,7 @@ class Env {
   int64_t cvt_in_count[kCtx] = {};
   int64_t cvt_selected = 0;      // convert selects on the scheduler's group event
   int64_t cvt_squashed = 0;      // of those, dropped by a flush before or as they reach the unit
+  int64_t load_requests = 0;     // cycles with a load-write request
   std::vector<std::pair<int64_t, int>> slot_events;  // cycle, context; one per slot
   int64_t last_fma_in[kCtx] = {-1, -1, -1, -1};
   int64_t late_writes = 0;
@@ -309,6 +310,7 @@ class Env {
   void on_vrf_write(int port, int row, const uint32_t* data);
   void on_vrf_read(int port, int row);
   void on_state(int head, int head_valid, int flush, int pending, int accept, int select);
+  void on_ld_wr(int pd, int half, int gnt);
   void on_fail(const char* what, int ctx);
 
   jv::Model model;
@@ -468,6 +470,11 @@ class Env {
   int64_t last_cvt_select_[kCtx] = {};
   int64_t cvt_select_at_[64] = {};
   unsigned select_mask_ = 0;
+  struct LoadWrite {
+    int pd, half, gnt;
+  };
+  std::vector<LoadWrite> ld_wr_;
+  void handle_load_requests();
   std::deque<int64_t> cvt_selects_[kCtx];  // selected, not yet entered or squashed
   void handle_cvt_selects();
   void retire_cvt_selects();
