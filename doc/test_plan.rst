@@ -1,7 +1,7 @@
 Test plan
 =========
 
-Joinville-VPU is verified at the top level by one Verilator testbench. A C++ harness drives the four core models, the load-store model and the APB driver, and a transaction-level reference model written from the specification predicts every retire, trap record, register dump, store packet and register read. Bound SystemVerilog checkers carry the handshake, queue and invariant assertions, and a bound monitor passes the observation points of the unit interfaces to the harness. The hardest units also have their own unit tests, and the model's arithmetic is checked against softfloatpy and ml-dtypes. Every test below runs from random initial state with assertions on, and the convert-latency and trap-latency monitors run in every test.
+Joinville-VPU is verified at the top level by one Verilator testbench. A C++ harness drives the four core models, the load-store model and the APB driver, and a transaction-level reference model written from the specification predicts every retire, trap record, register dump, store packet and register read, and the value of every committed destination register, taken from the register-file writes. Bound SystemVerilog checkers carry the handshake, queue and invariant assertions, and a bound monitor passes the observation points of the unit interfaces to the harness. The hardest units also have their own unit tests, and the model's arithmetic is checked against softfloatpy and ml-dtypes. Every test below runs from random initial state with assertions on, and the convert-latency and trap-latency monitors run in every test.
 
 The convert-latency monitor follows the groups that enter the convert unit (``cvt_in_valid``), and it checks every group whose source was written back by the FMA no earlier than the convert's dispatch. It also takes every convert select from the scheduler's group count event, which is high the cycle after the select. Each select must be followed by its group entering the unit one cycle after that event, unless a flush of its context comes first, so no group is lost and no squashed select is checked. A late group is excused only for the cycles in which it waited behind an older convert of its context, the unit selected another group (squashed ones included), a write buffer it needs could be full, or its source's read port was busy after the bypass window. The lane-utilization tests allow none of these. Every load-write request of the memory path (``ld_wr_req`` and ``ld_wr_pd``) must name the destination of a renamed LD that is still live, except in the flush cycle of its context.
 

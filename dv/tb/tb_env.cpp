@@ -223,6 +223,7 @@ void Env::init_mirror() {
     phys_owner_[p] = p < 128 ? p / 32 : -1;
     phys_free_since_[p] = -100;
     fma_wb_[p] = -1;
+    phys_written_[p] = 0;
   }
   for (int c = 0; c < kCtx; c++) {
     committing_valid_[c] = false;
@@ -299,7 +300,7 @@ void Env::reset_agents() {
     load_beat_log[c].clear();
     ack_log[c].clear();
   }
-  cvt_selected = cvt_squashed = load_requests = 0;
+  cvt_selected = cvt_squashed = load_requests = committed_words = 0;
   load_valid_ = false;
   store_beat0_valid_ = -1;
   apb_phase_ = 0;
@@ -623,6 +624,11 @@ void Env::process() {
     if (pd >= kPhysRegs || phys_[pd] != PHYS_PENDING)
       error("register-file write to p%d (port %d row %d) which is %s", pd, w.port, w.row,
             pd >= kPhysRegs ? "out of range" : phys_[pd] == PHYS_FREE ? "free" : "mapped");
+    if (pd < kPhysRegs) {
+      int half = w.port % 2;
+      std::memcpy(&phys_data_[pd][8 * half], w.data, sizeof w.data);
+      phys_written_[pd] |= uint16_t(0xffu << (8 * half));
+    }
   }
 
   for (auto& d : disps_) handle_disp(d);
@@ -885,6 +891,24 @@ void Env::handle_retire(int c, unsigned tag, unsigned flags) {
       phys_free_since_[old] = cycle;
       cmap_[c][arch] = e.pd[k];
       phys_[e.pd[k]] = PHYS_MAPPED;
+
+      // the committed register holds what the model's in-order execution gives
+      if (!have) continue;
+      const jv::Reg& want = model.reg(c, arch);
+      int p = e.pd[k];
+      for (int i = 0; i < 16; i++) {
+        if (!((want.known >> i) & 1)) continue;
+        committed_words++;
+        if (!((phys_written_[p] >> i) & 1)) {
+          error("ctx %d: tag %02x committed v%d (p%d) with word %d never written", c, tag, arch, p, i);
+          break;
+        }
+        if (phys_data_[p][i] != want.word[i]) {
+          error("ctx %d: tag %02x committed v%d (p%d) word %d = %08x, model %08x", c, tag, arch, p, i,
+                phys_data_[p][i], want.word[i]);
+          break;
+        }
+      }
     }
     dump = e.dump;
     store_reg = e.op.va;
@@ -1031,6 +1055,7 @@ void Env::handle_disp(const Disp& d) {
     phys_[p] = PHYS_PENDING;
     phys_owner_[p] = c;
     fma_wb_[p] = -1;
+    phys_written_[p] = 0;
   }
   for (int k = 0; k < n; k++) {
     int arch = dest_arch(op, k);
@@ -1638,9 +1663,10 @@ void Env::final_checks() {
           (long long)entered, (long long)cvt_squashed);
   measure("load beat to register write worst %d cycles; longest load stream stall %d cycles", load_latency_worst,
           load_stall_worst);
-  measure("mirror: %lld dispatches, %lld group events, %lld done events, %lld register writes checked; store packets %lld",
+  measure("mirror: %lld dispatches, %lld group events, %lld done events, %lld register writes checked, %lld committed "
+          "words compared with the model; store packets %lld",
           (long long)disp_count_, (long long)group_events.size(), (long long)done_count_, (long long)vrf_write_count_,
-          (long long)store_packets_);
+          (long long)committed_words, (long long)store_packets_);
   if (disp_count_ == 0 || done_count_ == 0) error("the observation points reported no dispatch or completion");
 }
 

@@ -258,6 +258,7 @@ class Env {
   int64_t cvt_selected = 0;      // convert selects on the scheduler's group event
   int64_t cvt_squashed = 0;      // of those, dropped by a flush before or as they reach the unit
   int64_t load_requests = 0;     // cycles with a load-write request
+  int64_t committed_words = 0;   // destination words of committed ops compared with the model
   std::vector<std::pair<int64_t, int>> slot_events;  // cycle, context; one per slot
   int64_t last_fma_in[kCtx] = {-1, -1, -1, -1};
   int64_t late_writes = 0;
@@ -451,6 +452,8 @@ class Env {
   int phys_owner_[kPhysRegs];
   int64_t phys_free_since_[kPhysRegs];
   int64_t fma_wb_[kPhysRegs];
+  uint32_t phys_data_[kPhysRegs][16];  // contents written since the register was allocated
+  uint16_t phys_written_[kPhysRegs];
   bool accrued_unknown_[kCtx] = {};
   bool ctx_quiet_prev_[kCtx] = {};
   int64_t ctx_quiet_change_[kCtx] = {};
