@@ -92,6 +92,10 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 1
      - the same stream with colliding placement, reported only
      - 11
+   * - ``target_utilization_trap_enabled``, ``target_utilization_marked``
+     - 1
+     - the same stream with the overflow trap enabled, on normal data (no group marked, lanes busy at least 90% of cycles) and on data that marks every group through accumulators with exponent field 254 and never overflows (two conflict-free ops every eleven cycles, 4/11 of the cycles busy to within one point); no trap, every result against the model
+     -
    * - ``target_share_equal``, ``target_share_4211``
      - 1
      - FMA share in every sliding 1,024-cycle window at 1:1:1:1 and 4:2:1:1

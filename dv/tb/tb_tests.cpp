@@ -773,6 +773,67 @@ void run_utilization(Env& e, bool colliding) {
 void test_target_utilization(Env& e) { run_utilization(e, false); }
 void test_target_utilization_collide(Env& e) { run_utilization(e, true); }
 
+// the same stream with the overflow trap enabled, on normal data (no group marked) or on data whose every
+// group carries the early overflow mark through its accumulator (exponent field 254) and stays finite
+double utilization_stream(Env& e, bool marked) {
+  Rng data(mix_hash(e.seed, 0x3a7c));
+  for (int r = 0; r < kArchRegs; r++) {
+    Vec512 v = gen_vec(data, PROF_NORMAL);
+    if (marked && r < 16)
+      for (int i = 0; i < 16; i++)
+        v.w[i] = uint32_t(data.below(2)) << 31 | 254u << 23 | (0x100000 + data.below(0x500000));
+    // products below 2^107 move the accumulators by a few units in the last place per op
+    if (marked && r >= 16 && r < 24)
+      for (int i = 0; i < 32; i++)
+        v.set_bf16(i, uint16_t(data.below(2) << 15 | (172 + data.below(8)) << 7 | data.below(128)));
+    e.push(0, load(unsigned(r), v));
+  }
+  e.drain();
+  e.set_ctrl(0, 1, true, RM_RNE);
+  e.convert_strict = true;
+  int64_t fma_before = e.fma_in_count;
+  e.fma_in_first = -1;
+  for (int i = 0; i < 1000; i++) {
+    PairOps p = bank_rule_pair(i);
+    e.push(0, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+    e.push(0, cvt_n(p.dst, p.acc));
+  }
+  e.drain();
+  int64_t busy = e.fma_in_count - fma_before;
+  int64_t span = e.fma_in_last - e.fma_in_first + 1;
+  double percent = 100.0 * double(busy) / double(span);
+  e.measure("%s data, overflow trap enabled: FMA lanes busy %lld of %lld cycles = %.1f%%; traps %lld",
+            marked ? "marked" : "normal", (long long)busy, (long long)span, percent, (long long)e.traps[0]);
+  if (e.traps[0]) e.error("%lld traps on data that never overflows", (long long)e.traps[0]);
+  for (int r = 0; marked && r < 16; r++) {
+    const jv::Reg& acc = e.model.reg(0, r);
+    for (int i = 0; i < 16; i++)
+      if (!((acc.known >> i) & 1) || ((acc.word[i] >> 23) & 0xff) != 254)
+        e.error("accumulator v%d word %d left the exponent field 254, so later ops were not all marked", r, i);
+  }
+  if (busy != 2000) e.error("%lld FMA groups entered the lanes, expected 2000", (long long)busy);
+  e.set_ctrl(0, 1, false, RM_RNE);
+  e.dump_regs(1);
+  e.final_checks();
+  return percent;
+}
+
+void test_target_utilization_trap_enabled(Env& e) {
+  double percent = utilization_stream(e, false);
+  if (percent < 90.0) e.error("FMA lane utilization %.1f%% is below 90%%", percent);
+}
+
+// Alone and held by every group's mark, the context issues two conflict-free ops every eleven cycles
+// (specification, Early overflow mark), four lane-busy cycles in eleven.
+void test_target_utilization_marked(Env& e) {
+  double percent = utilization_stream(e, true);
+  double expected = 100.0 * 4.0 / 11.0;
+  e.measure("specified for a context alone with every group marked: %.1f%%", expected);
+  if (percent < expected) e.error("FMA lane utilization %.1f%% is below the specified %.1f%%", percent, expected);
+  if (percent > expected + 1.0)
+    e.error("FMA lane utilization %.1f%% is above the specified %.1f%%, so the marks held nothing", percent, expected);
+}
+
 // 7: share of FMA slots in sliding 1,024-cycle windows
 void run_share(Env& e, const unsigned* weight) {
   e.set_weights(weight[0], weight[1], weight[2], weight[3]);
@@ -1312,6 +1373,8 @@ const TestEntry kTests[] = {
     {"cfg_regs", test_cfg_regs},
     {"target_utilization", test_target_utilization},
     {"target_utilization_collide", test_target_utilization_collide},
+    {"target_utilization_trap_enabled", test_target_utilization_trap_enabled},
+    {"target_utilization_marked", test_target_utilization_marked},
     {"target_share_equal", test_target_share_equal},
     {"target_share_4211", test_target_share_4211},
     {"target_trap_isolation_equal", test_target_trap_isolation_equal},

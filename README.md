@@ -47,6 +47,8 @@ Every figure below was measured by `make test` (the top-level test named in brac
 |---|---|---|
 | FMA lanes busy, one context, 1,000 FMAW.VV/CVT.N pairs, bank rule | at least 90% | 100.0%, peak reorder occupancy 15, peak registers 23 (`target_utilization`) |
 | same with colliding bank placement | reported | 50.0% (`target_utilization_collide`): every group needs a second read cycle |
+| same with the overflow trap enabled, normal data | at least 90% | 100.0% (`target_utilization_trap_enabled`) |
+| same with every group carrying the early overflow mark | two conflict-free ops every eleven cycles (36.4%) | 100.0%: the mark is not in the RTL yet (`target_utilization_marked`) |
 | convert select after its producer's writeback | at most 2 cycles | worst 1 (`target_utilization`), checked in every test |
 | FMA share, 1:1:1:1, every 1,024-cycle window | 25% plus or minus 2 | 25.00% for each context (`target_share_equal`) |
 | FMA share, 4:2:1:1 | 50/25/12.5/12.5 plus or minus 2 | 49.82-50.18 / 24.82-25.09 / 12.29-12.55 / 12.29-12.55% (`target_share_4211`) |
@@ -83,6 +85,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is missed at 4:2:1:1 with one bank conflict per op: 23 cycles with seed 16 (`target_trap_latency/16`), 20 with seed 1. An op whose groups need three read cycles (all operands in one bank) can exceed it further. The eight-cycle urgent grant, kept through both arbitration designs, is not enough in that case.
 - Trap isolation is missed when context 0's core acknowledges late: with contexts 1 to 3 below their share and a 64-cycle acknowledge, context 3 commits up to +6 cycles later just after context 0 returns (3 of 8 runs), and with all four backlogged the others' commits move from -347 to +28 cycles (18 of 24 runs; `trap_isolation_*` in `dv/tb/known_failures.txt`).
+- The early overflow mark is specified but not yet in the RTL, so a trap-enabled context whose every group is marked still keeps the lanes busy every cycle (`target_utilization_marked`).
 - The trap-latency bound is missed in two random mixes: 40 cycles at 2:2:2:2, where an overflowing FMAW waits 29 cycles as the oldest entry before its first FMA select (`random_mix/197`), and 37 cycles at 4:2:1:1 (`random_mix/254`).
 - No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them at reduced size, which needs the field positions in `rtl/jv_defs.vh` derived from the context and register counts.
 - The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
