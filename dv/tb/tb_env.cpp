@@ -228,11 +228,13 @@ void Env::init_mirror() {
     phys_owner_[p] = p < kCtx * kArchRegs ? p / kArchRegs : -1;
     phys_free_since_[p] = -100;
     fma_wb_[p] = -1;
+    phys_written_[p] = 0;
   }
   for (int c = 0; c < kCtx; c++) {
     committing_valid_[c] = false;
     last_fma_key_[c] = last_cvt_key_[c] = 0;
     last_cvt_select_[c] = -1;
+    cvt_selects_[c].clear();
   }
   for (auto& pending : cvt_writes_) pending.clear();
 }
@@ -300,7 +302,10 @@ void Env::reset_agents() {
     retire_log[c].clear();
     trap_latency_log[c].clear();
     store_log[c].clear();
+    load_beat_log[c].clear();
+    ack_log[c].clear();
   }
+  cvt_selected = cvt_squashed = load_requests = committed_words = 0;
   load_valid_ = false;
   store_beat0_valid_ = -1;
   apb_phase_ = 0;
@@ -446,6 +451,7 @@ void Env::drive_cores() {
     set_wide_bits(words, 51 * c, 51, word);
     if (wr_en_[c]) wr_mask |= 1u << c;
     if (ack_[c]) ack_mask |= 1u << c;
+    if (ack_[c] && rst_n_ && trap_valid(c)) ack_log[c].push_back(cycle);
   }
   top_->issue_wr_en = wr_mask;
   for (int i = 0; i < (51 * kCtx + 31) / 32; i++) top_->issue_op[i] = words[i];
@@ -573,6 +579,7 @@ void Env::process() {
     dones_.clear();
     vrf_writes_.clear();
     disps_.clear();
+    ld_wr_.clear();
     prev_trap_valid_ = 0;
     if (apb_phase_ == 1) apb_phase_ = 2;
     return;
@@ -622,12 +629,20 @@ void Env::process() {
     if (pd >= kPhysRegs || phys_[pd] != PHYS_PENDING)
       error("register-file write to p%d (port %d row %d) which is %s", pd, w.port, w.row,
             pd >= kPhysRegs ? "out of range" : phys_[pd] == PHYS_FREE ? "free" : "mapped");
+    if (pd < kPhysRegs) {
+      int half = w.port % 2;
+      std::memcpy(&phys_data_[pd][8 * half], w.data, sizeof w.data);
+      phys_written_[pd] |= uint16_t(0xffu << (8 * half));
+    }
   }
 
   for (auto& d : disps_) handle_disp(d);
   disps_.clear();
+  handle_load_requests();
+  handle_cvt_selects();
   for (auto& x : xtags_) handle_xtag(x);
   xtags_.clear();
+  retire_cvt_selects();
   for (auto& d : dones_) handle_done(d);
   dones_.clear();
   vrf_writes_.clear();
@@ -694,6 +709,7 @@ void Env::trace_cycle() {
   for (auto& x : xtags_) printf(" %s%d=%d.%d", unit_name[x.unit], x.ctx, x.rob, x.group);
   for (auto& d : dones_)
     if (d.port == 2) printf(" ld%d=%d.%d", d.ctx, d.rob, d.group);
+  for (auto& w : vrf_writes_) printf(" vw%d.%d", w.port, w.row);
   if (load_valid_ && load_ready_)
     printf(" lb%d=%02x.%d%s", load_ctx_, owed_[load_ctx_].front().tag, owed_[load_ctx_].front().next,
            owed_[load_ctx_].front().live ? "" : "x");
@@ -814,6 +830,7 @@ void Env::handle_flush(int c) {
   renamable_[c].clear();
   for (int r = 0; r < kArchRegs; r++) smap_[c][r] = cmap_[c][r];
   for (auto& l : owed_[c]) l.live = false;
+  beats_queued_at_flush[c] = int(beat_times_[c].size());
   beat_times_[c].clear();
   for (auto& pending : cvt_writes_)
     for (auto it = pending.begin(); it != pending.end();)
@@ -879,6 +896,24 @@ void Env::handle_retire(int c, unsigned tag, unsigned flags) {
       phys_free_since_[old] = cycle;
       cmap_[c][arch] = e.pd[k];
       phys_[e.pd[k]] = PHYS_MAPPED;
+
+      // the committed register holds what the model's in-order execution gives
+      if (!have) continue;
+      const jv::Reg& want = model.reg(c, arch);
+      int p = e.pd[k];
+      for (int i = 0; i < 16; i++) {
+        if (!((want.known >> i) & 1)) continue;
+        committed_words++;
+        if (!((phys_written_[p] >> i) & 1)) {
+          error("ctx %d: tag %02x committed v%d (p%d) with word %d never written", c, tag, arch, p, i);
+          break;
+        }
+        if (phys_data_[p][i] != want.word[i]) {
+          error("ctx %d: tag %02x committed v%d (p%d) word %d = %08x, model %08x", c, tag, arch, p, i,
+                phys_data_[p][i], want.word[i]);
+          break;
+        }
+      }
     }
     dump = e.dump;
     store_reg = e.op.va;
@@ -1025,6 +1060,7 @@ void Env::handle_disp(const Disp& d) {
     phys_[p] = PHYS_PENDING;
     phys_owner_[p] = c;
     fma_wb_[p] = -1;
+    phys_written_[p] = 0;
   }
   for (int k = 0; k < n; k++) {
     int arch = dest_arch(op, k);
@@ -1048,8 +1084,74 @@ void Env::handle_disp(const Disp& d) {
   rob_order_[c].push_back(d.rob);
 }
 
+// a load-write request belongs to a renamed LD that is still live; a flush may leave one only in its own cycle
+void Env::handle_load_requests() {
+  for (const auto& w : ld_wr_) {
+    load_requests++;
+    int p = w.pd;
+    bool flushed_now = p >= 0 && p < kPhysRegs && phys_free_since_[p] == cycle && phys_[p] == PHYS_FREE;
+    if (flushed_now) continue;
+    const RobEntry* owner = nullptr;
+    if (p >= 0 && p < kPhysRegs && phys_[p] == PHYS_PENDING) {
+      int c = phys_owner_[p];
+      for (int index : rob_order_[c])
+        if (rob_[c][index].live && rob_[c][index].op.opcode == OPC_LD && rob_[c][index].pd[0] == p)
+          owner = &rob_[c][index];
+    }
+    if (!owner)
+      error("load-write request for p%d half %d%s, which no live LD holds", p, w.half, w.gnt ? " granted" : "");
+  }
+  ld_wr_.clear();
+}
+
+// the scheduler's group count event follows each convert select by one cycle, and the group enters the unit
+// one cycle after that unless a flush of its context comes first. A select in the flush cycle is dropped too.
+void Env::handle_cvt_selects() {
+  if (!select_mask_) return;
+  int64_t select = cycle - 1;
+  cvt_select_at_[select & 63] = select;
+  for (int c = 0; c < kCtx; c++) {
+    if (!((select_mask_ >> c) & 1)) continue;
+    cvt_selected++;
+    if (!flush_cycles[c].empty() && flush_cycles[c].back() == select)
+      cvt_squashed++;
+    else
+      cvt_selects_[c].push_back(select);
+  }
+}
+
+void Env::retire_cvt_selects() {
+  for (int c = 0; c < kCtx; c++) {
+    auto& pending = cvt_selects_[c];
+    if ((flush_mask_ >> c) & 1) {
+      cvt_squashed += int64_t(pending.size());
+      pending.clear();
+      continue;
+    }
+    while (!pending.empty() && pending.front() + 2 <= cycle) {
+      error("ctx %d: convert group selected at cycle %lld never entered the convert unit", c,
+            (long long)pending.front());
+      pending.pop_front();
+    }
+  }
+}
+
 void Env::handle_xtag(const Xtag& x) {
   static const char* unit_name[3] = {"fma_in", "fma_out", "cvt_in"};
+  if (x.unit == 2) {
+    auto& pending = cvt_selects_[x.ctx];
+    if (pending.empty() || pending.front() != cycle - 2) {
+      error("ctx %d: convert group (reorder entry %d group %d) entered the unit without a select two cycles earlier",
+            x.ctx, x.rob, x.group);
+    } else {
+      pending.pop_front();
+    }
+    // the unit drops a group that reaches it in its context's flush cycle
+    if ((flush_mask_ >> x.ctx) & 1) {
+      cvt_squashed++;
+      return;
+    }
+  }
   RobEntry& e = rob_[x.ctx][x.rob];
   if (!e.live) {
     error("ctx %d: %s for reorder entry %d group %d, which holds no live op", x.ctx, unit_name[x.unit], x.rob,
@@ -1099,7 +1201,6 @@ void Env::handle_xtag(const Xtag& x) {
     int64_t select = cycle - 2;
     int64_t previous = last_cvt_select_[x.ctx];
     last_cvt_select_[x.ctx] = select;
-    cvt_select_at_[select & 63] = select;
 
     // destination bank halves, for the write-buffer occupancy
     int ports[2], rows[2], n = 0;
@@ -1186,6 +1287,7 @@ void Env::handle_done(const Done& d) {
       error("ctx %d: load beat written with no accepted beat waiting", d.ctx);
     } else {
       load_latency_worst = std::max(load_latency_worst, int(cycle - beat_times_[d.ctx].front()));
+      load_beat_log[d.ctx].push_back({beat_times_[d.ctx].front(), cycle});
       beat_times_[d.ctx].pop_front();
     }
   }
@@ -1555,13 +1657,21 @@ void Env::final_checks() {
             c, (long long)retired[c], (long long)traps[c], ops_accepted, ops_discarded, slots, groups, afull_count,
             lost);
   }
+  int64_t entered = 0;
+  for (int c = 0; c < kCtx; c++) entered += cvt_in_count[c];
   measure("trap latency worst %d over %d traps; convert latency worst %d over %d chained groups, %d late, %d of them behind an older convert, a busy unit or port, or a full write buffer",
           trap_latency_worst, trap_latency_count, cvt_worst, cvt_checked, cvt_late, cvt_excused);
+  measure("convert groups selected %lld, entered the unit %lld, squashed before entering %lld; load-write requests %lld",
+          (long long)cvt_selected, (long long)entered, (long long)cvt_squashed, (long long)load_requests);
+  if (entered + cvt_squashed != cvt_selected)
+    error("%lld convert selects, but %lld groups entered the unit and %lld were squashed", (long long)cvt_selected,
+          (long long)entered, (long long)cvt_squashed);
   measure("load beat to register write worst %d cycles; longest load stream stall %d cycles", load_latency_worst,
           load_stall_worst);
-  measure("mirror: %lld dispatches, %lld group events, %lld done events, %lld register writes checked; store packets %lld",
+  measure("mirror: %lld dispatches, %lld group events, %lld done events, %lld register writes checked, %lld committed "
+          "words compared with the model; store packets %lld",
           (long long)disp_count_, (long long)group_events.size(), (long long)done_count_, (long long)vrf_write_count_,
-          (long long)store_packets_);
+          (long long)committed_words, (long long)store_packets_);
   if (disp_count_ == 0 || done_count_ == 0) error("the observation points reported no dispatch or completion");
 }
 
@@ -1595,14 +1705,17 @@ void Env::on_vrf_read(int port, int row) {
   read_busy_[cycle & 63] |= 1u << port;
 }
 
-void Env::on_state(int head, int head_valid, int flush, int pending, int accept) {
+void Env::on_state(int head, int head_valid, int flush, int pending, int accept, int select) {
   (void)pending;
+  select_mask_ = unsigned(select);
   head_ = unsigned(head);
   head_valid_ = unsigned(head_valid);
   flush_mask_ = unsigned(flush);
   accept_mask_ = unsigned(accept);
   state_seen_ = true;
 }
+
+void Env::on_ld_wr(int pd, int half, int gnt) { ld_wr_.push_back({pd, half, gnt}); }
 
 void Env::on_fail(const char* what, int ctx) {
   if (cycle < 2) return;  // power-up: the checker's history registers are not yet loaded
@@ -1638,8 +1751,12 @@ void jv_mon_vrf_read(int port, int row) {
   if (tb::g_env) tb::g_env->on_vrf_read(port, row);
 }
 
-void jv_mon_state(int head, int head_valid, int flush_mask, int pending_mask, int accept_mask) {
-  if (tb::g_env) tb::g_env->on_state(head, head_valid, flush_mask, pending_mask, accept_mask);
+void jv_mon_state(int head, int head_valid, int flush_mask, int pending_mask, int accept_mask, int select_mask) {
+  if (tb::g_env) tb::g_env->on_state(head, head_valid, flush_mask, pending_mask, accept_mask, select_mask);
+}
+
+void jv_mon_ld_wr(int pd, int half, int gnt) {
+  if (tb::g_env) tb::g_env->on_ld_wr(pd, half, gnt);
 }
 
 void jv_mon_fail(const char* what, int ctx) {

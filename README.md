@@ -47,6 +47,8 @@ Every figure below was measured by `make test` (the top-level test named in brac
 |---|---|---|
 | FMA lanes busy, one context, 1,000 FMAW.VV/CVT.N pairs, bank rule | at least 90% | 100.0%, peak reorder occupancy 15, peak registers 23 (`target_utilization`) |
 | same with colliding bank placement | reported | 50.0% (`target_utilization_collide`): every group needs a second read cycle |
+| same with the overflow trap enabled, normal data | at least 90% | 100.0% (`target_utilization_trap_enabled`) |
+| same with every group carrying the early overflow mark | two conflict-free ops every eleven cycles (36.4%) | 100.0%: the mark is not in the RTL yet (`target_utilization_marked`) |
 | convert select after its producer's writeback | at most 2 cycles | worst 1 (`target_utilization`), checked in every test |
 | FMA share, 1:1:1:1, every 1,024-cycle window | 25% plus or minus 2 | 25.00% for each context (`target_share_equal`) |
 | FMA share, 4:2:1:1 | 50/25/12.5/12.5 plus or minus 2 | 49.82-50.18 / 24.82-25.09 / 12.29-12.55 / 12.29-12.55% (`target_share_4211`) |
@@ -54,7 +56,9 @@ Every figure below was measured by `make test` (the top-level test named in brac
 | trap isolation, contexts 1 to 3 below share | at most 4 cycles | -1 to 0 at 1:1:1:1, 0 to 0 at 4:2:1:1 (`target_trap_isolation_equal`, `target_trap_isolation_4211`) |
 | trap isolation, all four backlogged | at most 4 cycles | 0 at 1:1:1:1, 0 to +10 at 4:2:1:1: missed (`target_trap_isolation_backlog`) |
 | trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
-| trap record after the entry becomes oldest | at most 20 cycles | worst 20 with seed 1 and one bank conflict per op (`target_trap_latency`, `trap_latency_weight1`); 23 with seed 16: missed (`target_trap_latency/16`) |
+| trap isolation with the acknowledge 2, 16 and 64 cycles after the record, four seeds each | at most 4 cycles | below share: -4 to +4, except +5 and +6 with a 64-cycle acknowledge in 3 of 24 runs; backlogged: 0 to +4 at 1:1:1:1 with 2 cycles and in 2 of 4 runs with 16, the other 18 of 24 runs from -347 to +28: missed (`trap_isolation_*`) |
+| load beat to register write of one context while another traps with beats in the memory path | no change against the trap-free run | no change in 26 run pairs per seed (`trap_load_latency`) |
+| trap record after the entry becomes oldest | at most 20 cycles | worst 20 with seed 1 and one bank conflict per op (`target_trap_latency`, `trap_latency_weight1`); 23 with seed 16: missed (`target_trap_latency/16`); worst 18 at 1:1:1:1, 20 with conflicts, 16 at 4:2:1:1, 20 with conflicts in the weight-4 or weight-2 context, eight seeds each (`trap_latency_*`); 40 and 37 in two random mixes: missed (`random_mix/197`, `random_mix/254`) |
 | flooding bound (specification, Arbitration and isolation) | at most 8 cycles added | worst +6 (`flooding`); under a move flood on shared banks worst 16 cycles write to retire against 12 alone (`cov_convert_flood`) |
 | FMA share, 4:2:1:1, context 3 with up to 13 load beats landed ahead of its LDs | 50/25/12.5/12.5 plus or minus 2 | 49.60-50.40 / 24.73-25.33 / 12.26-12.77 / 12.14-12.77% (`share_early_beats`) |
 | head to retire of contexts 0 to 2 below their share while context 3 floods early-beat loads and traps | at most 8 cycles over the run with context 3 idle | +8, worst 23 against 15 (`share_early_beats`) |
@@ -84,7 +88,9 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - Trap isolation with all four contexts backlogged at 4:2:1:1 is missed: the others' last commits move by up to +10 cycles (target 4) after context 0's stream ends, because context 0's squashed ops and kept turns are lost lane time (`target_trap_isolation_backlog`). This is the best figure after two attempts at the arbitration.
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is missed at 4:2:1:1 with one bank conflict per op: 23 cycles with seed 16 (`target_trap_latency/16`), 20 with seed 1. An op whose groups need three read cycles (all operands in one bank) can exceed it further. The eight-cycle urgent grant, kept through both arbitration designs, is not enough in that case.
-- The convert-latency monitor of the testbench can report a late convert falsely when a convert select is squashed by a flush before it enters the unit; this was seen with extra seeds of `random_mix` on earlier versions of the scheduler, and those seeds (17, 29, 54, 58) pass with the current one.
+- Trap isolation is missed when context 0's core acknowledges late: with contexts 1 to 3 below their share and a 64-cycle acknowledge, context 3 commits up to +6 cycles later just after context 0 returns (3 of 8 runs), and with all four backlogged the others' commits move from -347 to +28 cycles (18 of 24 runs; `trap_isolation_*` in `dv/tb/known_failures.txt`).
+- The early overflow mark is specified but not yet in the RTL, so a trap-enabled context whose every group is marked still keeps the lanes busy every cycle (`target_utilization_marked`).
+- The trap-latency bound is missed in two random mixes: 40 cycles at 2:2:2:2, where an overflowing FMAW waits 29 cycles as the oldest entry before its first FMA select (`random_mix/197`), and 37 cycles at 4:2:1:1 (`random_mix/254`).
 - No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them in the layout build (`JV_CTX_N=2 JV_PREG_N=96 JV_LANE_N=4`), which has been synthesized (above) but not laid out. The testbench is written for sixteen lanes, so the layout build is linted and elaborated but not simulated.
 - The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage alone, which has no target (100.0% of the bits not excluded, `make coverage`). APB read-data bits 21, 23 and 29 of `jv_top`, which only a counter at 2^21 or more sets, are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
