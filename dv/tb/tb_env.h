@@ -516,7 +516,7 @@ extern Env* g_env;
 // trap-isolation stimulus: context 0 streams FMAW ops and one of them overflows, contexts 1 to 3 run below their
 // share or backlogged
 struct IsolationCase {
-  unsigned weight[kCtx] = {1, 1, 1, 1};
+  unsigned weight[4] = {1, 1, 1, 1};  // the first kCtx are used
   bool backlogged = false;
   int ack_delay = 0;  // cycles from the trap record to the core's acknowledge
   int trap_op = 100;  // index of the overflowing op in context 0's stream

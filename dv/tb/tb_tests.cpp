@@ -1134,8 +1134,8 @@ const LatencyScenario kLatencyScenarios[] = {
 };
 
 void test_trap_latency_scenario(Env& e) {
-  static const unsigned equal[kCtx] = {1, 1, 1, 1};
-  static const unsigned weighted[kCtx] = {4, 2, 1, 1};
+  static const unsigned equal[4] = {1, 1, 1, 1};
+  static const unsigned weighted[4] = {4, 2, 1, 1};
   for (const auto& s : kLatencyScenarios) {
     if (e.name != s.name) continue;
     Rng spacing(mix_hash(e.seed, 0x5ace));
