@@ -17,7 +17,8 @@ module jv_fma #(
     output wire [  `JV_VLEN-1:0] out_result,
     output wire [`JV_FLAG_W-1:0] out_flags,
     output wire                  out_ovf,
-    output wire [`JV_LANE_W-1:0] out_ovf_lane
+    output wire [`JV_LANE_W-1:0] out_ovf_lane,
+    output wire                  mark
 );
 
   localparam LANE_N = `JV_LANE_N;
@@ -30,6 +31,7 @@ module jv_fma #(
   // lane pipelines, rounded in the last cycle ahead of the output stage
   wire [     `JV_VLEN-1:0] lane_result;
   wire [LANE_N*FLAG_W-1:0] lane_flags;
+  wire [       LANE_N-1:0] lane_mark;
 
   genvar lane;
   generate
@@ -41,7 +43,8 @@ module jv_fma #(
           .in_b  (in_b[lane*F32_W+:F32_W]),
           .in_c  (in_c[lane*F32_W+:F32_W]),
           .result(lane_result[lane*F32_W+:F32_W]),
-          .flags (lane_flags[lane*FLAG_W+:FLAG_W])
+          .flags (lane_flags[lane*FLAG_W+:FLAG_W]),
+          .mark  (lane_mark[lane])
       );
     end
   endgenerate
@@ -72,6 +75,15 @@ module jv_fma #(
       stage_tag_reg   <= stage_tag_next;
     end
   end
+
+  // the scheduler reads the mark in its select path, so nothing follows the stage-1 registers
+  reg group_mark_reg;
+
+  always @(posedge clk) begin
+    group_mark_reg <= |lane_mark;
+  end
+
+  assign mark = stage_valid_reg[0] & group_mark_reg;
 
   // group flags and the lowest overflowing lane
   wire                 last_valid = stage_valid_reg[STAGE_N-1];

@@ -7,7 +7,8 @@ module jv_fma_lane (
     input  wire [          31:0] in_b,
     input  wire [          31:0] in_c,
     output reg  [          31:0] result,
-    output reg  [`JV_FLAG_W-1:0] flags
+    output reg  [`JV_FLAG_W-1:0] flags,
+    output wire                  mark
 );
 
   localparam RM_W = `JV_RM_W;
@@ -52,6 +53,10 @@ module jv_fma_lane (
   localparam [31:0] F32_QNAN = `JV_F32_QNAN;
   localparam [EXP_W-1:0] EXP_ONES = {EXP_W{1'b1}};
   localparam [EXP_W-1:0] EXP_TOP = EXP_ONES - 1'b1;
+
+  // early overflow mark bounds on the exponent fields
+  localparam [EXP_W:0] MARK_PRODUCT_SUM = 9'd380;
+  localparam [EXP_W-1:0] MARK_ADDEND = 8'd254;
 
   function round_up;
     input [RM_W-1:0] rm;
@@ -198,6 +203,14 @@ module jv_fma_lane (
   wire nan_next = a_nan | b_nan | c_nan | invalid_next;
   wire inf_next = ~nan_next & (prod_inf | c_inf);
   wire inf_sign_next = prod_inf ? prod_sign : c_sign;
+
+  // early overflow mark from the raw exponent fields, kept off the unpack logic of the
+  // alignment path; counting a zero field as one changes neither comparison
+  wire [EXP_W-1:0] a_field = in_a[FRAC_W+:EXP_W];
+  wire [EXP_W-1:0] b_field = in_b[FRAC_W+:EXP_W];
+  wire [EXP_W-1:0] c_field = in_c[FRAC_W+:EXP_W];
+  wire [EXP_W:0] mark_product_sum = {1'b0, a_field} + {1'b0, b_field};
+  assign mark = (mark_product_sum >= MARK_PRODUCT_SUM) | (c_field >= MARK_ADDEND);
 
   // stage 1
   reg [RM_W-1:0] p1_rm_reg;

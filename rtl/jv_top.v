@@ -105,6 +105,7 @@ module jv_top (
   wire [`JV_FLAG_W-1:0]             fma_out_flags;
   wire                              fma_out_ovf;
   wire [`JV_LANE_W-1:0]             fma_out_ovf_lane;
+  wire                              fma_mark;
 
   // convert pipeline
   wire                              cvt_in_valid;
@@ -295,7 +296,8 @@ module jv_top (
       .out_result  (fma_out_result),
       .out_flags   (fma_out_flags),
       .out_ovf     (fma_out_ovf),
-      .out_ovf_lane(fma_out_ovf_lane)
+      .out_ovf_lane(fma_out_ovf_lane),
+      .mark        (fma_mark)
   );
 
   jv_cvt u_cvt (

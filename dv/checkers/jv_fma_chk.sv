@@ -3,18 +3,22 @@
 module jv_fma_chk #(
     parameter TAG_W = `JV_XTAG_W
 ) (
-    input wire                  clk,
-    input wire                  rst_n,
-    input wire [ `JV_CTX_N-1:0] flush,
-    input wire                  in_valid,
-    input wire [     TAG_W-1:0] in_tag,
-    input wire [  `JV_RM_W-1:0] in_rm,
-    input wire                  out_valid,
-    input wire [     TAG_W-1:0] out_tag,
-    input wire [  `JV_VLEN-1:0] out_result,
-    input wire [`JV_FLAG_W-1:0] out_flags,
-    input wire                  out_ovf,
-    input wire [`JV_LANE_W-1:0] out_ovf_lane
+    input wire                             clk,
+    input wire                             rst_n,
+    input wire [            `JV_CTX_N-1:0] flush,
+    input wire                             in_valid,
+    input wire [                TAG_W-1:0] in_tag,
+    input wire [             `JV_RM_W-1:0] in_rm,
+    input wire                             out_valid,
+    input wire [                TAG_W-1:0] out_tag,
+    input wire [             `JV_VLEN-1:0] out_result,
+    input wire [           `JV_FLAG_W-1:0] out_flags,
+    input wire                             out_ovf,
+    input wire [           `JV_LANE_W-1:0] out_ovf_lane,
+    input wire                             mark,
+    input wire                             last_valid,
+    input wire [           `JV_LANE_N-1:0] lane_mark,
+    input wire [`JV_LANE_N*`JV_FLAG_W-1:0] lane_flags
 );
 
   localparam LATENCY = 5;
@@ -131,6 +135,27 @@ module jv_fma_chk #(
     out_valid && out_flags[`JV_FLAG_NV] |-> any_nan(
       out_result
   ));
+
+  // early overflow mark: every group and every lane that overflows was marked in its first stage
+  a_mark_origin :
+  assert property (@(posedge clk) disable iff (!rst_n) mark |-> $past(in_valid));
+  a_mark_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !mark);
+  a_mark_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_ovf |-> $past(
+      mark, LATENCY - 1
+  ));
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANE_N; lane = lane + 1) begin : g_lane
+      a_lane_mark_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        last_valid && lane_flags[lane*`JV_FLAG_W+`JV_FLAG_OF] |-> $past(
+          lane_mark[lane], LATENCY - 1
+      ));
+    end
+  endgenerate
 
 endmodule
 

@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """FMA lane vectors from softfloat: one line per lane, 'rm a b c result flags' in hex,
 sixteen lines per element group. Every vector appears once in a mixed group and once
-alone among lanes that compute an exact a*0+c, so its own flags are visible."""
+alone among lanes that compute an exact a*0+c, so its own flags are visible. Groups on
+both sides of the early overflow bound follow. A second file holds random operands,
+fp32 and widened bf16, one vector a line in the same form."""
 
 import random
 import struct
@@ -11,11 +13,15 @@ import softfloatpy as sf
 
 LANES = 16
 MIXED_GROUPS = 420
+RANDOM_VECTORS = 20000
+EDGE_GROUPS = 40
 QNAN = 0x7FC00000
 MODES = [sf.RoundingMode.NEAR_EVEN, sf.RoundingMode.MIN_MAG, sf.RoundingMode.MIN,
          sf.RoundingMode.MAX, sf.RoundingMode.NEAR_MAX_MAG]
 
 rng = random.Random(20240611)
+random_rng = random.Random(20240612)
+edge_rng = random.Random(20240613)
 
 
 def to_f32(bits):
@@ -197,6 +203,29 @@ def neutral(rm):
     return a, b, c
 
 
+def edge_product():
+    # exponent fields summing to 379 or 380, large significands, an addend of the product's sign
+    a_exp = edge_rng.randint(126, 254)
+    b_exp = max(1, min(254, edge_rng.choice([379, 380]) - a_exp))
+    sign = edge_rng.getrandbits(1)
+    a = pack(sign, a_exp, edge_rng.getrandbits(23) | 0x600000)
+    b = pack(edge_rng.getrandbits(1), b_exp, edge_rng.getrandbits(23) | 0x600000)
+    product_sign = sign ^ (b >> 31)
+    if edge_rng.random() < 0.3:
+        return a, b, product_sign << 31
+    return a, b, pack(product_sign, edge_rng.randint(250, 253), edge_rng.getrandbits(23))
+
+
+def edge_addend():
+    # an addend with field 253 or 254 near the top of its binade and a product of its sign
+    c = pack(edge_rng.getrandbits(1), edge_rng.choice([253, 254]), 0x7FFFFF - edge_rng.randint(0, 3))
+    a_exp = edge_rng.randint(100, 254)
+    b_exp = max(1, min(254, edge_rng.randint(300, 379) - a_exp))
+    a = pack(edge_rng.getrandbits(1), a_exp, edge_rng.getrandbits(23))
+    b = pack((c >> 31) ^ (a >> 31), b_exp, edge_rng.getrandbits(23))
+    return a, b, c
+
+
 def main():
     out = open(sys.argv[1], 'w')
     sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
@@ -214,10 +243,27 @@ def main():
             group = [neutral(rm) for _ in range(LANES)]
             group[rng.randrange(LANES)] = vector
             solo.append((rm, group))
-    for rm, lanes in vectors + solo:
+    edge = []
+    for group in range(EDGE_GROUPS):
+        case = edge_product if group % 2 == 0 else edge_addend
+        edge.append((group % len(MODES), [case() for _ in range(LANES)]))
+    for rm, lanes in vectors + solo + edge:
         for a, b, c in lanes:
             result, flags = reference(rm, a, b, c)
             out.write('%d %08x %08x %08x %08x %02x\n' % (rm, a, b, c, result, flags))
+    out.close()
+
+    # random operands on their own generator, so the vectors above stay as they are
+    out = open(sys.argv[2], 'w')
+    for index in range(RANDOM_VECTORS):
+        rm = index % len(MODES)
+        if index % 2:
+            a, b = random_rng.getrandbits(16) << 16, random_rng.getrandbits(16) << 16
+        else:
+            a, b = random_rng.getrandbits(32), random_rng.getrandbits(32)
+        c = random_rng.getrandbits(32)
+        result, flags = reference(rm, a, b, c)
+        out.write('%d %08x %08x %08x %08x %02x\n' % (rm, a, b, c, result, flags))
     out.close()
 
 

@@ -37,6 +37,7 @@ struct Group {
   uint8_t flags;
   bool ovf;
   int ovf_lane;
+  bool mark;
 };
 
 struct Flight {
@@ -45,6 +46,15 @@ struct Flight {
   uint64_t cycle;
   bool killed;
 };
+
+// exponent field as the lane receives it, a zero field counted as one
+unsigned Field(uint32_t bits) {
+  const unsigned field = (bits >> 23) & 0xFF;
+  return field == 0 ? 1 : field;
+}
+
+// the early overflow test of the specification, written from its text
+bool SpecMark(const Lane& lane) { return Field(lane.a) + Field(lane.b) >= 380 || Field(lane.c) >= 254; }
 
 std::vector<Group> LoadGroups(const char* path) {
   std::ifstream in(path);
@@ -69,6 +79,7 @@ std::vector<Group> LoadGroups(const char* path) {
     }
     group.lanes[lane] = Lane{a, b, c, result, static_cast<uint8_t>(flags)};
     group.flags |= static_cast<uint8_t>(flags);
+    group.mark |= SpecMark(group.lanes[lane]);
     if ((flags & kFlagOf) && !group.ovf) {
       group.ovf = true;
       group.ovf_lane = lane;
@@ -118,6 +129,11 @@ int main(int argc, char** argv) {
   uint64_t failed = 0;
   uint64_t flushed = 0;
   uint64_t resets = 0;
+  uint64_t entered_groups = 0;
+  uint64_t marked_groups = 0;
+  uint64_t overflow_groups = 0;
+  uint64_t false_marked_groups = 0;
+  uint64_t missed_groups = 0;
   int reports = 0;
   auto fail = [&](const char* what, uint64_t cycle, const std::string& detail) {
     ++failed;
@@ -142,6 +158,9 @@ int main(int argc, char** argv) {
   uint32_t seq = 0;
   uint64_t cycle = 0;
   bool first_after_reset = false;
+  // the group that entered in the previous cycle, for its mark
+  bool entered_prev = false;
+  size_t entered_group = 0;
 
   top->clk = 0;
   while ((!pending.empty() || !flights.empty() || reset_left > 0) && cycle < kCycleLimit) {
@@ -200,6 +219,28 @@ int main(int argc, char** argv) {
       flights.push_back(Flight{group_index, tag, cycle, killed});
       ++seq;
     }
+
+    // the mark of the group that entered in the previous cycle, from the first clock edge on
+    if (cycle > 0) {
+      const bool want = entered_prev && groups[entered_group].mark;
+      std::ostringstream detail;
+      if (entered_prev) detail << "group " << entered_group << " ovf " << groups[entered_group].ovf;
+      if (entered_prev && groups[entered_group].ovf) {
+        check(top->mark != 0, "overflow group not marked", cycle, detail.str());
+      }
+      check((top->mark != 0) == want, want ? "mark missing" : "unexpected mark", cycle, detail.str());
+      if (entered_prev) {
+        const bool mark = top->mark != 0;
+        const bool ovf = groups[entered_group].ovf;
+        ++entered_groups;
+        overflow_groups += ovf;
+        marked_groups += mark;
+        missed_groups += ovf && !mark;
+        false_marked_groups += mark && !ovf;
+      }
+    }
+    entered_prev = send && !in_reset && !(flush & (1u << ctx));
+    entered_group = group_index;
 
     const Flight* due = nullptr;
     if (!flights.empty() && flights.front().cycle + kLatency == cycle) due = &flights.front();
@@ -262,6 +303,10 @@ int main(int argc, char** argv) {
   std::printf("fma: %zu groups, %llu cycles, %llu squashed and resent, %llu resets\n",
               groups.size(), static_cast<unsigned long long>(cycle),
               static_cast<unsigned long long>(flushed), static_cast<unsigned long long>(resets));
+  std::printf("fma mark: %llu groups entered, %llu with overflow, %llu marked, %llu missed, %llu false marks\n",
+              static_cast<unsigned long long>(entered_groups), static_cast<unsigned long long>(overflow_groups),
+              static_cast<unsigned long long>(marked_groups), static_cast<unsigned long long>(missed_groups),
+              static_cast<unsigned long long>(false_marked_groups));
   std::printf("%llu passed, %llu failed\n", static_cast<unsigned long long>(passed),
               static_cast<unsigned long long>(failed));
   return failed == 0 ? 0 : 1;
