@@ -13,8 +13,12 @@ rtl/jv_rename_free.v
 rtl/jv_rename_rob.v
 rtl/jv_rename.v
 rtl/jv_sched_queue.v
+rtl/jv_sched_fma_plan.v
+rtl/jv_sched_fma_head.v
+rtl/jv_sched_fma_turn.v
 rtl/jv_sched_fma_arb.v
 rtl/jv_sched_fma_opnd.v
+rtl/jv_sched_fma_issue.v
 rtl/jv_sched_fma.v
 rtl/jv_sched_cvt.v
 rtl/jv_sched_wbuf.v

@@ -13,14 +13,19 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-read_slang -I. jv_sched_queue.v jv_sched_fma_arb.v jv_sched_fma_opnd.v jv_sched_fma.v jv_sched_cvt.v jv_sched_wbuf.v jv_sched.v jv_fma_unpack.v jv_fma_csa.v jv_fma_lzc.v jv_fma_lane.v jv_fma.v jv_cvt_lane.v jv_cvt.v jv_sched_formal.sv --top jv_sched_formal
+read_slang -I. jv_sched_queue.v jv_sched_fma_plan.v jv_sched_fma_head.v jv_sched_fma_turn.v jv_sched_fma_arb.v jv_sched_fma_opnd.v jv_sched_fma_issue.v jv_sched_fma.v jv_sched_cvt.v jv_sched_wbuf.v jv_sched.v jv_fma_unpack.v jv_fma_csa.v jv_fma_lzc.v jv_fma_lane.v jv_fma.v jv_cvt_lane.v jv_cvt.v jv_sched_formal.sv --top jv_sched_formal
 prep -top jv_sched_formal
 
 [files]
 ../../rtl/jv_defs.vh
+../../rtl/jv_sched_fma.vh
 ../../rtl/jv_sched_queue.v
+../../rtl/jv_sched_fma_plan.v
+../../rtl/jv_sched_fma_head.v
+../../rtl/jv_sched_fma_turn.v
 ../../rtl/jv_sched_fma_arb.v
 ../../rtl/jv_sched_fma_opnd.v
+../../rtl/jv_sched_fma_issue.v
 ../../rtl/jv_sched_fma.v
 ../../rtl/jv_sched_cvt.v
 ../../rtl/jv_sched_wbuf.v

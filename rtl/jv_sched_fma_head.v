@@ -1,0 +1,158 @@
+`include "jv_defs.vh"
+`include "jv_sched_fma.vh"
+
+module jv_sched_fma_head (
+    input  wire                    flush,
+    input  wire                    push,
+    input  wire                    head_valid,
+    // the rounding mode and the scalar are read only at issue
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    `JV_FQ_W-1:0] head_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [2*`JV_PREG_N-1:0] ready,
+    input  wire [             1:0] resv_valid,
+    input  wire [2*`JV_PREG_W-1:0] resv_pd,
+    input  wire [  `JV_BANK_N-1:0] block_rd_bank,
+    input  wire [  `JV_BANK_N-1:0] block_wr_bank,
+    input  wire [  `JV_PORT_N-1:0] claim_port,
+    input  wire [   `JV_ROB_W-1:0] rob_head,
+    input  wire                    rob_head_valid,
+    output reg                     op_ready,
+    output reg                     op_soon,
+    output reg                     op_later,
+    output reg                     op_eligible,
+    output reg                     op_oldest,
+    output reg                     blocked,
+    output reg  [ `JV_SLOTS_W-1:0] slots,
+    output wire [  `JV_PORT_N-1:0] first_ports,
+    output wire                    first_claimed
+);
+
+  localparam PREG_W = `JV_PREG_W;
+  localparam BANK_N = `JV_BANK_N;
+  localparam BANK_W = `JV_BANK_W;
+  localparam ROB_W = `JV_ROB_W;
+  localparam PHASE_W = `JV_PHASE_W;
+  localparam KIND_W = `JV_FQ_KIND_W;
+  localparam [KIND_W-1:0] KIND_FMAW_VF = `JV_FQ_KIND_FMAW_VF;
+  localparam [KIND_W-1:0] KIND_FMA_VV = `JV_FQ_KIND_FMA_VV;
+
+  function automatic [BANK_N-1:0] bank_bit;
+    input [BANK_W-1:0] bank;
+    begin
+      bank_bit = {{(BANK_N - 1) {1'b0}}, 1'b1} << bank;
+    end
+  endfunction
+
+  function automatic [1:0] halves_ready;
+    input [2*`JV_PREG_N-1:0] bits;
+    input [PREG_W-1:0] preg;
+    begin
+      halves_ready = bits[{preg, 1'b0}+:2];
+    end
+  endfunction
+
+  wire [    KIND_W-1:0] kind = head_entry[`JV_FQ_KIND+:KIND_W];
+  wire                  fmaw = kind != KIND_FMA_VV;
+  wire                  vf = kind == KIND_FMAW_VF;
+  wire [    PREG_W-1:0] pa0 = head_entry[`JV_FQ_PA0+:PREG_W];
+  wire [    PREG_W-1:0] pb = head_entry[`JV_FQ_PB+:PREG_W];
+  wire [    PREG_W-1:0] pc0 = head_entry[`JV_FQ_PC0+:PREG_W];
+  wire [    PREG_W-1:0] pc1 = head_entry[`JV_FQ_PC1+:PREG_W];
+  wire [    BANK_W-1:0] bank_d0 = head_entry[`JV_FQ_PD0+:BANK_W];
+  wire [    BANK_W-1:0] bank_d1 = head_entry[`JV_FQ_PD1+:BANK_W];
+
+  // read plans of the first read cycle and of both groups
+  wire [   PHASE_W-1:0] last_phase0;
+  wire [   PHASE_W-1:0] last_phase1;
+  wire [`JV_PORT_N-1:0] ports_a;
+  wire [`JV_PORT_N-1:0] ports_b;
+  wire [`JV_PORT_N-1:0] ports_c;
+  // the first read cycle needs only its ports, and group 1 only its last phase
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           3:0] plan0;
+  wire [           3:0] plan1;
+  wire [`JV_PORT_N-1:0] ports1_a;
+  wire [`JV_PORT_N-1:0] ports1_b;
+  wire [`JV_PORT_N-1:0] ports1_c;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jv_sched_fma_plan u_plan0 (
+      .kind      (kind),
+      .bank_a    (pa0[BANK_W-1:0]),
+      .bank_b    (pb[BANK_W-1:0]),
+      .bank_c    (pc0[BANK_W-1:0]),
+      .group     (1'b0),
+      .phase     ({PHASE_W{1'b0}}),
+      .plan      (plan0),
+      .last_phase(last_phase0),
+      .ports_a   (ports_a),
+      .ports_b   (ports_b),
+      .ports_c   (ports_c)
+  );
+
+  jv_sched_fma_plan u_plan1 (
+      .kind      (kind),
+      .bank_a    (pa0[BANK_W-1:0]),
+      .bank_b    (pb[BANK_W-1:0]),
+      .bank_c    (pc1[BANK_W-1:0]),
+      .group     (1'b1),
+      .phase     ({PHASE_W{1'b0}}),
+      .plan      (plan1),
+      .last_phase(last_phase1),
+      .ports_a   (ports1_a),
+      .ports_b   (ports1_b),
+      .ports_c   (ports1_c)
+  );
+
+  assign first_ports   = ports_a | ports_b | ports_c;
+
+  // a new op whose first read cycle meets the convert's ports waits a cycle
+  assign first_claimed = |(first_ports & claim_port);
+
+  reg [BANK_N-1:0] read_banks;
+  reg [BANK_N-1:0] write_banks;
+  reg [4*PREG_W-1:0] sources;
+  reg [3:0] source_used;
+  reg [3:0] source_soon;
+  reg [3:0] source_later;
+  integer source;
+
+  always @* begin
+    op_ready = head_valid & (&halves_ready(ready, pa0)) & (&halves_ready(ready, pc0)) &
+        (vf | (&halves_ready(ready, pb))) & (~fmaw | (&halves_ready(ready, pc1)));
+
+    read_banks = bank_bit(pa0[BANK_W-1:0]) | bank_bit(pc0[BANK_W-1:0]) |
+        (vf ? {BANK_N{1'b0}} : bank_bit(pb[BANK_W-1:0])) |
+        (fmaw ? bank_bit(pc1[BANK_W-1:0]) : {BANK_N{1'b0}});
+    write_banks = bank_bit(bank_d0) | (fmaw ? bank_bit(bank_d1) : {BANK_N{1'b0}});
+
+    // ready in one or two cycles, from the writebacks of this and the next cycle and from
+    // a dispatch into an empty queue
+    sources = {pc1, pc0, pb, pa0};
+    source_used = {fmaw, 1'b1, ~vf, 1'b1};
+    for (source = 0; source < 4; source = source + 1) begin
+      source_soon[source] = ~source_used[source] |
+          (&halves_ready(ready, sources[source*PREG_W+:PREG_W])) |
+          (resv_valid[0] & (resv_pd[0+:PREG_W] == sources[source*PREG_W+:PREG_W]));
+      source_later[source] = source_soon[source] |
+          (resv_valid[1] & (resv_pd[PREG_W+:PREG_W] == sources[source*PREG_W+:PREG_W]));
+    end
+    op_soon = ~flush & ((head_valid & ~op_ready & (&source_soon)) | (push & ~head_valid));
+    op_later = ~flush & head_valid & ~op_ready & (&source_later);
+
+    blocked = |(read_banks & block_rd_bank) | |(write_banks & block_wr_bank);
+    op_eligible = op_ready & ~flush & ~blocked;
+    op_oldest = head_valid & rob_head_valid & (rob_head == head_entry[`JV_FQ_ROB+:ROB_W]);
+
+    // read cycles the op holds the slot for, two to six
+    if (!head_valid) begin
+      slots = 3'd2;
+    end else if (kind == KIND_FMA_VV) begin
+      slots = {1'b0, last_phase0} + 3'd1;
+    end else begin
+      slots = {1'b0, last_phase0} + {1'b0, last_phase1} + 3'd2;
+    end
+  end
+
+endmodule

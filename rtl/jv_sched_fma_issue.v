@@ -1,0 +1,366 @@
+`include "jv_defs.vh"
+`include "jv_sched_fma.vh"
+
+module jv_sched_fma_issue (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire [            `JV_CTX_N-1:0] flush,
+    input  wire [            `JV_CTX_N-1:0] op_grant,
+    input  wire [            `JV_CTX_N-1:0] op_ready,
+    input  wire [   `JV_CTX_N*`JV_FQ_W-1:0] head_entry,
+    input  wire [ `JV_CTX_N*`JV_PORT_N-1:0] first_ports,
+    input  wire [           `JV_PORT_N-1:0] claim_port,
+    output wire                             slot_go,
+    output wire                             slot_busy,
+    output wire [            `JV_CTX_W-1:0] slot_ctx,
+    output wire [           `JV_PORT_N-1:0] slot_hold_port,
+    output reg  [           `JV_PORT_N-1:0] rd_en_next,
+    output reg  [ `JV_PORT_N*`JV_ROW_W-1:0] rd_row_next,
+    input  wire [`JV_PORT_N*`JV_HALF_W-1:0] rd_data,
+    output wire                             fma_in_valid,
+    output wire [           `JV_XTAG_W-1:0] fma_in_tag,
+    output wire [             `JV_RM_W-1:0] fma_in_rm,
+    output wire [             `JV_VLEN-1:0] fma_in_a,
+    output wire [             `JV_VLEN-1:0] fma_in_b,
+    output wire [             `JV_VLEN-1:0] fma_in_c,
+    output wire [                      6:0] resv_valid,
+    output wire [         7*`JV_BANK_W-1:0] resv_bank,
+    output wire [          7*`JV_CTX_W-1:0] resv_ctx,
+    output wire [         2*`JV_PREG_W-1:0] resv_pd,
+    output wire [                      1:0] pipe_valid,
+    output wire [          2*`JV_CTX_W-1:0] pipe_ctx,
+    output wire [            `JV_CTX_N-1:0] ev_fma_slot,
+    output wire [            `JV_CTX_N-1:0] ev_fma_lost
+);
+
+  localparam CTX_N = `JV_CTX_N;
+  localparam CTX_W = `JV_CTX_W;
+  localparam ROB_W = `JV_ROB_W;
+  localparam PREG_W = `JV_PREG_W;
+  localparam BANK_W = `JV_BANK_W;
+  localparam PORT_N = `JV_PORT_N;
+  localparam ROW_W = `JV_ROW_W;
+  localparam RM_W = `JV_RM_W;
+  localparam SCALAR_W = `JV_SCALAR_W;
+  localparam ENTRY_W = `JV_FQ_W;
+  localparam KIND_W = `JV_FQ_KIND_W;
+  localparam PHASE_W = `JV_PHASE_W;
+  localparam RESV_N = 7;
+  localparam [KIND_W-1:0] KIND_FMAW_VF = `JV_FQ_KIND_FMAW_VF;
+  localparam [KIND_W-1:0] KIND_FMA_VV = `JV_FQ_KIND_FMA_VV;
+
+  // slot held by the op whose read cycles are being issued
+  reg               slot_busy_reg;
+  reg               slot_busy_next;
+  reg [  CTX_W-1:0] slot_ctx_reg;
+  reg [  CTX_W-1:0] slot_ctx_next;
+  reg               slot_group_reg;
+  reg               slot_group_next;
+  reg [PHASE_W-1:0] slot_phase_reg;
+  reg [PHASE_W-1:0] slot_phase_next;
+  reg [ENTRY_W-1:0] slot_entry_reg;
+  reg               issue;
+
+  assign slot_go = slot_busy_reg & ~flush[slot_ctx_reg];
+
+  // a read cycle of the slot waits while the convert reads its ports, but only for a
+  // few cycles, after which the convert keeps off them
+  localparam STALL_W = 2;
+  localparam [STALL_W-1:0] STALL_LIMIT = 2;
+  reg [STALL_W-1:0] stall_reg;
+  reg [STALL_W-1:0] stall_next;
+  wire [ BANK_W-1:0] slot_bank_c = slot_group_reg ? slot_entry_reg[`JV_FQ_PC1+:BANK_W] :
+                                                    slot_entry_reg[`JV_FQ_PC0+:BANK_W];
+  // the slot's ports are all that is needed of its plan here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] slot_plan;
+  wire [PHASE_W-1:0] slot_last_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PORT_N-1:0] slot_ports_a;
+  wire [PORT_N-1:0] slot_ports_b;
+  wire [PORT_N-1:0] slot_ports_c;
+
+  jv_sched_fma_plan u_slot_plan (
+      .kind      (slot_entry_reg[`JV_FQ_KIND+:KIND_W]),
+      .bank_a    (slot_entry_reg[`JV_FQ_PA0+:BANK_W]),
+      .bank_b    (slot_entry_reg[`JV_FQ_PB+:BANK_W]),
+      .bank_c    (slot_bank_c),
+      .group     (slot_group_reg),
+      .phase     (slot_phase_reg),
+      .plan      (slot_plan),
+      .last_phase(slot_last_phase),
+      .ports_a   (slot_ports_a),
+      .ports_b   (slot_ports_b),
+      .ports_c   (slot_ports_c)
+  );
+
+  wire [PORT_N-1:0] slot_ports = slot_ports_a | slot_ports_b | slot_ports_c;
+  wire slot_clear = ~|(slot_ports & claim_port);
+
+  assign slot_hold_port = (slot_go && stall_reg == STALL_LIMIT) ? slot_ports : {PORT_N{1'b0}};
+
+  // writeback reservations, entry k for the cycle k ahead
+  reg     [       RESV_N-1:0] resv_valid_reg;
+  reg     [       RESV_N-1:0] resv_valid_next;
+  reg     [RESV_N*BANK_W-1:0] resv_bank_reg;
+  reg     [RESV_N*BANK_W-1:0] resv_bank_next;
+  reg     [ RESV_N*CTX_W-1:0] resv_ctx_reg;
+  reg     [ RESV_N*CTX_W-1:0] resv_ctx_next;
+  reg     [RESV_N*PREG_W-1:0] resv_pd_reg;
+  reg     [RESV_N*PREG_W-1:0] resv_pd_next;
+
+  // read stage and data stage
+  reg                         read_valid_reg;
+  reg     [        CTX_W-1:0] read_ctx_reg;
+  reg     [        ROB_W-1:0] read_rob_reg;
+  reg                         read_group_reg;
+  reg     [       PREG_W-1:0] read_pd_reg;
+  reg     [         RM_W-1:0] read_rm_reg;
+  reg     [       KIND_W-1:0] read_kind_reg;
+  reg     [     SCALAR_W-1:0] read_scalar_reg;
+  reg     [       BANK_W-1:0] read_bank_a_reg;
+  reg     [       BANK_W-1:0] read_bank_b_reg;
+  reg     [       BANK_W-1:0] read_bank_c_reg;
+  reg     [              2:0] read_arrive_reg;
+  reg                         read_last_reg;
+
+  reg                         data_valid_reg;
+  reg     [        CTX_W-1:0] data_ctx_reg;
+  reg     [        ROB_W-1:0] data_rob_reg;
+  reg                         data_group_reg;
+  reg     [       PREG_W-1:0] data_pd_reg;
+  reg     [         RM_W-1:0] data_rm_reg;
+  reg     [       KIND_W-1:0] data_kind_reg;
+  reg     [     SCALAR_W-1:0] data_scalar_reg;
+  reg     [       BANK_W-1:0] data_bank_a_reg;
+  reg     [       BANK_W-1:0] data_bank_b_reg;
+  reg     [       BANK_W-1:0] data_bank_c_reg;
+  reg     [              2:0] data_arrive_reg;
+  reg                         data_last_reg;
+
+  // issue of one read cycle
+  reg     [      ENTRY_W-1:0] grant_entry;
+  reg     [        CTX_W-1:0] grant_ctx;
+  reg     [       PORT_N-1:0] grant_ports;
+  reg     [      ENTRY_W-1:0] cur;
+  reg     [        CTX_W-1:0] cur_ctx;
+  reg                         cur_group;
+  reg     [      PHASE_W-1:0] cur_phase;
+  reg     [       KIND_W-1:0] cur_kind;
+  reg                         cur_fmaw;
+  reg     [       PREG_W-1:0] cur_pc;
+  reg     [       PREG_W-1:0] cur_pd;
+  wire    [              3:0] cur_plan;
+  // the op's own last phase is not needed once its plan is known
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [      PHASE_W-1:0] cur_last_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [       PORT_N-1:0] ports_a;
+  wire    [       PORT_N-1:0] ports_b;
+  wire    [       PORT_N-1:0] ports_c;
+  integer                     port;
+  integer                     offset;
+  integer                     owner;
+
+  // counter events leave through registers
+  reg     [        CTX_N-1:0] slot_event;
+  reg     [        CTX_N-1:0] lost_event;
+  reg     [        CTX_N-1:0] slot_event_reg;
+  reg     [        CTX_N-1:0] lost_event_reg;
+
+  always @* begin
+    grant_entry = {ENTRY_W{1'b0}};
+    grant_ctx   = {CTX_W{1'b0}};
+    grant_ports = {PORT_N{1'b0}};
+    for (owner = 0; owner < CTX_N; owner = owner + 1) begin
+      if (op_grant[owner]) begin
+        grant_entry = grant_entry | head_entry[owner*ENTRY_W+:ENTRY_W];
+        grant_ctx   = grant_ctx | owner[CTX_W-1:0];
+        grant_ports = grant_ports | first_ports[owner*PORT_N+:PORT_N];
+      end
+    end
+
+    issue = (slot_go & slot_clear) | (|op_grant);
+    cur = slot_go ? slot_entry_reg : grant_entry;
+    cur_ctx = slot_go ? slot_ctx_reg : grant_ctx;
+    cur_group = slot_go & slot_group_reg;
+    cur_phase = slot_go ? slot_phase_reg : {PHASE_W{1'b0}};
+    cur_kind = cur[`JV_FQ_KIND+:KIND_W];
+    cur_fmaw = cur_kind != KIND_FMA_VV;
+    cur_pc = cur_group ? cur[`JV_FQ_PC1+:PREG_W] : cur[`JV_FQ_PC0+:PREG_W];
+    cur_pd = cur_group ? cur[`JV_FQ_PD1+:PREG_W] : cur[`JV_FQ_PD0+:PREG_W];
+  end
+
+  jv_sched_fma_plan u_cur_plan (
+      .kind      (cur_kind),
+      .bank_a    (cur[`JV_FQ_PA0+:BANK_W]),
+      .bank_b    (cur[`JV_FQ_PB+:BANK_W]),
+      .bank_c    (cur_pc[BANK_W-1:0]),
+      .group     (cur_group),
+      .phase     (cur_phase),
+      .plan      (cur_plan),
+      .last_phase(cur_last_phase),
+      .ports_a   (ports_a),
+      .ports_b   (ports_b),
+      .ports_c   (ports_c)
+  );
+
+  always @* begin
+    // a granted op's first ports come from the per-context copy, ahead of the grant mux
+    if (!issue) begin
+      rd_en_next = {PORT_N{1'b0}};
+    end else if (slot_go) begin
+      rd_en_next = ports_a | ports_b | ports_c;
+    end else begin
+      rd_en_next = grant_ports;
+    end
+    for (port = 0; port < PORT_N; port = port + 1) begin
+      if (ports_a[port]) begin
+        rd_row_next[port*ROW_W+:ROW_W] = cur[`JV_FQ_PA0+BANK_W+:ROW_W];
+      end else if (ports_b[port]) begin
+        rd_row_next[port*ROW_W+:ROW_W] = cur[`JV_FQ_PB+BANK_W+:ROW_W];
+      end else begin
+        rd_row_next[port*ROW_W+:ROW_W] = cur_pc[PREG_W-1:BANK_W];
+      end
+    end
+
+    // next read cycle of the slot
+    slot_busy_next  = 1'b0;
+    slot_group_next = cur_group;
+    slot_phase_next = cur_phase + {{(PHASE_W - 1) {1'b0}}, 1'b1};
+    slot_ctx_next   = cur_ctx;
+    stall_next      = {STALL_W{1'b0}};
+    if (slot_go && !slot_clear) begin
+      slot_busy_next  = 1'b1;
+      slot_phase_next = cur_phase;
+      stall_next      = stall_reg + {{(STALL_W - 1) {1'b0}}, 1'b1};
+    end else if (issue) begin
+      if (!cur_plan[`JV_PLAN_LAST]) begin
+        slot_busy_next = 1'b1;
+      end else if (cur_fmaw && !cur_group) begin
+        slot_busy_next  = 1'b1;
+        slot_group_next = 1'b1;
+        slot_phase_next = {PHASE_W{1'b0}};
+      end
+    end
+
+    // the last read cycle of a group books its writeback seven cycles ahead
+    for (offset = 0; offset < RESV_N - 1; offset = offset + 1) begin
+      resv_valid_next[offset] = resv_valid_reg[offset+1] &
+                                ~flush[resv_ctx_reg[(offset+1)*CTX_W+:CTX_W]];
+      resv_bank_next[offset*BANK_W+:BANK_W] = resv_bank_reg[(offset+1)*BANK_W+:BANK_W];
+      resv_ctx_next[offset*CTX_W+:CTX_W] = resv_ctx_reg[(offset+1)*CTX_W+:CTX_W];
+      resv_pd_next[offset*PREG_W+:PREG_W] = resv_pd_reg[(offset+1)*PREG_W+:PREG_W];
+    end
+    resv_valid_next[RESV_N-1] = issue & cur_plan[`JV_PLAN_LAST];
+    resv_bank_next[(RESV_N-1)*BANK_W+:BANK_W] = cur_pd[BANK_W-1:0];
+    resv_ctx_next[(RESV_N-1)*CTX_W+:CTX_W] = cur_ctx;
+    resv_pd_next[(RESV_N-1)*PREG_W+:PREG_W] = cur_pd;
+
+    // counter events
+    for (owner = 0; owner < CTX_N; owner = owner + 1) begin
+      slot_event[owner] = (issue | slot_go) & (cur_ctx == owner[CTX_W-1:0]);
+      lost_event[owner] = (issue | slot_go) & (cur_ctx != owner[CTX_W-1:0]) & op_ready[owner];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy_reg  <= 1'b0;
+      slot_ctx_reg   <= {CTX_W{1'b0}};
+      slot_group_reg <= 1'b0;
+      slot_phase_reg <= {PHASE_W{1'b0}};
+      stall_reg      <= {STALL_W{1'b0}};
+      read_valid_reg <= 1'b0;
+      read_ctx_reg   <= {CTX_W{1'b0}};
+      data_valid_reg <= 1'b0;
+      data_ctx_reg   <= {CTX_W{1'b0}};
+      resv_valid_reg <= {RESV_N{1'b0}};
+      slot_event_reg <= {CTX_N{1'b0}};
+      lost_event_reg <= {CTX_N{1'b0}};
+      resv_bank_reg  <= {(RESV_N * BANK_W) {1'b0}};
+      resv_ctx_reg   <= {(RESV_N * CTX_W) {1'b0}};
+    end else begin
+      slot_busy_reg  <= slot_busy_next;
+      slot_ctx_reg   <= slot_ctx_next;
+      slot_group_reg <= slot_group_next;
+      slot_phase_reg <= slot_phase_next;
+      stall_reg      <= stall_next;
+      read_valid_reg <= issue;
+      read_ctx_reg   <= cur_ctx;
+      data_valid_reg <= read_valid_reg & ~flush[read_ctx_reg];
+      data_ctx_reg   <= read_ctx_reg;
+      resv_valid_reg <= resv_valid_next;
+      slot_event_reg <= slot_event;
+      lost_event_reg <= lost_event;
+      resv_bank_reg  <= resv_bank_next;
+      resv_ctx_reg   <= resv_ctx_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      slot_entry_reg <= cur;
+    end
+    resv_pd_reg     <= resv_pd_next;
+
+    read_rob_reg    <= cur[`JV_FQ_ROB+:ROB_W];
+    read_group_reg  <= cur_group;
+    read_pd_reg     <= cur_pd;
+    read_rm_reg     <= cur[`JV_FQ_RM+:RM_W];
+    read_kind_reg   <= cur_kind;
+    read_scalar_reg <= cur[`JV_FQ_SCALAR+:SCALAR_W];
+    read_bank_a_reg <= cur[`JV_FQ_PA0+:BANK_W];
+    read_bank_b_reg <= cur[`JV_FQ_PB+:BANK_W];
+    read_bank_c_reg <= cur_pc[BANK_W-1:0];
+    read_arrive_reg <= cur_plan[2:0];
+    read_last_reg   <= cur_plan[`JV_PLAN_LAST];
+
+    data_rob_reg    <= read_rob_reg;
+    data_group_reg  <= read_group_reg;
+    data_pd_reg     <= read_pd_reg;
+    data_rm_reg     <= read_rm_reg;
+    data_kind_reg   <= read_kind_reg;
+    data_scalar_reg <= read_scalar_reg;
+    data_bank_a_reg <= read_bank_a_reg;
+    data_bank_b_reg <= read_bank_b_reg;
+    data_bank_c_reg <= read_bank_c_reg;
+    data_arrive_reg <= read_arrive_reg;
+    data_last_reg   <= read_last_reg;
+  end
+
+  // operand crossbar and holding registers
+  jv_sched_fma_opnd u_opnd (
+      .clk           (clk),
+      .valid         (data_valid_reg),
+      .last          (data_last_reg),
+      .fmaw          (data_kind_reg != KIND_FMA_VV),
+      .scalar_operand(data_kind_reg == KIND_FMAW_VF),
+      .group         (data_group_reg),
+      .bank_a        (data_bank_a_reg),
+      .bank_b        (data_bank_b_reg),
+      .bank_c        (data_bank_c_reg),
+      .arrive        (data_arrive_reg),
+      .scalar        (data_scalar_reg),
+      .rd_data       (rd_data),
+      .a             (fma_in_a),
+      .b             (fma_in_b),
+      .c             (fma_in_c)
+  );
+
+  assign fma_in_valid = data_valid_reg & data_last_reg & ~flush[data_ctx_reg];
+  assign fma_in_tag   = {data_pd_reg, data_group_reg, data_rob_reg, data_ctx_reg};
+  assign fma_in_rm    = data_rm_reg;
+
+  assign ev_fma_slot  = slot_event_reg;
+  assign ev_fma_lost  = lost_event_reg;
+  assign resv_valid   = resv_valid_reg;
+  assign resv_bank    = resv_bank_reg;
+  assign resv_ctx     = resv_ctx_reg;
+  assign resv_pd      = resv_pd_reg[0+:2*PREG_W];
+  assign slot_busy    = slot_busy_reg;
+  assign slot_ctx     = slot_ctx_reg;
+  assign pipe_valid   = {data_valid_reg, read_valid_reg};
+  assign pipe_ctx     = {data_ctx_reg, read_ctx_reg};
+
+endmodule
