@@ -130,11 +130,13 @@ Pipeline and budgets
      - 1
    * - FMA select to writeback (read, five stages, write)
      - 7
+   * - FMA select to the group's overflow mark at the scheduler
+     - 3
    * - writeback to select of a dependent group
      - 1 (at most 2 is required)
    * - convert select to writeback, write slot free
      - 4
-   * - last group done to commit
+   * - last group done to commit, or to trap for the oldest entry
      - 1; the reorder entry is reusable by rename in its commit cycle
    * - commit to registers free for allocation
      - 1
@@ -142,6 +144,8 @@ Pipeline and budgets
      - 1
 
 A widening FMA issues one element group per cycle. Per cycle it reads 512 bits of accumulator (both halves of one bank), 256 bits of va and 256 bits of vb, and writes 512 bits. An FMA.VV group needs 1,536 bits of operands, so it gathers them over two read cycles and uses two FMA slots. The groups of one op issue in consecutive cycles unless a bank conflict inserts a read cycle.
+
+An FMA op wins the slot in its select cycle S and issues its first read cycle there. It holds the slot for its k read cycles, two without bank conflicts and up to six with them, in consecutive cycles unless convert reads hold one back (see below). The last read cycle of a group, issued in cycle L, reads the register file in L+1. The group is presented on ``fma_in`` in L+2, sits in the lanes' first-stage registers in L+3, where its overflow mark reaches the scheduler, and is written back with its done report in L+7. The reorder entry is done from the cycle after the writeback of its last group. In that cycle it commits or, as the oldest entry, traps, and the retire pulse, or the flush and the trap record, follow one cycle later. For an op whose last read cycle is S+k-1 the last writeback is in S+k+6, the commit or trap in S+k+7 and the trap record in S+k+8, which is ten cycles after the select of a conflict-free op.
 
 FMA writebacks reserve their write slot at select in a per-bank reservation table. A convert group is selected without regard to its write slot. Its result enters a two-entry write buffer per bank half and is written in the first cycle that no FMA writeback holds that bank half, and that write sets its ready bits. The convert stalls only when a buffer it needs could be full. A chained convert reads its source from a bypass of the recent FMA results, so it needs no register-file read port. A convert that misses the bypass reads the register file ahead of the FMA, because a late convert would break the two-cycle chaining bound, and an FMA read cycle held up this way waits at most two cycles before converts keep off its ports. This holds for the read cycles of the op in the slot and for the first read cycle of the op at the head of each context's FMA queue. A head op counts the cycles in which the FMA arbitration would have selected it but for a convert read of one of its first ports, and the count is cleared only when the op is selected or its context is flushed. At two the op is due. A due op that no aged load, store or convert blocks is selected as soon as the slot is free, ahead of the arbitration and of an op that has waited eight cycles as the oldest entry, and its first ports are held against the convert in that cycle. When several ops are due, the lowest-numbered context goes first. Load beats and store reads take the slots left over, except that a load write or store read that has waited eight cycles blocks new FMA selects and convert writes that would use its bank half until it is served, so neither can be starved. A convert group stuck at the head of its queue for eight cycles likewise blocks new FMA selects that would write its bank.
 
@@ -173,20 +177,71 @@ Rollback takes one cycle and touches only the trapping context. Its speculative 
 
 The record (cause, tag, element, flags) appears on the trap port the cycle after the trap and stays until the core acknowledges it. It is mirrored in TRAP_INFO. From the trap until and including the acknowledge cycle the context holds almost-full high and discards ops written on its port. Loads among the squashed or discarded ops still receive their beats, which are dropped at their position in the context's load order.
 
-The trap record appears at most 20 cycles after the trapping entry becomes the oldest of its context, counted at equal and at 4:2:1:1 weights, including the entry's own wait for the FMA. An FMA op that has been its context's oldest entry for eight cycles without being selected is granted ahead of the credit rule and still charged, unless its context's credit is already at -2 or below. For load faults the bound is counted from the entry's last beat.
+Early overflow mark
+~~~~~~~~~~~~~~~~~~~
+
+Each FMA lane marks a group in its first stage when the group could overflow fp32 in some rounding mode, so that the scheduler stops selecting younger FMA ops of a context that is about to trap. Let E be the 8-bit exponent field of an fp32 operand as the lane receives it (a widened bf16 keeps its field), with a field of 0 (zero or subnormal) counted as 1. A lane is marked when
+
+- Ea + Eb >= 380, or
+- Ec >= 254.
+
+Infinities and NaNs have a field of 255 and need no term of their own. The test cannot miss an overflow. When Ea + Eb <= 379 and Ec <= 253, the product is at most (2 - 2^-23)^2 x 2^125 = 2^127 - 2^104 + 2^79 in magnitude and the addend at most 2^127 - 2^103, so the exact sum stays below the largest finite value 2^128 - 2^104, and no rounding mode takes a value below it to an overflow. The test is as tight as the exponents allow: a = b = (2 - 2^-23) x 2^63 (Ea + Eb = 380) on c = (2 - 2^-23) x 2^126 (Ec = 253) sums to more than 2^128 and overflows in every mode, and c = 2^128 - 2^104 (Ec = 254) plus any positive product overflows under RUP. A mark is false when the significands or a cancellation keep the result in range, or when an operand is an infinity or a NaN. Products below 2^126 in magnitude on accumulators below 2^127 are never marked.
+
+The group is marked when any of its sixteen lanes is. The mark is registered with the group at the end of the first stage and reaches the scheduler as ``fma_mark`` in cycle L+3 for a group whose last read cycle was L (see the unit interfaces document, section FMA and convert pipelines). The FMA unit marks every group, whatever its trap enable.
+
+The op's overflow trap enable, captured when the op is written on its issue port, travels on the dispatch bus into the FMA queue entry and is booked with the writeback reservation of each of its groups. In cycle L+3 the reservation of that group is four cycles ahead of its writeback, so the scheduler matches ``fma_mark`` to it without a tag. A context is held
+
+- from L+3 through the writeback in L+7 for every marked group of one of its trap-enabled ops, and
+- from the cycle after the writeback of a group of a trap-enabled op that reports overflow until the context's flush, because that op will trap or an older trap will flush it first.
+
+While held, the context's head FMA op is not selected by the arbitration, the urgent rule or the due rule, it gives no readiness notice, and the context keeps its turns (see Arbitration and isolation). A read cycle of the op already in the slot is never stopped, so the trapping op's own groups complete. The hold concerns FMA selects only, and converts, loads and stores of the held context go on and are squashed at the flush.
+
+The mark cannot stop every younger op, because the slot is free again in L1+1, the cycle after the trapping op's last read cycle L1, and the earliest mark arrives in L0+3 for group 0 and in L1+3 for the last group. One younger FMA op of the trapping context can therefore be selected and execute, and never more than one, since every op holds the slot for at least two cycles:
+
+- an op selected in L1+1 when the last group is marked, or when group 0 is marked and group 1 took a single read cycle (L0 = L1 - 1);
+- an op selected in L1+2 when only the last group is marked and nothing was selected in L1+1.
+
+That op issues all its read cycles, two to six, and is squashed with the trap. Its read cycles are lost lane time. Every younger FMA op that reaches the head later waits until the flush empties the queue, and executes nothing.
+
+A false mark costs the held context its FMA selects until the marked group writes back. A trap-enabled context whose every group is marked and that runs alone selects one op, slips a second one in the cycle after its last read cycle, and then waits for the second op's writeback, so it passes two conflict-free ops every eleven cycles.
+
+Trap latency
+~~~~~~~~~~~~
+
+The trap record appears at most 20 cycles after the trapping entry becomes the oldest of its context, counted at equal and at 4:2:1:1 weights, including the entry's own wait for the FMA. For load faults the bound is counted from the entry's last beat.
+
+For an FMA op that becomes the oldest entry in cycle O and is selected in O + w, with k read cycles, the record appears in O + w + k + 8 (see Pipeline and budgets), where k counts any cycle in which convert reads hold a read cycle back. The bound needs w + k <= 12. A conflict-free op (k = 2) spends ten cycles from its select to its record, which leaves a wait of ten cycles: the op must be selected no later than O + 10, and one cycle earlier for each cycle that convert reads hold its second read cycle. The arbitration gives that wait when, from O until the select, the op's context is not a whole step ahead (its lead is below its step), no other context has a due or urgent op, no aged load write or store read blocks the op's banks, and convert reads do not hold its first read cycle. The op then turns urgent at a wait of eight cycles less the overrun of the other head ops. An op granted ahead of it before that is one of those heads, so it frees the slot by a wait of nine cycles at most, and the urgent op is selected then. The scheduler checker asserts the ten-cycle wait under these conditions, and a formal proof of the FMA arbiter uses the same figure.
+
+For ops with bank conflicts the bound is not met at 4:2:1:1 for a weight-1 context, because it cannot be met together with the share target. In a stream of FMA ops each op becomes the oldest entry only when its predecessor commits, which for a predecessor selected in S' with k' read cycles is O = S' + k' + 8. An op selected in S with k read cycles then traps with a latency of (S + k + 8) - (S' + k' + 8) = (S - S') + k - k', exactly the gap between the two selects when the ops are alike. Every gap must therefore be at most 20 cycles. With three read cycles per op, a weight-1 context at 4:2:1:1 may use at most 14.5% of the FMA slots, that is, 148 slots or 49 ops in a 1,024-cycle window and one op per 3 / 0.145 = 20.7 cycles on average, so some gap is at least 21 cycles. Gaps of at most 20 cycles would put at least 51 ops, 153 slots or 14.9%, in every window. The share target stands. A conflict-free op of the same context uses two slots and averages a gap of 16 cycles at 12.5%, which leaves room.
+
+An op with bank conflicts that becomes the oldest entry of an otherwise empty reorder buffer has w <= 9 available for three read cycles. At 4:2:1:1 with bank conflicts in every context, two other contexts can have urgent oldest ops of their own, holding the slot for up to six and four read cycles ahead of it, which gives w = 12 and a latency of 23 cycles. The bound is not met in that case either.
 
 Arbitration and isolation
 -------------------------
 
-The FMA is granted per op by start-time fair queuing over a system virtual time. Each context has a lead, the amount of virtual time by which its last grant ends after the system virtual time. A grant adds one op's virtual time, 1024 divided by the context's weight and rounded to an integer, to the context's lead. At every grant the system virtual time moves up to the smallest lead among the contexts with a ready op, and every lead falls by that amount, down to zero. A context that has had no ready op for a while returns level with the least-served ready context, so it cannot bank a share, and a context that becomes active starts at lead zero. The credit named in the trap-latency rule is the lead counted in the context's own FMA slots with the sign reversed, two slots per op, so a credit of -2 means that the context is one whole op ahead of the system virtual time.
+The FMA slot is granted per op by start-time fair queuing over a system virtual time, with a reserved-rate tier ahead of it.
 
-Each context also has an allowance at its reserved rate, which is its weight over the sum of the four weights, of one FMA group per cycle. The allowance gains the context's weight every cycle and loses twice the weight sum per op. It is capped at one op and floored at four ops owed. A context whose allowance is positive is within its rate.
+Each context has a lead, the virtual time by which its last grant ends after the system virtual time. A grant adds the op's step, 1024 divided by the context's weight and rounded to an integer, to the context's lead. At every grant the system virtual time moves up to the smallest lead among the contexts with a ready op, and every lead falls by that amount, down to zero. Ordering by the smaller lead is ordering by start time, since a backlogged context's next op starts where its last op ended. A context that has had no ready op for a while returns level with the least-served ready context, so it cannot bank a share, and a context that becomes active starts at lead zero.
 
-Among the contexts with an eligible op, a context within its rate goes first, then the one with the smaller lead, then the op that has been ready longest, and ties go round robin. An FMA op is ready when the sources of both its groups are ready, so its groups stay consecutive. Weights are 4-bit and a written 0 is stored as 1. A weight change takes effect in the next cycle for the allowance and at the context's next grant for its lead.
+Each context also has a deficit counter at its reserved rate, the allowance. The reserved rate is the context's weight over the sum W of the four weights, of one op every two cycles. The allowance gains the context's weight every cycle and pays 2W for each op granted. It is capped at one op (2W) and floored at four ops owed (-8W). A context whose allowance is positive is within its rate.
 
-A grant is withheld for a cycle, and the slot stays empty, when a context that would go before it turns ready while the granted op would still hold the slot. A context is seen to turn ready in the next cycle when the FMA writes back the last missing source of its head op in this cycle or when rename dispatches an FMA op into its empty queue. It is seen two cycles ahead when that writeback is booked for the next cycle, and this is checked only against an op that holds the slot for more than two cycles. An op that turns ready without notice, on a convert or load write, can still wait for the op in the slot.
+Among the contexts with an eligible op, the order is:
 
-A context that traps while it has an FMA op in its queue or in the slot keeps its turns from its flush cycle until its next FMA op is captured, for at most 32 cycles. In that time it is arbitrated as if it had a ready two-slot op. When it wins, the slot stays empty for two cycles and the context's lead and allowance are charged as for an op. The other contexts then find the trapping context's turns where they would have found them without the trap. A context that had no FMA work left when it trapped keeps no turns, so its next op is not delayed past the trap-latency bound.
+1. a head op that is due after convert reads held it off (the lowest-numbered context among several);
+2. an urgent op, which has been its context's oldest entry for eight cycles without a select, less the longest overrun of the other contexts' head ops (their read cycles less two), unless its context's lead is already a whole step or more;
+3. a context within its rate;
+4. the smaller lead;
+5. the op that has been ready longest, then round robin from the context after the last grant.
+
+An FMA op is ready when the sources of both its groups are ready, so its groups stay consecutive. Weights are 4-bit and a written 0 is stored as 1. A weight change takes effect in the next cycle for the allowance and at the context's next grant for its lead.
+
+A round-based deficit order was not kept. Deficit round robin serves the contexts in turn, each spending a quantum of ops in proportion to its weight, which at 4:2:1:1 is four, two, one and one ops, or sixteen slots a round. A context that turns ready just after its turn then waits for the quanta of the other three, up to seven ops or fourteen cycles for a weight-1 context at 4:2:1:1, even when it is within its rate. That wait alone breaks the trap-latency bound of a conflict-free op (14 + 10 cycles), and a trap that changes one context's quantum shifts every later round of the others. Start-time fair queuing interleaves the contexts op by op, so a context within its rate waits at most for the op in the slot, and the allowance is the only deficit state.
+
+A grant is withheld for a cycle, and the slot stays empty, when a context that would go before it by rate or lead turns ready while the granted op would still hold the slot. A context is seen to turn ready in the next cycle when the last missing half of its head op's sources is written in this cycle, or when rename dispatches an FMA op into its empty queue. Every write counts: an FMA writeback (its reservation for this cycle), a convert result written directly or drained from a write buffer, and a load beat. The convert and load writes of a cycle are known in that cycle from registered state, because the write buffers book their drains a cycle ahead, a direct convert write is decided in the convert's lane stage, and a load write is a registered request of the memory path that the scheduler grants against the writes above. A context is seen to turn ready two cycles ahead when an FMA writeback of its last missing half is booked for the next cycle, and this is checked only against an op that holds the slot for more than two cycles. So a context within its rate is never held behind an op granted in the cycle before it turned ready. It can still wait behind an op granted two or more cycles earlier that holds the slot for three or more read cycles, when its last source came from a convert or a load.
+
+A context keeps its turns while it is held by a mark, and from its flush until its next FMA op is captured when it had FMA work in its queue or in the slot at the flush. A run of kept turns that starts at an overflow writeback or at a flush ends after 32 cycles, and the context is then held without turns until its flush, or competes normally once its next op is captured. While it keeps its turns, the context is arbitrated as if its head op were ready. When it wins, the slot stays empty for as many cycles as that op would hold it, two when the flush has emptied the queue, and its lead and allowance are charged as for an op. The other contexts then find its turns where they would have found them without the trap. A context that had no FMA work left when it trapped keeps no turns, so its next op is not delayed past the trap-latency bound.
+
+The kept turns stay at full length although every write now gives its notice. The notices protect a context within its rate, whichever context holds the slot. They do not protect a context above its rate, which shares the slots that the rate tier leaves with the trapping context by lead. Each turn of the trapping context that is handed to such a context moves its ops earlier, and a chained stream carries the gain on to every later op. In the below-share isolation case at 4:2:1:1, context 3 runs a dependent chain that asks for about 22% of the slots at weight 1. In the top-level isolation tests with the mark computed by the test above, it moved by -14 to +6 cycles without kept turns, by -29 to +5 with one-cycle empty turns, and by -22 to +2 with kept turns after the flush only, against -1 to +3 with kept turns during the hold and after the flush.
 
 The convert is granted round robin among ready groups, after the FMA pick, except that a group in the last cycle of its bypass window goes first and group 1 of an op follows its group 0.
 
@@ -194,7 +249,30 @@ A flooding context is held back in four places. Rename is round robin, so it wai
 
 The flooding bound is stated per op. While one context writes ops as fast as the core contract allows, with traps enabled and taken, an op of another context that is at or below its share takes at most 8 cycles longer from the cycle it reaches the head of its issue queue to its retire pulse than the longest such latency of the same stream with the flooding context idle.
 
-A trap moves no commit of a context that stays within its rate, except by an op that already holds the slot when that context's op turns ready without notice. A context above its rate shares the remaining slots with the others by lead, and it sees the trapping context's kept turns as it would have seen its ops. The squashed ops of the trapping context and its empty turns are still lost slots. When all four contexts are backlogged and the trapping context ends its stream first, the others' last ops move later by that lost time. At 4:2:1:1 this is about three ops of the trapping context, up to 10 cycles, which exceeds the isolation target.
+Isolation. A trap moves no commit of a context that stays within its rate, except by an op granted two or more cycles before that context turned ready on a convert or load write. A context above its rate sees the trapping context's kept turns as it would have seen its ops. The lane time that the trap wastes is the read cycles of FMA groups that executed and were squashed plus the empty cycles of kept turns. When the lanes are busy every cycle and the trapping context ends its stream first, the others' last commits move later by exactly that time, because the same work then finishes that much later. No arbitration order changes this sum, so it comes down only by wasting less lane time. Handing the turns to the others instead does not move backlogged contexts earlier for long, because the trapping context's allowance grows while it is away, up to one op, and puts it ahead again when it returns, so it takes those slots back. With the mark and no kept turns the backlogged contexts at 4:2:1:1 moved by 0 to +1 before context 0's stream ended and by +5 after it. A context above its rate that runs a chain is moved earlier instead, by up to 14 cycles in the below-share case, which is why the turns are kept.
+
+The mark does not shorten the wasted time, because the turns that it empties are still kept. The trapping context owns its share of the slot from the cycle after the trapping op's last read cycle, L1+1, until its handler's next FMA op is captured. With the trapping op the oldest entry at its writeback, the flush comes in L1+9, and with the acknowledge in the first cycle of the trap record the next op is written in L1+10, renamed in L1+11 and captured at its end. That is eleven cycles, L1+1 to L1+11, of which the trapping context holds about half at 4:2:1:1 and a quarter at 1:1:1:1, in whole turns. The figures that remain:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - lane time wasted
+     - shift of contexts 1 to 3
+   * - 4:2:1:1, all four backlogged
+     - 6 cycles: the op selected in L1+1 with four read cycles, and one empty turn of two after the flush
+     - +6 for every op after context 0's stream ends, and up to +10 for the op of each context that meets context 0's last ops; the target of 4 is missed
+   * - 1:1:1:1, all four backlogged
+     - 2 cycles: no op of context 0 is selected in L1+1 or L1+2, and one empty turn of two after the flush
+     - 0, because context 0 does not end first and the wasted time falls on its own last ops
+   * - contexts 1 to 3 below their share, 1:1:1:1
+     - at most one empty turn
+     - -1 to 0
+   * - contexts 1 to 3 below their share, 4:2:1:1
+     - at most one slipped op and one empty turn
+     - -1 to +3
+
+The last three cases meet the isolation target. The backlogged case at 4:2:1:1 would need the trapping context to waste at most four cycles of slot between L1+1 and L1+11, and it owns about five and a half of them.
 
 Memory path
 -----------

@@ -13,7 +13,7 @@ Issue to rename
 Dispatch
 --------
 
-``disp_valid`` and ``disp_bus`` are combinational from rename in its rename cycle R. The scheduler captures FMA ops (FMAW.VV, FMAW.VF, FMA.VV) and convert ops (CVT.N, CVT.W, MOV), the memory path captures LD and ST, each at the end of R, and the op may be selected from R+1. Illegal ops are not dispatched. The bus carries the context, reorder index, opcode, resolved rounding mode, the new destination registers ``pd0`` and ``pd1``, the source registers ``pa0``, ``pa1``, ``pb``, ``pc0`` and ``pc1``, the scalar, the load number and the tag. Fields an op does not use are don't-care.
+``disp_valid`` and ``disp_bus`` are combinational from rename in its rename cycle R. The scheduler captures FMA ops (FMAW.VV, FMAW.VF, FMA.VV) and convert ops (CVT.N, CVT.W, MOV), the memory path captures LD and ST, each at the end of R, and the op may be selected from R+1. Illegal ops are not dispatched. The bus carries the context, reorder index, opcode, resolved rounding mode, captured overflow trap enable (``JV_DISP_TRAP_EN``, the bit that rename also writes into the reorder entry), the new destination registers ``pd0`` and ``pd1``, the source registers ``pa0``, ``pa1``, ``pb``, ``pc0`` and ``pc1``, the scalar, the load number and the tag. Fields an op does not use are don't-care.
 
 .. list-table::
    :header-rows: 1
@@ -77,10 +77,12 @@ FMA and convert pipelines
 
 The scheduler drives ``fma_in_*`` two cycles after the select of an FMAW group (three for an FMA.VV group or after a conflict read cycle), and the FMA unit returns the group on ``fma_out_*`` five cycles later, in the writeback cycle. The scheduler drives ``cvt_in_*`` two cycles after the select of a convert group, and the convert unit returns it on ``cvt_out_*`` two cycles later. The execution tag carries the context, reorder index, group and destination register. Both units drop groups of a context in its ``flush`` cycle. In a cycle in which the FMA unit returns no group, ``fma_out_flags``, ``fma_out_ovf`` and ``fma_out_ovf_lane`` are zero, and ``fma_out_ovf_lane`` is zero for a group without overflow.
 
+``fma_mark`` is the early overflow mark of the group in the FMA unit's first stage. It is high in cycle t+1 exactly when a group entered on ``fma_in`` in cycle t (``fma_in_valid`` high, its context not flushed in t) and at least one of its sixteen lanes is marked, by the test in the architecture document, section Early overflow mark. It is the AND of two registers of stage 1, the group's valid bit and the OR of the lane marks, with no other logic after them, because the scheduler uses it in its select path. It is low during reset and carries no tag, since at most one group enters per cycle and the scheduler knows which one it presented. A flush of the group's context in t+1 may leave it high, and the scheduler ignores it then. The FMA unit does not see trap enables and marks every group, and the scheduler takes the trap enable from its own writeback reservation.
+
 Memory path and scheduler
 -------------------------
 
-``ld_wr_req``, ``ld_wr_pd``, ``ld_wr_half``, ``ld_wr_data`` and ``ld_wr_aged`` ask for one load-beat write, held until ``ld_wr_gnt`` (combinational) is high. In a cycle with request and grant the beat is written, its ready bit is set and the memory path reports ``ld_done``. ``ld_wr_aged`` is high once the request has waited eight cycles.
+``ld_wr_req``, ``ld_wr_pd``, ``ld_wr_half``, ``ld_wr_data`` and ``ld_wr_aged`` ask for one load-beat write, held until ``ld_wr_gnt`` (combinational) is high. In a cycle with request and grant the beat is written, its ready bit is set and the memory path reports ``ld_done``. ``ld_wr_aged`` is high once the request has waited eight cycles. The scheduler takes a granted load write as a readiness notice for its register half in the grant cycle, as it does for its own writes (see the architecture document, section Arbitration and isolation). This needs no other signal, but the memory path must keep driving ``ld_wr_req``, ``ld_wr_pd`` and ``ld_wr_half`` from registers, with at most a flush of the request's context gating ``ld_wr_req``.
 
 ``st_rd_req``, ``st_rd_pd``, ``st_rd_half`` and ``st_rd_aged`` ask for one store read, held until ``st_rd_gnt`` (combinational). The read port is driven in the grant cycle and ``st_rd_data`` is valid the next cycle.
 

@@ -16,7 +16,7 @@ Joinville-VPU is a vector floating-point unit shared by four scalar cores of a l
 - 32 architectural registers per context renamed over 160 physical registers, 16-entry reorder buffer per context, commit-time flag merge.
 - Element-group chaining from the FMA into the convert.
 - Precise overflow, illegal-op and load-fault traps with one-cycle rollback of the trapping context only.
-- Deficit-weighted round robin for the FMA, a register allocation rule that keeps every context's reserve.
+- Weighted FMA arbitration by start-time fair queuing with a reserved-rate deficit counter per context, and a register allocation rule that keeps every context's reserve.
 - AXI4-Stream load and store paths, APB4 register block (`sw/jv_regs.h`).
 
 ## Layout
