@@ -130,8 +130,8 @@ Pipeline and budgets
      - 1
    * - FMA select to writeback (read, five stages, write)
      - 7
-   * - FMA select to the group's overflow mark at the scheduler
-     - 3
+   * - last read cycle L of an FMA group to ``fma_in``, to ``fma_mark`` and to writeback
+     - L+2, L+3 and L+7
    * - writeback to select of a dependent group
      - 1 (at most 2 is required)
    * - convert select to writeback, write slot free
@@ -147,7 +147,7 @@ A widening FMA issues one element group per cycle. Per cycle it reads 512 bits o
 
 An FMA op wins the slot in its select cycle S and issues its first read cycle there. It holds the slot for its k read cycles, two without bank conflicts and up to six with them, in consecutive cycles unless convert reads hold one back (see below). The last read cycle of a group, issued in cycle L, reads the register file in L+1. The group is presented on ``fma_in`` in L+2, sits in the lanes' first-stage registers in L+3, where its overflow mark reaches the scheduler, and is written back with its done report in L+7. The reorder entry is done from the cycle after the writeback of its last group. In that cycle it commits or, as the oldest entry, traps, and the retire pulse, or the flush and the trap record, follow one cycle later. For an op whose last read cycle is S+k-1 the last writeback is in S+k+6, the commit or trap in S+k+7 and the trap record in S+k+8, which is ten cycles after the select of a conflict-free op.
 
-FMA writebacks reserve their write slot at select in a per-bank reservation table. A convert group is selected without regard to its write slot. Its result enters a two-entry write buffer per bank half and is written in the first cycle that no FMA writeback holds that bank half, and that write sets its ready bits. The convert stalls only when a buffer it needs could be full. A chained convert reads its source from a bypass of the recent FMA results, so it needs no register-file read port. A convert that misses the bypass reads the register file ahead of the FMA, because a late convert would break the two-cycle chaining bound, and an FMA read cycle held up this way waits at most two cycles before converts keep off its ports. This holds for the read cycles of the op in the slot and for the first read cycle of the op at the head of each context's FMA queue. A head op counts the cycles in which the FMA arbitration would have selected it but for a convert read of one of its first ports, and the count is cleared only when the op is selected or its context is flushed. At two the op is due. A due op that no aged load, store or convert blocks is selected as soon as the slot is free, ahead of the arbitration and of an op that has waited eight cycles as the oldest entry, and its first ports are held against the convert in that cycle. When several ops are due, the lowest-numbered context goes first. Load beats and store reads take the slots left over, except that a load write or store read that has waited eight cycles blocks new FMA selects and convert writes that would use its bank half until it is served, so neither can be starved. A convert group stuck at the head of its queue for eight cycles likewise blocks new FMA selects that would write its bank.
+Each FMA group books its writeback in a per-bank reservation table in its last read cycle L, for cycle L+7, with its context, destination register and the op's trap enable. A read cycle that convert reads hold back books nothing until it issues. A convert group is selected without regard to its write slot. Its result enters a two-entry write buffer per bank half and is written in the first cycle that no FMA writeback holds that bank half, and that write sets its ready bits. The convert stalls only when a buffer it needs could be full. A chained convert reads its source from a bypass of the recent FMA results, so it needs no register-file read port. A convert that misses the bypass reads the register file ahead of the FMA, because a late convert would break the two-cycle chaining bound, and an FMA read cycle held up this way waits at most two cycles before converts keep off its ports. This holds for the read cycles of the op in the slot and for the first read cycle of the op at the head of each context's FMA queue. A head op counts the cycles in which the FMA arbitration would have selected it but for a convert read of one of its first ports, and the count is cleared only when the op is selected or its context is flushed. At two the op is due. A due op that no aged load, store or convert blocks is selected as soon as the slot is free, ahead of the arbitration and of an op that has waited eight cycles as the oldest entry, and its first ports are held against the convert in that cycle. When several ops are due, the lowest-numbered context goes first. Load beats and store reads take the slots left over, except that a load write or store read that has waited eight cycles blocks new FMA selects and convert writes that would use its bank half until it is served, so neither can be starved. A convert group stuck at the head of its queue for eight cycles likewise blocks new FMA selects that would write its bank.
 
 For one context streaming FMAW/CVT.N pairs, an FMAW renamed in cycle R selects its groups at R+1 and R+2 and writes them at R+8 and R+9. Its convert selects at R+9 and R+10, writes at R+13 and R+14 and commits at R+15. Every op holds its reorder entry for about 15 cycles, so about 15 of the 16 reorder entries and about 22 registers are in use at full rate. Any added cycle needs a new budget.
 
@@ -189,12 +189,14 @@ Infinities and NaNs have a field of 255 and need no term of their own. The test 
 
 The group is marked when any of its sixteen lanes is. The mark is registered with the group at the end of the first stage and reaches the scheduler as ``fma_mark`` in cycle L+3 for a group whose last read cycle was L (see the unit interfaces document, section FMA and convert pipelines). The FMA unit marks every group, whatever its trap enable.
 
-The op's overflow trap enable, captured when the op is written on its issue port, travels on the dispatch bus into the FMA queue entry and is booked with the writeback reservation of each of its groups. In cycle L+3 the reservation of that group is four cycles ahead of its writeback, so the scheduler matches ``fma_mark`` to it without a tag. A context is held
+The op's overflow trap enable, captured when the op is written on its issue port, travels on the dispatch bus into the FMA queue entry and is booked with the writeback reservation of each of its groups, which is written in the group's actual last read cycle L for cycle L+7 (see Pipeline and budgets). In cycle L+3 that reservation is four cycles ahead of its writeback, and no other group's reservation can be there, because one read cycle issues per cycle. The scheduler therefore matches ``fma_mark`` to it without a tag. A context is held
 
 - from L+3 through the writeback in L+7 for every marked group of one of its trap-enabled ops, and
 - from the cycle after the writeback of a group of a trap-enabled op that reports overflow until the context's flush, because that op will trap or an older trap will flush it first.
 
-While held, the context's head FMA op is not selected by the arbitration, the urgent rule or the due rule, it gives no readiness notice, and the context keeps its turns (see Arbitration and isolation). A read cycle of the op already in the slot is never stopped, so the trapping op's own groups complete. The hold concerns FMA selects only, and converts, loads and stores of the held context go on and are squashed at the flush.
+Every hold of a context ends at its flush, whatever trap caused it: the flush drops the reservations of the context and with them its marks.
+
+While held, the context's head FMA op is not selected by the arbitration, the urgent rule or the due rule, and it gives no readiness notice. It keeps a turn only in the cycles in which that op would compete without the hold (see Arbitration and isolation). A read cycle of the op already in the slot is never stopped, so the trapping op's own groups complete. The hold concerns FMA selects only, and converts, loads and stores of the held context go on and are squashed at the flush.
 
 The mark cannot stop every younger op, because the slot is free again in L1+1, the cycle after the trapping op's last read cycle L1, and the earliest mark arrives in L0+3 for group 0 and in L1+3 for the last group. One younger FMA op of the trapping context can therefore be selected and execute, and never more than one, since every op holds the slot for at least two cycles:
 
@@ -203,14 +205,26 @@ The mark cannot stop every younger op, because the slot is free again in L1+1, t
 
 That op issues all its read cycles, two to six, and is squashed with the trap. Its read cycles are lost lane time. Every younger FMA op that reaches the head later waits until the flush empties the queue, and executes nothing.
 
-A false mark costs the held context its FMA selects until the marked group writes back. A trap-enabled context whose every group is marked and that runs alone selects one op, slips a second one in the cycle after its last read cycle, and then waits for the second op's writeback, so it passes two conflict-free ops every eleven cycles.
+A false mark costs the held context its FMA selects until the marked group writes back. A trap-enabled context whose every group is marked and that runs alone selects an op A in S, slips a second op B in S+2 and is held from S+3 through B's last writeback in S+10. It keeps no turn while no other context has an eligible op, so its next op is selected in S+11, two conflict-free ops every eleven cycles. With other contexts competing, a turn that it keeps during the hold is charged to its lead and allowance like the op it stands for, so a false mark also costs it share, up to one op per turn kept, and the empty turn ends in the cycle the hold ends.
 
 Trap latency
 ~~~~~~~~~~~~
 
 The trap record appears at most 20 cycles after the trapping entry becomes the oldest of its context, counted at equal and at 4:2:1:1 weights, including the entry's own wait for the FMA. For load faults the bound is counted from the entry's last beat.
 
-For an FMA op that becomes the oldest entry in cycle O and is selected in O + w, with k read cycles, the record appears in O + w + k + 8 (see Pipeline and budgets), where k counts any cycle in which convert reads hold a read cycle back. The bound needs w + k <= 12. A conflict-free op (k = 2) spends ten cycles from its select to its record, which leaves a wait of ten cycles: the op must be selected no later than O + 10, and one cycle earlier for each cycle that convert reads hold its second read cycle. The arbitration gives that wait when, from O until the select, the op's context is not a whole step ahead (its lead is below its step), no other context has a due or urgent op, no aged load write or store read blocks the op's banks, and convert reads do not hold its first read cycle. The op then turns urgent at a wait of eight cycles less the overrun of the other head ops. An op granted ahead of it before that is one of those heads, so it frees the slot by a wait of nine cycles at most, and the urgent op is selected then. The scheduler checker asserts the ten-cycle wait under these conditions, and a formal proof of the FMA arbiter uses the same figure.
+For an FMA op that becomes the oldest entry in cycle O and is selected in O + w, with k read cycles, the record appears in O + w + k + 8 (see Pipeline and budgets), where k counts any cycle in which convert reads hold a read cycle back. The bound needs w + k <= 12. A conflict-free op (k = 2) spends ten cycles from its select to its record, which leaves a wait of ten cycles: the op must be selected no later than O + 10, and its read cycles must not be held by convert reads.
+
+Three rules serve this wait. The op turns urgent at a wait of eight cycles less the overrun of the other head ops (their read cycles less two), and near urgent two cycles before that. While another context has a near-urgent oldest op, convert reads keep off the read ports of the op in the slot, and they never hold a read cycle of an op in the slot that is its context's oldest entry. In a cycle in which the slot is free, they keep off the first read ports of every urgent op. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets).
+
+The ten-cycle wait then holds whenever, from O until the select, the op's context is not a whole step ahead (its lead is below its step), no other context has a due or urgent op, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns near urgent was a head op whose read cycles count in the overrun, and from then on no convert holds its read cycles, so it frees the slot by a wait of nine cycles at most, and the urgent op is selected then. The scheduler checker asserts the ten-cycle wait under exactly these conditions, and a formal proof of the FMA arbiter uses the same figure and conditions.
+
+The cases left out miss the wait by the cycles stated:
+
+- each due or urgent op of another context that goes first adds its read cycles, two to six; several urgent ops go in the order of the rest of the arbitration (rate, lead, ready order), so with two conflict-free urgent ops the second is selected at a wait of 11 and traps at 21 cycles;
+- a context a whole step ahead waits until other grants lower its lead below its step;
+- an aged load write or store read on the op's banks delays it until that request is served, at most 16 cycles after it turned aged.
+
+Keeping converts off these ports does not break the convert's two-cycle chaining bound. A chained convert selected within two cycles of its producer's writeback reads its source from the bypass, not from the register file, so the rule delays only converts that read the register file, whose source came from a load, a convert or an older FMA result. Such a convert waits at most for the remaining read cycles of the op in the slot and the first read cycle of the urgent op.
 
 For ops with bank conflicts the bound is not met at 4:2:1:1 for a weight-1 context, because it cannot be met together with the share target. In a stream of FMA ops each op becomes the oldest entry only when its predecessor commits, which for a predecessor selected in S' with k' read cycles is O = S' + k' + 8. An op selected in S with k read cycles then traps with a latency of (S + k + 8) - (S' + k' + 8) = (S - S') + k - k', exactly the gap between the two selects when the ops are alike. Every gap must therefore be at most 20 cycles. With three read cycles per op, a weight-1 context at 4:2:1:1 may use at most 14.5% of the FMA slots, that is, 148 slots or 49 ops in a 1,024-cycle window and one op per 3 / 0.145 = 20.7 cycles on average, so some gap is at least 21 cycles. Gaps of at most 20 cycles would put at least 51 ops, 153 slots or 14.9%, in every window. The share target stands. A conflict-free op of the same context uses two slots and averages a gap of 16 cycles at 12.5%, which leaves room.
 
@@ -233,15 +247,15 @@ Among the contexts with an eligible op, the order is:
 4. the smaller lead;
 5. the op that has been ready longest, then round robin from the context after the last grant.
 
-An FMA op is ready when the sources of both its groups are ready, so its groups stay consecutive. Weights are 4-bit and a written 0 is stored as 1. A weight change takes effect in the next cycle for the allowance and at the context's next grant for its lead.
+An FMA op is ready when the sources of both its groups are ready, so its groups stay consecutive. Weights are 4-bit and a written 0 is stored as 1. A weight change takes effect from the cycle in which the new weight is in CTRL. In that cycle the allowances of all contexts earn the new weights, pay the new price 2W and are clamped to the new range, and the next grant of the changed context adds the step of its new weight. Leads already accumulated are kept.
 
-A round-based deficit order was not kept. Deficit round robin serves the contexts in turn, each spending a quantum of ops in proportion to its weight, which at 4:2:1:1 is four, two, one and one ops, or sixteen slots a round. A context that turns ready just after its turn then waits for the quanta of the other three, up to seven ops or fourteen cycles for a weight-1 context at 4:2:1:1, even when it is within its rate. That wait alone breaks the trap-latency bound of a conflict-free op (14 + 10 cycles), and a trap that changes one context's quantum shifts every later round of the others. Start-time fair queuing interleaves the contexts op by op, so a context within its rate waits at most for the op in the slot, and the allowance is the only deficit state.
+A round-based deficit order was not kept. Deficit round robin serves the contexts in turn, each spending a quantum of ops in proportion to its weight, which at 4:2:1:1 is four, two, one and one ops, or sixteen slots a round. A context that turns ready just after its turn then waits for the quanta of the other three, up to seven ops or fourteen cycles for a weight-1 context at 4:2:1:1, even when it is within its rate. That wait alone breaks the trap-latency bound of a conflict-free op (14 + 10 cycles), and a trap that changes one context's quantum shifts every later round of the others. Start-time fair queuing interleaves the contexts op by op, and the rate tier never lets a context above its rate pass one within its rate. A context within its rate can still wait for the op in the slot, for due and urgent ops, for contexts within their rates with smaller leads and for kept turns, but never for a whole round of the others. The allowance is the only deficit state.
 
 A grant is withheld for a cycle, and the slot stays empty, when a context that would go before it by rate or lead turns ready while the granted op would still hold the slot. A context is seen to turn ready in the next cycle when the last missing half of its head op's sources is written in this cycle, or when rename dispatches an FMA op into its empty queue. Every write counts: an FMA writeback (its reservation for this cycle), a convert result written directly or drained from a write buffer, and a load beat. The convert and load writes of a cycle are known in that cycle from registered state, because the write buffers book their drains a cycle ahead, a direct convert write is decided in the convert's lane stage, and a load write is a registered request of the memory path that the scheduler grants against the writes above. A context is seen to turn ready two cycles ahead when an FMA writeback of its last missing half is booked for the next cycle, and this is checked only against an op that holds the slot for more than two cycles. So a context within its rate is never held behind an op granted in the cycle before it turned ready. It can still wait behind an op granted two or more cycles earlier that holds the slot for three or more read cycles, when its last source came from a convert or a load.
 
-A context keeps its turns while it is held by a mark, and from its flush until its next FMA op is captured when it had FMA work in its queue or in the slot at the flush. A run of kept turns that starts at an overflow writeback or at a flush ends after 32 cycles, and the context is then held without turns until its flush, or competes normally once its next op is captured. While it keeps its turns, the context is arbitrated as if its head op were ready. When it wins, the slot stays empty for as many cycles as that op would hold it, two when the flush has emptied the queue, and its lead and allowance are charged as for an op. The other contexts then find its turns where they would have found them without the trap. A context that had no FMA work left when it trapped keeps no turns, so its next op is not delayed past the trap-latency bound.
+A held context keeps its turns. In each cycle of a hold it competes with an empty turn when its head op would compete without the hold: the op's sources are ready, no aged request blocks it, convert reads do not hold its first ports, and another context has an eligible op. When the empty turn wins, the slot stays empty for that op's read cycles, and the turn ends early in the cycle the hold ends without a flush. From its flush until its next FMA op is captured, a context that had FMA work in its queue or in the slot at the flush competes with an empty two-cycle turn in every cycle, because its readiness is no longer known. A context with no FMA op queued keeps no turns during a hold, and one whose trapping op was its last FMA op keeps none after the flush either, so its next op is not delayed past the trap-latency bound. A run of kept turns that starts at an overflow writeback or at a flush ends after 32 cycles. An empty turn is charged to the context's lead and allowance like an op. The other contexts then find the held context's turns where its ops would have competed, during the hold exactly and after the flush as far as a ready two-slot op stands for the ops it had.
 
-The kept turns stay at full length although every write now gives its notice. The notices protect a context within its rate, whichever context holds the slot. They do not protect a context above its rate, which shares the slots that the rate tier leaves with the trapping context by lead. Each turn of the trapping context that is handed to such a context moves its ops earlier, and a chained stream carries the gain on to every later op. In the below-share isolation case at 4:2:1:1, context 3 runs a dependent chain that asks for about 22% of the slots at weight 1. In the top-level isolation tests with the mark computed by the test above, it moved by -14 to +6 cycles without kept turns, by -29 to +5 with one-cycle empty turns, and by -22 to +2 with kept turns after the flush only, against -1 to +3 with kept turns during the hold and after the flush.
+The kept turns stay at full length although every write now gives its notice. The notices protect a context within its rate, whichever context holds the slot. They do not protect a context above its rate, which shares the slots that the rate tier leaves with the trapping context by lead. Each turn of the trapping context that is handed to such a context moves its ops earlier, and a chained stream carries the gain on to every later op. In the below-share isolation case at 4:2:1:1, context 3 runs a dependent chain that asks for about 22% of the slots at weight 1. In the top-level isolation tests with h = 0 (see below) and the mark computed by the test above, it moved by -14 to +6 cycles without kept turns, by -29 to +5 with one-cycle empty turns, and by -22 to +2 with kept turns after the flush only, against 0 to 0 with the kept turns specified here.
 
 The convert is granted round robin among ready groups, after the FMA pick, except that a group in the last cycle of its bypass window goes first and group 1 of an op follows its group 0.
 
@@ -249,30 +263,42 @@ A flooding context is held back in four places. Rename is round robin, so it wai
 
 The flooding bound is stated per op. While one context writes ops as fast as the core contract allows, with traps enabled and taken, an op of another context that is at or below its share takes at most 8 cycles longer from the cycle it reaches the head of its issue queue to its retire pulse than the longest such latency of the same stream with the flooding context idle.
 
-Isolation. A trap moves no commit of a context that stays within its rate, except by an op granted two or more cycles before that context turned ready on a convert or load write. A context above its rate sees the trapping context's kept turns as it would have seen its ops. The lane time that the trap wastes is the read cycles of FMA groups that executed and were squashed plus the empty cycles of kept turns. When the lanes are busy every cycle and the trapping context ends its stream first, the others' last commits move later by exactly that time, because the same work then finishes that much later. No arbitration order changes this sum, so it comes down only by wasting less lane time. Handing the turns to the others instead does not move backlogged contexts earlier for long, because the trapping context's allowance grows while it is away, up to one op, and puts it ahead again when it returns, so it takes those slots back. With the mark and no kept turns the backlogged contexts at 4:2:1:1 moved by 0 to +1 before context 0's stream ended and by +5 after it. A context above its rate that runs a chain is moved earlier instead, by up to 14 cycles in the below-share case, which is why the turns are kept.
+Isolation. The isolation target is measured with a handler of fixed behaviour in the trapping context's core. It sees the trap record in its first cycle and pulses ``trap_ack`` h cycles later (h is the acknowledge delay, a parameter of the test). From the cycle after the acknowledge it writes again, in order, every op that it had written after the trapping op, and it does not write the trapping op again. The trap-free run writes the same ops with trapping disabled.
 
-The mark does not shorten the wasted time, because the turns that it empties are still kept. The trapping context owns its share of the slot from the cycle after the trapping op's last read cycle, L1+1, until its handler's next FMA op is captured. With the trapping op the oldest entry at its writeback, the flush comes in L1+9, and with the acknowledge in the first cycle of the trap record the next op is written in L1+10, renamed in L1+11 and captured at its end. That is eleven cycles, L1+1 to L1+11, of which the trapping context holds about half at 4:2:1:1 and a quarter at 1:1:1:1, in whole turns. The figures that remain:
+A trap moves no commit of a context that stays within its rate, except by an op granted two or more cycles before that context turned ready on a convert or load write, or by a kept turn after the flush where the trapping context would not have competed. A context above its rate sees the trapping context's kept turns where its ops would have competed during the hold, and as a ready two-slot op after the flush. The lane time that the trap wastes is what the trap run spends on the FMA slot beyond the trap-free run: the read cycles of younger FMA groups that executed, were squashed and are written again by the handler, plus the empty cycles of kept turns. The trapping op's own read cycles are spent in both runs, because the handler does not write it again, so they are not counted. A handler that wrote it again would add them. When the lanes are busy every cycle and the trapping context ends its stream first, the others' last commits move later by exactly the wasted time, because the same work then finishes that much later. No arbitration order changes this sum, so it comes down only by wasting less lane time. Handing the turns to the others instead does not move backlogged contexts earlier for long, because the trapping context's allowance grows while it is away, up to one op, and puts it ahead again when it returns, so it takes those slots back. A context above its rate that runs a chain is moved earlier instead, by up to 14 cycles in the below-share case at 4:2:1:1 with h = 0, which is why the turns are kept.
+
+The mark does not shorten the wasted time, because the turns that it empties are still kept. The trapping context owns its share of the slot from the cycle after the trapping op's last read cycle, L1+1, until its handler's next FMA op is captured. With the trapping op the oldest entry at its writeback, the flush and the trap record come in L1+9, the acknowledge in L1+9+h, the first op written again in L1+10+h, renamed in L1+11+h and captured at its end. After the flush the kept turns last h+3 cycles, at most 32. At 4:2:1:1 all four backlogged, with a slipped op of four read cycles, the wasted time is therefore about 4 + (h+3)/2 cycles in whole two-cycle turns, 6 cycles for h = 0. Beyond 32 cycles the trapping context is away without kept turns, and the others move earlier by what they take of its share. The shift of the commits of contexts 1 to 3 in the top-level isolation tests, seed 1, with the mark computed by the test above:
 
 .. list-table::
    :header-rows: 1
 
    * - case
-     - lane time wasted
-     - shift of contexts 1 to 3
-   * - 4:2:1:1, all four backlogged
-     - 6 cycles: the op selected in L1+1 with four read cycles, and one empty turn of two after the flush
-     - +6 for every op after context 0's stream ends, and up to +10 for the op of each context that meets context 0's last ops; the target of 4 is missed
-   * - 1:1:1:1, all four backlogged
-     - 2 cycles: no op of context 0 is selected in L1+1 or L1+2, and one empty turn of two after the flush
-     - 0, because context 0 does not end first and the wasted time falls on its own last ops
+     - h = 0
+     - h = 2
+     - h = 16
+     - h = 64
    * - contexts 1 to 3 below their share, 1:1:1:1
-     - at most one empty turn
      - -1 to 0
+     - -1 to 0
+     - -1 to 0
+     - -2 to +5
    * - contexts 1 to 3 below their share, 4:2:1:1
-     - at most one slipped op and one empty turn
-     - -1 to +3
+     - 0 to 0
+     - 0 to 0
+     - -8 to +6
+     - -40 to +2
+   * - all four backlogged, 1:1:1:1
+     - 0 to 0
+     - 0 to 0
+     - 0 to 0
+     - -10 to 0
+   * - all four backlogged, 4:2:1:1
+     - 0 to +10
+     - -2 to +12
+     - -10 to +18
+     - -59 to +27
 
-The last three cases meet the isolation target. The backlogged case at 4:2:1:1 would need the trapping context to waste at most four cycles of slot between L1+1 and L1+11, and it owns about five and a half of them.
+At 1:1:1:1 with all four backlogged context 0 does not end first, so the wasted time falls on its own last ops. At 4:2:1:1 with all four backlogged, the others' ops after context 0's stream ends move by the wasted time, +6 for h = 0, and the op of each context that meets context 0's last ops moves by up to +10. The isolation target of 4 cycles is met for h = 0 and h = 2 except with all four backlogged at 4:2:1:1, and it is missed in the cases above that exceed it: a handler that takes 16 cycles or more to acknowledge keeps turns long enough, or leaves the slot long enough after 32 cycles, to move a context above its rate by more than four cycles.
 
 Memory path
 -----------

@@ -122,3 +122,58 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - The remembered index is forgotten in the cycle the reorder head leaves that ST and at a flush of the context.
      - Memory-path unit tests for reorder-index wrap, stores behind other ops and a flush between chained stores; checker assertion that an issued ST is the head or directly follows an issued ST that has not committed; top-level tests ``stream_throughput_store`` and ``store_precision``.
+   * - 19
+     - At 4:2:1:1 a conflict-free oldest op of context 3 waits while an op of context 0 in the slot has its second read cycle held two cycles by convert reads, or while a convert that has waited eight cycles blocks its write bank, and its trap record comes 21 or more cycles after it became oldest.
+     - medium
+     - Two cycles before an oldest op turns urgent, convert reads keep off the read ports of the op in the slot, never hold a read cycle of an oldest op in the slot, and keep off an urgent op's first ports when the slot is free for it. An urgent op is exempt from the aged-convert block. Several urgent ops go by rate, lead and ready order. The ten-cycle wait holds while the op's context is not a whole step ahead, no other context has a due or urgent op and no aged load write or store read blocks its banks, and the cases outside these conditions are listed with their cost.
+     - Scheduler checker assertion of the ten-cycle wait under those conditions in every top-level test; ``target_trap_latency`` at its seeds and ``trap_latency_weight1``.
+   * - 20
+     - A context held by a mark competes with empty turns while its head op still waits for its sources, or with an empty queue, so other contexts lose slots that the trap-free run gave them (+4 and +6 cycles at 4:2:1:1).
+     - medium
+     - A held context keeps a turn only in the cycles in which its head op would compete without the hold, and none with an empty queue. A context whose trapping op was its last FMA op keeps no turns.
+     - Top-level tests ``target_trap_isolation_equal``, ``target_trap_isolation_4211`` and ``target_trap_isolation_backlog``; checker assertions that a held context is never granted and that an empty turn belongs to a held or kept context.
+   * - 21
+     - A read cycle held by convert reads after the select moves the group's writeback, so a mark matched to a reservation booked at select finds no entry four cycles ahead and younger ops keep executing.
+     - medium
+     - The specification states what the scheduler already does: each group books its reservation, with context and trap enable, in its actual last read cycle L for L+7, and ``fma_mark`` in L+3 is matched to that entry.
+     - Checker assertion that ``fma_mark`` only comes with a valid reservation four cycles ahead of its writeback, and the reservation assertions that each writeback lands in its booked slot.
+   * - 22
+     - A trap-enabled context alone with every group falsely marked takes empty turns through its hold and passes two ops every twelve cycles, not eleven, and with competitors each empty turn costs it share.
+     - medium
+     - No kept turn is taken while no other context has an eligible op, and an empty turn taken during a hold ends in the cycle the hold ends without a flush. The figure of eleven cycles holds, and the share cost of a false mark with competitors is stated.
+     - Checker assertion that an empty turn leaves the slot empty in the next cycle unless its hold ended; top-level tests with marked data in ``random_mix``.
+   * - 23
+     - Whether FMA_SLOTS and FMA_LOST count empty kept turns and held ops was not stated, so the counters could not be checked.
+     - medium
+     - FMA_SLOTS counts the cycles in which a read cycle of the context issues or is held back, and never an empty turn. FMA_LOST counts another context's read cycles only while the context's ready head op is not held.
+     - The top-level check, in every test, that FMA_SLOTS of a context without traps is at least the slots seen at the lanes.
+   * - 24
+     - A mark hold begun just before a flush from an older load fault outlasts the flush, so the handler's next op waits for an empty turn.
+     - low
+     - Every hold of a context ends at its flush, because the flush drops its reservations and marks.
+     - Checker assertion that nothing of a context survives its flush cycle; ``corner_two_traps``.
+   * - 25
+     - The isolation figures depended on an unstated handler, and the definition of wasted lane time counted the trapping op's own read cycles while the table did not.
+     - medium
+     - The isolation handler is specified (acknowledge h cycles after the record, write again every op after the trapping op, not the trapping op), the definition counts only work that the trap run repeats plus empty turns, and the shifts are given for h = 0, 2, 16 and 64. The backlogged case at 4:2:1:1 and every case with h of 16 or more stay misses.
+     - The three top-level isolation tests, run with acknowledge delays of 0, 2, 16 and 64 cycles.
+   * - 26
+     - The budget row gave the mark three cycles after the select, which holds only for group 0 of a conflict-free FMAW, and the ``fma_in`` timing left out read cycles held by convert reads.
+     - low
+     - The mark and ``fma_in`` are counted from the group's last read cycle L (``fma_in`` in L+2, ``fma_mark`` in L+3, writeback in L+7).
+     - FMA and scheduler checker assertions on the reservation and the mark.
+   * - 27
+     - The testbench could not see ``fma_mark``, so it could not check the mark against the test or tell where a younger op slipped.
+     - low
+     - ``fma_mark`` is an observation point of the top-level monitors.
+     - None yet: the wire is listed among the observation points, and no monitor reads it.
+   * - 28
+     - A weight change under load left open whether stored allowances are clamped to the new range and whether the next grant adds the old step or the new one.
+     - low
+     - From the cycle the new weight is in CTRL every allowance earns, pays and is clamped with the new weights, and the changed context's next grant adds its new step. This is what the arbiter does.
+     - Top-level test ``weight_change``.
+   * - 29
+     - "A context within its rate waits at most for the op in the slot" was false, since due and urgent ops, contexts within their rates with smaller leads and kept turns also go first.
+     - low
+     - Restated as a property of the rate tier: a context above its rate never passes one within its rate.
+     - Top-level tests ``target_trap_isolation_equal`` and ``flooding``.

@@ -303,7 +303,7 @@ Each context c has a block of registers at 0x100 + 0x40 x c.
      - FMA_SLOTS
      - RO
      - 0
-     - cycles in which the FMA issue slot was granted to the context
+     - cycles in which a read cycle of the context's FMA op issues or is held back by convert reads; an empty kept turn is not counted
    * - 0x20
      - CVT_GROUPS
      - RO
@@ -318,7 +318,7 @@ Each context c has a block of registers at 0x100 + 0x40 x c.
      - FMA_LOST
      - RO
      - 0
-     - cycles in which the context had a ready FMA group and another context was granted
+     - cycles in which another context's FMA read cycle issues or is held back while the context has a ready head FMA op that no mark holds
 
 Counters are 32 bits and wrap. The C header ``sw/jv_regs.h`` gives the same map.
 

@@ -75,9 +75,9 @@ Port p = 2 x bank + half of ``jv_vrf`` has ``rd_en``, ``rd_row``, ``wr_en``, ``w
 FMA and convert pipelines
 -------------------------
 
-The scheduler drives ``fma_in_*`` two cycles after the select of an FMAW group (three for an FMA.VV group or after a conflict read cycle), and the FMA unit returns the group on ``fma_out_*`` five cycles later, in the writeback cycle. The scheduler drives ``cvt_in_*`` two cycles after the select of a convert group, and the convert unit returns it on ``cvt_out_*`` two cycles later. The execution tag carries the context, reorder index, group and destination register. Both units drop groups of a context in its ``flush`` cycle. In a cycle in which the FMA unit returns no group, ``fma_out_flags``, ``fma_out_ovf`` and ``fma_out_ovf_lane`` are zero, and ``fma_out_ovf_lane`` is zero for a group without overflow.
+The scheduler drives ``fma_in_*`` two cycles after the last read cycle L of the group, which is the select of a conflict-free FMAW's group 0 and comes one cycle later for each further read cycle and for each cycle in which convert reads hold a read cycle back. The FMA unit returns the group on ``fma_out_*`` five cycles later, in L+7, the writeback cycle. The scheduler drives ``cvt_in_*`` two cycles after the select of a convert group, and the convert unit returns it on ``cvt_out_*`` two cycles later. The execution tag carries the context, reorder index, group and destination register. Both units drop groups of a context in its ``flush`` cycle. In a cycle in which the FMA unit returns no group, ``fma_out_flags``, ``fma_out_ovf`` and ``fma_out_ovf_lane`` are zero, and ``fma_out_ovf_lane`` is zero for a group without overflow.
 
-``fma_mark`` is the early overflow mark of the group in the FMA unit's first stage. It is high in cycle t+1 exactly when a group entered on ``fma_in`` in cycle t (``fma_in_valid`` high, its context not flushed in t) and at least one of its sixteen lanes is marked, by the test in the architecture document, section Early overflow mark. It is the AND of two registers of stage 1, the group's valid bit and the OR of the lane marks, with no other logic after them, because the scheduler uses it in its select path. It is low during reset and carries no tag, since at most one group enters per cycle and the scheduler knows which one it presented. A flush of the group's context in t+1 may leave it high, and the scheduler ignores it then. The FMA unit does not see trap enables and marks every group, and the scheduler takes the trap enable from its own writeback reservation.
+``fma_mark`` is the early overflow mark of the group in the FMA unit's first stage. It is the output ``mark`` of ``jv_fma``, computed from the per-lane output ``mark`` of each ``jv_fma_lane``, and the input ``fma_mark`` of ``jv_sched``. It is high in cycle t+1 exactly when a group entered on ``fma_in`` in cycle t (``fma_in_valid`` high, its context not flushed in t) and at least one of its sixteen lanes is marked, by the test in the architecture document, section Early overflow mark. Each lane drives its ``mark`` combinationally from ``in_a``, ``in_b`` and ``in_c`` in the cycle the group is on ``fma_in``, and ``fma_mark`` is the AND of two registers of stage 1, the group's valid bit and the OR of the sixteen lane marks, with no other logic after them, because the scheduler uses it in its select path. It is low during reset and carries no tag, since at most one group enters per cycle and the scheduler knows which one it presented. A flush of the group's context in t+1 may leave it high, and the scheduler ignores it then. The FMA unit does not see trap enables and marks every group, and the scheduler takes the trap enable from its own writeback reservation.
 
 Memory path and scheduler
 -------------------------
@@ -94,4 +94,4 @@ Counter events
 Observation points
 ------------------
 
-The testbench monitors bind to ``jv_top`` and read only these wires: ``disp_valid`` and ``disp_bus`` (rename), ``fma_in_valid`` and ``fma_in_tag`` (an FMA group enters the lanes), ``fma_out_valid`` and ``fma_out_tag`` (FMA writeback), ``cvt_in_valid`` and ``cvt_in_tag`` (a convert group enters, two cycles after its select), the four completion ports, ``cvt_pending``, ``rob_head``, ``rob_head_valid``, ``flush`` and the register-file ports.
+The testbench monitors bind to ``jv_top`` and read only these wires: ``disp_valid`` and ``disp_bus`` (rename), ``fma_in_valid`` and ``fma_in_tag`` (an FMA group enters the lanes), ``fma_out_valid`` and ``fma_out_tag`` (FMA writeback), ``cvt_in_valid`` and ``cvt_in_tag`` (a convert group enters, two cycles after its select), ``fma_mark`` (the group that entered in the cycle before is marked), the four completion ports, ``cvt_pending``, ``rob_head``, ``rob_head_valid``, ``flush`` and the register-file ports.
