@@ -114,7 +114,7 @@
 `define JV_UOP_LDSEQ 56:52
 
 // dispatch bus from rename to the scheduler and the memory path
-`define JV_DISP_W 97
+`define JV_DISP_W 98
 `define JV_DISP_CTX 1:0
 `define JV_DISP_ROB 5:2
 `define JV_DISP_OPC 8:6
@@ -129,6 +129,7 @@
 `define JV_DISP_SCALAR 83:68
 `define JV_DISP_LDSEQ 88:84
 `define JV_DISP_TAG 96:89
+`define JV_DISP_TRAP_EN 97
 
 // group completion event to the reorder buffers
 `define JV_DONE_W 17

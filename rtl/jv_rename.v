@@ -107,7 +107,7 @@ module jv_rename (
   reg     [          CTX_N-1:0] pick;
 
   // picked op
-  // sources were read per head op, and the trap enable goes to the reorder entry
+  // sources were read per head op
   /* verilator lint_off UNUSEDSIGNAL */
   reg     [          UOP_W-1:0] sel_uop;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -343,6 +343,7 @@ module jv_rename (
     disp_word[`JV_DISP_SCALAR] = sel_uop[`JV_UOP_SCALAR];
     disp_word[`JV_DISP_LDSEQ] = sel_uop[`JV_UOP_LDSEQ];
     disp_word[`JV_DISP_TAG] = sel_uop[`JV_UOP_TAG];
+    disp_word[`JV_DISP_TRAP_EN] = sel_uop[`JV_UOP_TRAP_EN];
   end
 
   assign disp_valid = pick_valid & ~sel_uop[`JV_UOP_ILLEGAL];

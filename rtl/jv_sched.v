@@ -23,6 +23,7 @@ module jv_sched (
     output wire [              `JV_VLEN-1:0] fma_in_a,
     output wire [              `JV_VLEN-1:0] fma_in_b,
     output wire [              `JV_VLEN-1:0] fma_in_c,
+    input  wire                              fma_mark,
     input  wire                              fma_out_valid,
     input  wire [            `JV_XTAG_W-1:0] fma_out_tag,
     input  wire [              `JV_VLEN-1:0] fma_out_result,
@@ -137,11 +138,17 @@ module jv_sched (
   wire [1:0] fma_pipe_valid;
   wire [2*CTX_W-1:0] fma_pipe_ctx;
   wire [CTX_N-1:0] fma_keep;
+  wire [CTX_N-1:0] fma_held;
   wire [CTX_N-1:0] fma_empty_grant;
   wire [CTX_N-1:0] fma_free_grant;
   wire [CTX_N-1:0] fma_head_eligible;
   wire [CTX_N*PORT_N-1:0] fma_head_ports;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // register-file writes of this cycle, each a readiness notice for the half it writes
+  reg [PORT_N-1:0] cvt_write;
+  wire [PORT_N-1:0] drain;
+  reg [PORT_N-1:0] load_write;
 
   jv_sched_fma u_fma (
       .clk           (clk),
@@ -155,8 +162,13 @@ module jv_sched (
       .fma_room      (fma_room),
       .ready         (ready_reg),
       .block_rd_bank (port_banks(st_block_port)),
-      .block_wr_bank (port_banks(ld_block_port) | cvt_block_wr_bank),
+      .block_wr_bank (port_banks(ld_block_port)),
+      .cvt_wr_bank   (cvt_block_wr_bank),
       .claim_port    (cvt_rd_en_next),
+      .fma_mark      (fma_mark),
+      .wb_overflow   (fma_out_valid & fma_out_ovf),
+      .note          (cvt_write | drain | load_write),
+      .note_row      (vrf_wr_row),
       .hold_port     (fma_hold_port),
       .rd_en_next    (fma_rd_en_next),
       .rd_row_next   (fma_rd_row_next),
@@ -179,6 +191,7 @@ module jv_sched (
       .ev_fma_slot   (ev_fma_slot),
       .ev_fma_lost   (ev_fma_lost),
       .keep_turns    (fma_keep),
+      .held          (fma_held),
       .empty_grant   (fma_empty_grant),
       .free_grant    (fma_free_grant),
       .head_eligible (fma_head_eligible),
@@ -252,8 +265,6 @@ module jv_sched (
                                         {cvt_out_result[0+:HALF_W], cvt_out_result[0+:HALF_W]} :
                                         cvt_out_result;
   reg [PORT_N-1:0] buffer_insert;
-  reg [PORT_N-1:0] cvt_write;
-  wire [PORT_N-1:0] drain;
   wire [PORT_N*ROW_W-1:0] drain_row;
   wire [PORT_N*HALF_W-1:0] drain_data;
   // the state below is read only by the bound checker
@@ -300,7 +311,6 @@ module jv_sched (
 
   // write ports: fma writeback, convert result, write buffer, load beat
   reg [PORT_N-1:0] fma_write;
-  reg [PORT_N-1:0] load_write;
   reg [PORT_N-1:0] port_taken;
 
   always @* begin

@@ -17,7 +17,12 @@ module jv_sched_fma (
     input  wire [                      2*`JV_PREG_N-1:0] ready,
     input  wire [                        `JV_BANK_N-1:0] block_rd_bank,
     input  wire [                        `JV_BANK_N-1:0] block_wr_bank,
+    input  wire [                        `JV_BANK_N-1:0] cvt_wr_bank,
     input  wire [                        `JV_PORT_N-1:0] claim_port,
+    input  wire                                          fma_mark,
+    input  wire                                          wb_overflow,
+    input  wire [                        `JV_PORT_N-1:0] note,
+    input  wire [              `JV_PORT_N*`JV_ROW_W-1:0] note_row,
     output wire [                        `JV_PORT_N-1:0] hold_port,
     output wire [                        `JV_PORT_N-1:0] rd_en_next,
     output wire [              `JV_PORT_N*`JV_ROW_W-1:0] rd_row_next,
@@ -40,6 +45,7 @@ module jv_sched_fma (
     output wire [                         `JV_CTX_N-1:0] ev_fma_slot,
     output wire [                         `JV_CTX_N-1:0] ev_fma_lost,
     output wire [                         `JV_CTX_N-1:0] keep_turns,
+    output wire [                         `JV_CTX_N-1:0] held,
     output wire [                         `JV_CTX_N-1:0] empty_grant,
     output wire [                         `JV_CTX_N-1:0] free_grant,
     output wire [                         `JV_CTX_N-1:0] head_eligible,
@@ -56,6 +62,7 @@ module jv_sched_fma (
   localparam ENTRY_W = `JV_FQ_W;
   localparam KIND_W = `JV_FQ_KIND_W;
   localparam SLOTS_W = `JV_SLOTS_W;
+  localparam [CTX_N-1:0] CTX_ONE = 1;
 
   // capture at the end of the rename cycle
   wire [CTX_W-1:0] disp_ctx = disp_bus[`JV_DISP_CTX];
@@ -64,6 +71,7 @@ module jv_sched_fma (
                                                   disp_opc == `JV_UOPC_FMAW_VF |
                                                   disp_opc == `JV_UOPC_FMA_VV);
   wire [ENTRY_W-1:0] disp_entry = {
+    disp_bus[`JV_DISP_TRAP_EN],
     disp_bus[`JV_DISP_SCALAR],
     disp_bus[`JV_DISP_PC1],
     disp_bus[`JV_DISP_PC0],
@@ -116,6 +124,16 @@ module jv_sched_fma (
   wire [CTX_N*SLOTS_W-1:0] head_slots;
   wire [PORT_N*CTX_N-1:0] first_ports;
   wire [CTX_N-1:0] first_claimed;
+  wire [CTX_N-1:0] mark_hold;
+  wire [CTX_N-1:0] op_urgent;
+  wire [ROB_W-1:0] slot_rob;
+  wire [CTX_N-1:0] op_near;
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CTX_N-1:0] head_mem_blocked;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CTX_N-1:0] held_eligible;
+  wire [CTX_N-1:0] trap_hold;
   wire [2*PREG_W-1:0] resv_pd_near;
 
   generate
@@ -124,12 +142,17 @@ module jv_sched_fma (
           .flush         (flush[gctx]),
           .push          (push[gctx]),
           .head_valid    (head_valid[gctx]),
+          .hold          (held[gctx]),
+          .note          (note),
+          .note_row      (note_row),
           .head_entry    (head_entry[gctx*ENTRY_W+:ENTRY_W]),
           .ready         (ready),
           .resv_valid    (resv_valid[1:0]),
           .resv_pd       (resv_pd_near),
           .block_rd_bank (block_rd_bank),
           .block_wr_bank (block_wr_bank),
+          .cvt_wr_bank   (cvt_wr_bank),
+          .urgent        (op_urgent[gctx]),
           .claim_port    (claim_port),
           .rob_head      (rob_head[gctx*ROB_W+:ROB_W]),
           .rob_head_valid(rob_head_valid[gctx]),
@@ -139,6 +162,8 @@ module jv_sched_fma (
           .op_eligible   (op_eligible[gctx]),
           .op_oldest     (op_oldest[gctx]),
           .blocked       (head_blocked[gctx]),
+          .mem_blocked   (head_mem_blocked[gctx]),
+          .held_eligible (held_eligible[gctx]),
           .slots         (head_slots[gctx*SLOTS_W+:SLOTS_W]),
           .first_ports   (first_ports[gctx*PORT_N+:PORT_N]),
           .first_claimed (first_claimed[gctx])
@@ -146,7 +171,7 @@ module jv_sched_fma (
     end
   endgenerate
 
-  // kept turns after a trap, and head ops due after convert reads held them off
+  // kept turns while held or after a trap, and head ops due after convert reads held them off
   wire slot_go;
   wire slot_open;
   wire [CTX_N-1:0] first_turn;
@@ -159,6 +184,10 @@ module jv_sched_fma (
       .flush           (flush),
       .push            (push),
       .head_valid      (head_valid),
+      .mark_hold       (mark_hold),
+      .trap_hold       (trap_hold),
+      .head_slots      (head_slots),
+      .held_eligible   (held_eligible),
       .head_blocked    (head_blocked),
       .op_eligible     (op_eligible),
       .first_claimed   (first_claimed),
@@ -176,7 +205,25 @@ module jv_sched_fma (
       .first_hold_ports(first_hold_ports)
   );
 
-  assign hold_port = slot_hold_port | first_hold_ports;
+  // converts keep off the slot's ports while another context's oldest op is near urgent or
+  // the op in the slot is its context's oldest entry, and off an urgent op's first ports when
+  // the slot is free for it
+  reg [PORT_N-1:0] urgent_ports;
+  reg slot_keep;
+  integer urgent;
+
+  always @* begin
+    urgent_ports = {PORT_N{1'b0}};
+    for (urgent = 0; urgent < CTX_N; urgent = urgent + 1) begin
+      if (slot_open && op_urgent[urgent]) begin
+        urgent_ports = urgent_ports | first_ports[urgent*PORT_N+:PORT_N];
+      end
+    end
+    slot_keep = (slot_busy & rob_head_valid[slot_ctx] &
+                 (rob_head[slot_ctx*ROB_W+:ROB_W] == slot_rob)) | |(op_near & ~(CTX_ONE << slot_ctx));
+  end
+
+  assign hold_port = slot_hold_port | first_hold_ports | urgent_ports;
 
   jv_sched_fma_arb u_arb (
       .clk        (clk),
@@ -192,6 +239,8 @@ module jv_sched_fma (
       .op_later   (op_later),
       .op_free    (op_eligible | empty_turn),
       .op_due     (first_turn),
+      .op_urgent  (op_urgent),
+      .op_near    (op_near),
       .grant      (arb_grant),
       .free_grant (free_grant)
   );
@@ -206,9 +255,15 @@ module jv_sched_fma (
       .head_entry    (head_entry),
       .first_ports   (first_ports),
       .claim_port    (claim_port),
+      .fma_mark      (fma_mark),
+      .slot_keep     (slot_keep),
+      .wb_overflow   (wb_overflow),
+      .mark_hold     (mark_hold),
+      .trap_hold     (trap_hold),
       .slot_go       (slot_go),
       .slot_busy     (slot_busy),
       .slot_ctx      (slot_ctx),
+      .slot_rob      (slot_rob),
       .slot_hold_port(slot_hold_port),
       .rd_en_next    (rd_en_next),
       .rd_row_next   (rd_row_next),
@@ -229,6 +284,7 @@ module jv_sched_fma (
       .ev_fma_lost   (ev_fma_lost)
   );
 
+  assign held          = mark_hold | trap_hold;
   assign grant         = op_grant;
   assign empty_grant   = arb_grant & empty_turn;
   assign head_eligible = op_eligible;

@@ -13,7 +13,8 @@
 `define JV_FQ_PC0 (`JV_FQ_PB + `JV_PREG_W)
 `define JV_FQ_PC1 (`JV_FQ_PC0 + `JV_PREG_W)
 `define JV_FQ_SCALAR (`JV_FQ_PC1 + `JV_PREG_W)
-`define JV_FQ_W (`JV_FQ_SCALAR + `JV_SCALAR_W)
+`define JV_FQ_TRAP_EN (`JV_FQ_SCALAR + `JV_SCALAR_W)
+`define JV_FQ_W (`JV_FQ_TRAP_EN + 1)
 
 // op kinds, the low bits of the decoded opcode
 `define JV_FQ_KIND_FMAW_VF 2'd1

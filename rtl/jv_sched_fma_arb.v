@@ -14,6 +14,8 @@ module jv_sched_fma_arb (
     input  wire [             `JV_CTX_N-1:0] op_later,
     input  wire [             `JV_CTX_N-1:0] op_free,
     input  wire [             `JV_CTX_N-1:0] op_due,
+    output wire [             `JV_CTX_N-1:0] op_urgent,
+    output wire [             `JV_CTX_N-1:0] op_near,
     output reg  [             `JV_CTX_N-1:0] grant,
     output reg  [             `JV_CTX_N-1:0] free_grant
 );
@@ -27,6 +29,8 @@ module jv_sched_fma_arb (
   localparam PRICE_W = WEIGHT_W + 3;
   localparam WAIT_W = 4;
   localparam [WAIT_W-1:0] URGENT_WAIT = 8;
+  localparam [WAIT_W-1:0] NEAR_WAIT = 3;
+  localparam [WAIT_W-1:0] SOON_WAIT = 1;
   localparam [SLOTS_W-1:0] TURN_SLOTS = 2;
 
   // virtual time of one op, 1024 over the weight
@@ -128,31 +132,52 @@ module jv_sched_fma_arb (
     end
   end
 
+  reg     [  CTX_N-1:0] step_ahead;
   reg     [  CTX_N-1:0] urgent_wait;
-  reg     [  CTX_N-1:0] urgent_now;
-  reg     [  CTX_N-1:0] urgent_free;
-  reg     [  CTX_N-1:0] withheld;
-  reg     [  CTX_N-1:0] candidate;
-  reg     [  CTX_N-1:0] candidate_free;
-  reg     [  CTX_N-1:0] lowest;
-  reg     [ LEAD_W-1:0] advance;
   reg     [SLOTS_W-1:0] overrun;
-  integer               ctx;
-  integer               other;
+  integer               waited;
+  integer               others;
+
+  // an op turns urgent early enough that no op granted before it can hold the slot past
+  // the wait limit; a context already a whole op ahead waits for the others instead.
+  // The flags that keep convert reads off its ports are registered a cycle ahead, near two
+  // cycles before it turns urgent and urgent when it does, because they feed the convert pick.
+  reg     [  CTX_N-1:0] urgent_soon;
+  reg     [  CTX_N-1:0] near_soon;
+  reg     [  CTX_N-1:0] urgent_reg;
+  reg     [  CTX_N-1:0] near_reg;
 
   always @* begin
-    // an op turns urgent early enough that no op granted before it can hold the slot past
-    // the wait limit; a context already a whole op ahead waits for the others instead
-    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+    for (waited = 0; waited < CTX_N; waited = waited + 1) begin
       overrun = {SLOTS_W{1'b0}};
-      for (other = 0; other < CTX_N; other = other + 1) begin
-        if (other != ctx && op_slots[other*SLOTS_W+:SLOTS_W] - TURN_SLOTS > overrun) begin
-          overrun = op_slots[other*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
+      for (others = 0; others < CTX_N; others = others + 1) begin
+        if (others != waited && op_slots[others*SLOTS_W+:SLOTS_W] - TURN_SLOTS > overrun) begin
+          overrun = op_slots[others*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
         end
       end
-      urgent_wait[ctx] = (lead_reg[ctx] < step[ctx]) &
-                         ({1'b0, wait_reg[ctx]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT});
-      urgent_now[ctx] = op_eligible[ctx] & urgent_wait[ctx];
+      step_ahead[waited] = lead_reg[waited] >= step[waited];
+      urgent_wait[waited] = ~step_ahead[waited] &
+          ({1'b0, wait_reg[waited]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT});
+      urgent_soon[waited] = op_oldest[waited] & ~step_ahead[waited] &
+          ({1'b0, wait_reg[waited]} + {2'b00, overrun} + {1'b0, SOON_WAIT} >= {1'b0, URGENT_WAIT});
+      near_soon[waited] = op_oldest[waited] & ~step_ahead[waited] &
+          ({1'b0, wait_reg[waited]} + {2'b00, overrun} + {1'b0, NEAR_WAIT} >= {1'b0, URGENT_WAIT});
+    end
+  end
+
+  reg     [ CTX_N-1:0] urgent_now;
+  reg     [ CTX_N-1:0] urgent_free;
+  reg     [ CTX_N-1:0] withheld;
+  reg     [ CTX_N-1:0] candidate;
+  reg     [ CTX_N-1:0] candidate_free;
+  reg     [ CTX_N-1:0] lowest;
+  reg     [LEAD_W-1:0] advance;
+  integer              ctx;
+  integer              other;
+
+  always @* begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      urgent_now[ctx]  = op_eligible[ctx] & urgent_wait[ctx];
       urgent_free[ctx] = op_free[ctx] & urgent_wait[ctx];
     end
 
@@ -267,6 +292,8 @@ module jv_sched_fma_arb (
       end
       pointer_reg <= {CTX_W{1'b0}};
       waiting_reg <= {CTX_N{1'b0}};
+      urgent_reg  <= {CTX_N{1'b0}};
+      near_reg    <= {CTX_N{1'b0}};
       ahead_reg   <= {(CTX_N * CTX_N) {1'b0}};
     end else begin
       for (entry = 0; entry < CTX_N; entry = entry + 1) begin
@@ -276,8 +303,14 @@ module jv_sched_fma_arb (
       end
       pointer_reg <= pointer_next;
       waiting_reg <= op_ready & ~grant & ~flush;
+      urgent_reg  <= urgent_soon & ~grant & ~flush;
+      near_reg    <= near_soon & ~grant & ~flush;
       ahead_reg   <= ahead;
     end
   end
+
+  // a flag left from a head op that has gone is cleared by the current oldest test
+  assign op_urgent = urgent_reg & op_oldest;
+  assign op_near   = near_reg & op_oldest;
 
 endmodule

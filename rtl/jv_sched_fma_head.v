@@ -2,30 +2,37 @@
 `include "jv_sched_fma.vh"
 
 module jv_sched_fma_head (
-    input  wire                    flush,
-    input  wire                    push,
-    input  wire                    head_valid,
+    input  wire                            flush,
+    input  wire                            push,
+    input  wire                            head_valid,
+    input  wire                            hold,
     // the rounding mode and the scalar are read only at issue
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [    `JV_FQ_W-1:0] head_entry,
+    input  wire [            `JV_FQ_W-1:0] head_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [2*`JV_PREG_N-1:0] ready,
-    input  wire [             1:0] resv_valid,
-    input  wire [2*`JV_PREG_W-1:0] resv_pd,
-    input  wire [  `JV_BANK_N-1:0] block_rd_bank,
-    input  wire [  `JV_BANK_N-1:0] block_wr_bank,
-    input  wire [  `JV_PORT_N-1:0] claim_port,
-    input  wire [   `JV_ROB_W-1:0] rob_head,
-    input  wire                    rob_head_valid,
-    output reg                     op_ready,
-    output reg                     op_soon,
-    output reg                     op_later,
-    output reg                     op_eligible,
-    output reg                     op_oldest,
-    output reg                     blocked,
-    output reg  [ `JV_SLOTS_W-1:0] slots,
-    output wire [  `JV_PORT_N-1:0] first_ports,
-    output wire                    first_claimed
+    input  wire [        2*`JV_PREG_N-1:0] ready,
+    input  wire [          `JV_PORT_N-1:0] note,
+    input  wire [`JV_PORT_N*`JV_ROW_W-1:0] note_row,
+    input  wire [                     1:0] resv_valid,
+    input  wire [        2*`JV_PREG_W-1:0] resv_pd,
+    input  wire [          `JV_BANK_N-1:0] block_rd_bank,
+    input  wire [          `JV_BANK_N-1:0] block_wr_bank,
+    input  wire [          `JV_BANK_N-1:0] cvt_wr_bank,
+    input  wire                            urgent,
+    input  wire [          `JV_PORT_N-1:0] claim_port,
+    input  wire [           `JV_ROB_W-1:0] rob_head,
+    input  wire                            rob_head_valid,
+    output reg                             op_ready,
+    output reg                             op_soon,
+    output reg                             op_later,
+    output reg                             op_eligible,
+    output reg                             op_oldest,
+    output reg                             blocked,
+    output reg                             mem_blocked,
+    output reg                             held_eligible,
+    output reg  [         `JV_SLOTS_W-1:0] slots,
+    output wire [          `JV_PORT_N-1:0] first_ports,
+    output wire                            first_claimed
 );
 
   localparam PREG_W = `JV_PREG_W;
@@ -41,6 +48,20 @@ module jv_sched_fma_head (
     input [BANK_W-1:0] bank;
     begin
       bank_bit = {{(BANK_N - 1) {1'b0}}, 1'b1} << bank;
+    end
+  endfunction
+
+  // halves written in this cycle, which are ready in the next
+  function automatic [1:0] halves_noted;
+    input [`JV_PORT_N-1:0] written;
+    input [`JV_PORT_N*`JV_ROW_W-1:0] rows;
+    input [PREG_W-1:0] preg;
+    integer half;
+    begin
+      for (half = 0; half < 2; half = half + 1) begin
+        halves_noted[half] = written[{preg[BANK_W-1:0], half[0]}] &
+            (rows[{preg[BANK_W-1:0], half[0]}*`JV_ROW_W+:`JV_ROW_W] == preg[PREG_W-1:BANK_W]);
+      end
     end
   endfunction
 
@@ -110,6 +131,8 @@ module jv_sched_fma_head (
   // a new op whose first read cycle meets the convert's ports waits a cycle
   assign first_claimed = |(first_ports & claim_port);
 
+  reg sources_ready;
+  reg cvt_blocked;
   reg [BANK_N-1:0] read_banks;
   reg [BANK_N-1:0] write_banks;
   reg [4*PREG_W-1:0] sources;
@@ -119,30 +142,40 @@ module jv_sched_fma_head (
   integer source;
 
   always @* begin
-    op_ready = head_valid & (&halves_ready(ready, pa0)) & (&halves_ready(ready, pc0)) &
+    sources_ready = head_valid & (&halves_ready(ready, pa0)) & (&halves_ready(ready, pc0)) &
         (vf | (&halves_ready(ready, pb))) & (~fmaw | (&halves_ready(ready, pc1)));
+    op_ready = sources_ready & ~hold;
 
     read_banks = bank_bit(pa0[BANK_W-1:0]) | bank_bit(pc0[BANK_W-1:0]) |
         (vf ? {BANK_N{1'b0}} : bank_bit(pb[BANK_W-1:0])) |
         (fmaw ? bank_bit(pc1[BANK_W-1:0]) : {BANK_N{1'b0}});
     write_banks = bank_bit(bank_d0) | (fmaw ? bank_bit(bank_d1) : {BANK_N{1'b0}});
 
-    // ready in one or two cycles, from the writebacks of this and the next cycle and from
-    // a dispatch into an empty queue
+    // ready in one or two cycles, from the writes of this cycle, the fma writeback of the next
+    // and a dispatch into an empty queue
     sources = {pc1, pc0, pb, pa0};
     source_used = {fmaw, 1'b1, ~vf, 1'b1};
     for (source = 0; source < 4; source = source + 1) begin
       source_soon[source] = ~source_used[source] |
-          (&halves_ready(ready, sources[source*PREG_W+:PREG_W])) |
+          (&(halves_ready(ready, sources[source*PREG_W+:PREG_W]) |
+             halves_noted(note, note_row, sources[source*PREG_W+:PREG_W]))) |
           (resv_valid[0] & (resv_pd[0+:PREG_W] == sources[source*PREG_W+:PREG_W]));
       source_later[source] = source_soon[source] |
           (resv_valid[1] & (resv_pd[PREG_W+:PREG_W] == sources[source*PREG_W+:PREG_W]));
     end
-    op_soon = ~flush & ((head_valid & ~op_ready & (&source_soon)) | (push & ~head_valid));
-    op_later = ~flush & head_valid & ~op_ready & (&source_later);
+    op_soon = ~flush & ~hold & ((head_valid & ~op_ready & (&source_soon)) | (push & ~head_valid));
+    op_later = ~flush & ~hold & head_valid & ~op_ready & (&source_later);
 
-    blocked = |(read_banks & block_rd_bank) | |(write_banks & block_wr_bank);
+    // an aged convert holds off new writes to its bank, but not an urgent oldest op
+    mem_blocked = |(read_banks & block_rd_bank) | |(write_banks & block_wr_bank);
+    cvt_blocked = |(write_banks & cvt_wr_bank) & ~urgent;
+    blocked = hold | mem_blocked | cvt_blocked;
     op_eligible = op_ready & ~flush & ~blocked;
+    held_eligible = sources_ready & ~flush & ~mem_blocked & ~cvt_blocked;
+  end
+
+  // the urgent rule reads these, so they stay apart from the test above that it feeds
+  always @* begin
     op_oldest = head_valid & rob_head_valid & (rob_head == head_entry[`JV_FQ_ROB+:ROB_W]);
 
     // read cycles the op holds the slot for, two to six

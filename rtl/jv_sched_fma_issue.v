@@ -10,9 +10,15 @@ module jv_sched_fma_issue (
     input  wire [   `JV_CTX_N*`JV_FQ_W-1:0] head_entry,
     input  wire [ `JV_CTX_N*`JV_PORT_N-1:0] first_ports,
     input  wire [           `JV_PORT_N-1:0] claim_port,
+    input  wire                             fma_mark,
+    input  wire                             slot_keep,
+    input  wire                             wb_overflow,
+    output reg  [            `JV_CTX_N-1:0] mark_hold,
+    output wire [            `JV_CTX_N-1:0] trap_hold,
     output wire                             slot_go,
     output wire                             slot_busy,
     output wire [            `JV_CTX_W-1:0] slot_ctx,
+    output wire [            `JV_ROB_W-1:0] slot_rob,
     output wire [           `JV_PORT_N-1:0] slot_hold_port,
     output reg  [           `JV_PORT_N-1:0] rd_en_next,
     output reg  [ `JV_PORT_N*`JV_ROW_W-1:0] rd_row_next,
@@ -46,6 +52,7 @@ module jv_sched_fma_issue (
   localparam KIND_W = `JV_FQ_KIND_W;
   localparam PHASE_W = `JV_PHASE_W;
   localparam RESV_N = 7;
+  localparam MARK_AT = 4;
   localparam [KIND_W-1:0] KIND_FMAW_VF = `JV_FQ_KIND_FMAW_VF;
   localparam [KIND_W-1:0] KIND_FMA_VV = `JV_FQ_KIND_FMA_VV;
 
@@ -97,7 +104,10 @@ module jv_sched_fma_issue (
   wire [PORT_N-1:0] slot_ports = slot_ports_a | slot_ports_b | slot_ports_c;
   wire slot_clear = ~|(slot_ports & claim_port);
 
-  assign slot_hold_port = (slot_go && stall_reg == STALL_LIMIT) ? slot_ports : {PORT_N{1'b0}};
+  // converts keep off the slot's ports after two held cycles, and at once while the op in the
+  // slot is its context's oldest entry or another context's oldest op is near urgent
+  assign slot_hold_port = (slot_go && (stall_reg == STALL_LIMIT || slot_keep)) ? slot_ports :
+                                                                                {PORT_N{1'b0}};
 
   // writeback reservations, entry k for the cycle k ahead
   reg     [       RESV_N-1:0] resv_valid_reg;
@@ -108,6 +118,18 @@ module jv_sched_fma_issue (
   reg     [ RESV_N*CTX_W-1:0] resv_ctx_next;
   reg     [RESV_N*PREG_W-1:0] resv_pd_reg;
   reg     [RESV_N*PREG_W-1:0] resv_pd_next;
+
+  // trap enable of each booked group, and the marks that arrive four cycles before writeback
+  reg     [       RESV_N-1:0] resv_trap_reg;
+  reg     [       RESV_N-1:0] resv_trap_next;
+  reg     [      MARK_AT-1:0] resv_mark_reg;
+  reg     [      MARK_AT-1:0] resv_mark_next;
+  reg     [        CTX_N-1:0] trap_hold_reg;
+  // contexts with a marked group among the next four writebacks, kept a cycle ahead
+  reg     [        CTX_N-1:0] marked_reg;
+  reg     [        CTX_N-1:0] marked_next;
+  reg     [        CTX_N-1:0] trap_hold_next;
+  reg                         mark_now;
 
   // read stage and data stage
   reg                         read_valid_reg;
@@ -160,7 +182,9 @@ module jv_sched_fma_issue (
   wire    [       PORT_N-1:0] ports_c;
   integer                     port;
   integer                     offset;
+  integer                     picked;
   integer                     owner;
+  integer                     held;
 
   // counter events leave through registers
   reg     [        CTX_N-1:0] slot_event;
@@ -172,11 +196,11 @@ module jv_sched_fma_issue (
     grant_entry = {ENTRY_W{1'b0}};
     grant_ctx   = {CTX_W{1'b0}};
     grant_ports = {PORT_N{1'b0}};
-    for (owner = 0; owner < CTX_N; owner = owner + 1) begin
-      if (op_grant[owner]) begin
-        grant_entry = grant_entry | head_entry[owner*ENTRY_W+:ENTRY_W];
-        grant_ctx   = grant_ctx | owner[CTX_W-1:0];
-        grant_ports = grant_ports | first_ports[owner*PORT_N+:PORT_N];
+    for (picked = 0; picked < CTX_N; picked = picked + 1) begin
+      if (op_grant[picked]) begin
+        grant_entry = grant_entry | head_entry[picked*ENTRY_W+:ENTRY_W];
+        grant_ctx   = grant_ctx | picked[CTX_W-1:0];
+        grant_ports = grant_ports | first_ports[picked*PORT_N+:PORT_N];
       end
     end
 
@@ -256,6 +280,32 @@ module jv_sched_fma_issue (
     resv_bank_next[(RESV_N-1)*BANK_W+:BANK_W] = cur_pd[BANK_W-1:0];
     resv_ctx_next[(RESV_N-1)*CTX_W+:CTX_W] = cur_ctx;
     resv_pd_next[(RESV_N-1)*PREG_W+:PREG_W] = cur_pd;
+    for (offset = 0; offset < RESV_N - 1; offset = offset + 1) begin
+      resv_trap_next[offset] = resv_trap_reg[offset+1];
+    end
+    resv_trap_next[RESV_N-1] = cur[`JV_FQ_TRAP_EN];
+
+    // a mark belongs to the group booked four cycles before its writeback
+    mark_now = fma_mark & resv_valid_reg[MARK_AT] & resv_trap_reg[MARK_AT];
+    for (offset = 0; offset < MARK_AT - 1; offset = offset + 1) begin
+      resv_mark_next[offset] = resv_mark_reg[offset+1];
+    end
+    resv_mark_next[MARK_AT-1] = mark_now;
+
+    // a marked group holds its context until its writeback, and an overflow until the flush
+    for (held = 0; held < CTX_N; held = held + 1) begin
+      trap_hold_next[held] = ~flush[held] & (trap_hold_reg[held] | (wb_overflow & resv_valid_reg[0] &
+                             resv_trap_reg[0] & (resv_ctx_reg[0+:CTX_W] == held[CTX_W-1:0])));
+      mark_hold[held] = marked_reg[held] |
+          (mark_now & (resv_ctx_reg[MARK_AT*CTX_W+:CTX_W] == held[CTX_W-1:0]));
+      marked_next[held] = 1'b0;
+      for (offset = 0; offset < MARK_AT; offset = offset + 1) begin
+        if (resv_valid_next[offset] && resv_mark_next[offset] &&
+            resv_ctx_next[offset*CTX_W+:CTX_W] == held[CTX_W-1:0]) begin
+          marked_next[held] = 1'b1;
+        end
+      end
+    end
 
     // counter events
     for (owner = 0; owner < CTX_N; owner = owner + 1) begin
@@ -276,6 +326,10 @@ module jv_sched_fma_issue (
       data_valid_reg <= 1'b0;
       data_ctx_reg   <= {CTX_W{1'b0}};
       resv_valid_reg <= {RESV_N{1'b0}};
+      resv_trap_reg  <= {RESV_N{1'b0}};
+      resv_mark_reg  <= {MARK_AT{1'b0}};
+      marked_reg     <= {CTX_N{1'b0}};
+      trap_hold_reg  <= {CTX_N{1'b0}};
       slot_event_reg <= {CTX_N{1'b0}};
       lost_event_reg <= {CTX_N{1'b0}};
       resv_bank_reg  <= {(RESV_N * BANK_W) {1'b0}};
@@ -291,6 +345,10 @@ module jv_sched_fma_issue (
       data_valid_reg <= read_valid_reg & ~flush[read_ctx_reg];
       data_ctx_reg   <= read_ctx_reg;
       resv_valid_reg <= resv_valid_next;
+      resv_trap_reg  <= resv_trap_next;
+      resv_mark_reg  <= resv_mark_next;
+      marked_reg     <= marked_next;
+      trap_hold_reg  <= trap_hold_next;
       slot_event_reg <= slot_event;
       lost_event_reg <= lost_event;
       resv_bank_reg  <= resv_bank_next;
@@ -358,8 +416,10 @@ module jv_sched_fma_issue (
   assign resv_bank    = resv_bank_reg;
   assign resv_ctx     = resv_ctx_reg;
   assign resv_pd      = resv_pd_reg[0+:2*PREG_W];
+  assign trap_hold    = trap_hold_reg;
   assign slot_busy    = slot_busy_reg;
   assign slot_ctx     = slot_ctx_reg;
+  assign slot_rob     = slot_entry_reg[`JV_FQ_ROB+:ROB_W];
   assign pipe_valid   = {data_valid_reg, read_valid_reg};
   assign pipe_ctx     = {data_ctx_reg, read_ctx_reg};
 

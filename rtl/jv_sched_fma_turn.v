@@ -6,6 +6,10 @@ module jv_sched_fma_turn (
     input  wire [           `JV_CTX_N-1:0] flush,
     input  wire [           `JV_CTX_N-1:0] push,
     input  wire [           `JV_CTX_N-1:0] head_valid,
+    input  wire [           `JV_CTX_N-1:0] mark_hold,
+    input  wire [           `JV_CTX_N-1:0] trap_hold,
+    input  wire [         3*`JV_CTX_N-1:0] head_slots,
+    input  wire [           `JV_CTX_N-1:0] held_eligible,
     input  wire [           `JV_CTX_N-1:0] head_blocked,
     input  wire [           `JV_CTX_N-1:0] op_eligible,
     input  wire [           `JV_CTX_N-1:0] first_claimed,
@@ -27,35 +31,60 @@ module jv_sched_fma_turn (
   localparam CTX_W = `JV_CTX_W;
   localparam PORT_N = `JV_PORT_N;
 
-  // a trapped context keeps its turns, left empty, until its handler's next FMA op is
-  // captured, so that the trap gives no other context a slot it would not have had
+  // a held or trapped context keeps its turns, left empty for as long as its op would hold
+  // the slot, so that other contexts find its turns where they would have been without the trap
   localparam KEEP_W = 5;
   localparam [KEEP_W-1:0] KEEP_LIMIT = 5'd31;
-  reg     [ CTX_N-1:0] keep_reg;
-  reg     [ CTX_N-1:0] keep_next;
-  reg     [KEEP_W-1:0] keep_count_reg [0:CTX_N-1];
-  reg     [KEEP_W-1:0] keep_count_next[0:CTX_N-1];
-  reg     [ CTX_N-1:0] keep_start;
-  reg                  empty_hold_reg;
-  integer              kept;
-  integer              kept_entry;
+  localparam SLOTS_W = 3;
+  localparam [SLOTS_W-1:0] TURN_SLOTS = 3'd2;
+  localparam [CTX_N-1:0] CTX_ONE = 1;
+  reg     [  CTX_N-1:0] keep_reg;
+  reg     [  CTX_N-1:0] keep_next;
+  reg     [ KEEP_W-1:0] keep_count_reg [0:CTX_N-1];
+  reg     [ KEEP_W-1:0] keep_count_next[0:CTX_N-1];
+  reg     [  CTX_N-1:0] keep_start;
+  reg     [  CTX_N-1:0] keep_hold;
+  reg     [SLOTS_W-1:0] empty_left_reg;
+  reg                   empty_hold_reg;
+  reg     [  CTX_W-1:0] empty_ctx_reg;
+  reg     [  CTX_W-1:0] empty_ctx;
+  wire                  empty_cut;
+  reg     [SLOTS_W-1:0] empty_slots;
+  integer               kept;
+  integer               kept_entry;
 
   always @* begin
+    empty_slots = TURN_SLOTS;
+    empty_ctx   = {CTX_W{1'b0}};
     for (kept = 0; kept < CTX_N; kept = kept + 1) begin
-      // only a context that had younger FMA work waiting or issuing keeps its turns
+      // only a context that had younger FMA work waiting or issuing keeps its turns after a flush
       keep_start[kept] = flush[kept] &
                          (head_valid[kept] | (slot_busy & (slot_ctx == kept[CTX_W-1:0])));
-      empty_turn[kept] = keep_start[kept] | (keep_reg[kept] & ~head_valid[kept]);
 
-      keep_next[kept] = keep_reg[kept];
-      keep_count_next[kept] = keep_count_reg[kept];
+      // a held context keeps a turn only when its head op would compete without the hold and
+      // another context could take the slot; after an overflow it does so for a limited time
+      keep_hold[kept] = held_eligible[kept] & ~first_claimed[kept] &
+                        |(op_eligible & ~(CTX_ONE << kept)) &
+                        (mark_hold[kept] | (trap_hold[kept] & (keep_count_reg[kept] != KEEP_LIMIT)));
+      empty_turn[kept] = keep_start[kept] | (keep_reg[kept] & ~head_valid[kept]) | keep_hold[kept];
+      if (arb_grant[kept] && keep_hold[kept]) begin
+        empty_slots = head_slots[kept*SLOTS_W+:SLOTS_W];
+        empty_ctx   = kept[CTX_W-1:0];
+      end
+
+      // cycles since the hold or the flush that started the kept turns
       if (flush[kept]) begin
         keep_next[kept] = keep_start[kept];
         keep_count_next[kept] = {KEEP_W{1'b0}};
-      end else if (push[kept] || keep_count_reg[kept] == KEEP_LIMIT) begin
-        keep_next[kept] = 1'b0;
-      end else if (keep_reg[kept]) begin
-        keep_count_next[kept] = keep_count_reg[kept] + {{(KEEP_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        keep_next[kept] = keep_reg[kept] & ~push[kept] & (keep_count_reg[kept] != KEEP_LIMIT);
+        if (!keep_reg[kept] && !trap_hold[kept]) begin
+          keep_count_next[kept] = {KEEP_W{1'b0}};
+        end else if (keep_count_reg[kept] != KEEP_LIMIT) begin
+          keep_count_next[kept] = keep_count_reg[kept] + {{(KEEP_W - 1) {1'b0}}, 1'b1};
+        end else begin
+          keep_count_next[kept] = keep_count_reg[kept];
+        end
       end
     end
   end
@@ -63,22 +92,37 @@ module jv_sched_fma_turn (
   always @(posedge clk) begin
     if (!rst_n) begin
       keep_reg       <= {CTX_N{1'b0}};
+      empty_left_reg <= {SLOTS_W{1'b0}};
       empty_hold_reg <= 1'b0;
+      empty_ctx_reg  <= {CTX_W{1'b0}};
       for (kept_entry = 0; kept_entry < CTX_N; kept_entry = kept_entry + 1) begin
         keep_count_reg[kept_entry] <= {KEEP_W{1'b0}};
       end
     end else begin
-      keep_reg       <= keep_next;
-      empty_hold_reg <= |(arb_grant & empty_turn);
+      keep_reg <= keep_next;
+      if (|(arb_grant & empty_turn)) begin
+        empty_left_reg <= empty_slots - 3'd1;
+        empty_hold_reg <= |(arb_grant & keep_hold);
+        empty_ctx_reg  <= empty_ctx;
+      end else if (empty_cut) begin
+        empty_left_reg <= {SLOTS_W{1'b0}};
+        empty_hold_reg <= 1'b0;
+      end else if (empty_left_reg != {SLOTS_W{1'b0}}) begin
+        empty_left_reg <= empty_left_reg - 3'd1;
+        empty_hold_reg <= empty_hold_reg & ~flush[empty_ctx_reg];
+      end
       for (kept_entry = 0; kept_entry < CTX_N; kept_entry = kept_entry + 1) begin
         keep_count_reg[kept_entry] <= keep_count_next[kept_entry];
       end
     end
   end
 
-  // an empty turn holds the slot for two cycles and issues nothing
-  assign op_grant   = arb_grant & ~empty_turn;
-  assign slot_open  = ~slot_go & ~empty_hold_reg;
+  // an empty turn holds the slot and issues nothing
+  assign op_grant = arb_grant & ~empty_turn;
+  // a turn kept for a hold that ends without a flush, on a false mark, frees the slot at once
+  assign empty_cut  = empty_hold_reg & (empty_left_reg != {SLOTS_W{1'b0}}) &
+                      ~mark_hold[empty_ctx_reg] & ~trap_hold[empty_ctx_reg] & ~flush[empty_ctx_reg];
+  assign slot_open = ~slot_go & ((empty_left_reg == {SLOTS_W{1'b0}}) | empty_cut);
   assign keep_turns = keep_reg;
 
   // a head op that the arbiter would pick but for convert reads of its first ports counts

@@ -105,6 +105,7 @@ module jv_top (
   wire [`JV_FLAG_W-1:0]             fma_out_flags;
   wire                              fma_out_ovf;
   wire [`JV_LANE_W-1:0]             fma_out_ovf_lane;
+  wire                              fma_mark;
 
   // convert pipeline
   wire                              cvt_in_valid;
@@ -230,6 +231,7 @@ module jv_top (
       .fma_in_a        (fma_in_a),
       .fma_in_b        (fma_in_b),
       .fma_in_c        (fma_in_c),
+      .fma_mark        (fma_mark),
       .fma_out_valid   (fma_out_valid),
       .fma_out_tag     (fma_out_tag),
       .fma_out_result  (fma_out_result),
@@ -279,6 +281,8 @@ module jv_top (
       .wr_row (vrf_wr_row),
       .wr_data(vrf_wr_data)
   );
+
+  assign fma_mark = 1'b0;
 
   jv_fma u_fma (
       .clk         (clk),

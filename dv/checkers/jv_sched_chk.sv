@@ -58,6 +58,8 @@ module jv_sched_chk (
     input wire [                        `JV_PORT_N-1:0] cvt_write,
     input wire [                        `JV_PORT_N-1:0] load_write,
     input wire [                         `JV_CTX_N-1:0] fma_keep,
+    input wire [                         `JV_CTX_N-1:0] fma_held,
+    input wire                                          fma_mark,
     input wire [                         `JV_CTX_N-1:0] fma_empty_grant,
     input wire [                         `JV_CTX_N-1:0] fma_free_grant,
     input wire [                         `JV_CTX_N-1:0] fma_head_eligible,
@@ -117,11 +119,10 @@ module jv_sched_chk (
   assert property (disable iff (!rst_n)
     disp_valid && disp_opc != `JV_UOPC_ST |-> (write_mask[{disp_bus[`JV_DISP_PD0], 1'b0}+:2]) == '0);
 
-  // empty turns: one grant per slot, nothing issued, the slot held one more cycle
+  // empty turns: one grant per slot, nothing issued, the slot held one more cycle unless the
+  // hold that the turn stood for ended
   a_one_turn :
   assert property (disable iff (!rst_n) $onehot0(fma_grant | fma_empty_grant));
-  a_empty_turn_quiet :
-  assert property (disable iff (!rst_n) fma_empty_grant != '0 |=> fma_grant == '0 && !fma_slot_busy);
 
   // writeback slots: the unit's output lands exactly in its reserved slot
   a_resv_origin :
@@ -138,6 +139,9 @@ module jv_sched_chk (
   // the read stage holds only a group issued from the slot in the cycle before
   a_read_stage_issued :
   assert property (disable iff (!rst_n) fma_pipe_valid[0] |-> ev_fma_slot[fma_pipe_ctx[0+:CTX_W]]);
+  // a mark arrives for a group booked four cycles before its writeback
+  a_mark_booked :
+  assert property (disable iff (!rst_n) fma_mark |-> resv_valid[4]);
   a_cvt_shadow :
   assert property (disable iff (!rst_n) cvt_out_valid |-> cvt_pipe_valid[3] &&
     cvt_pipe_ctx[3*CTX_W+:CTX_W] == cvt_out_tag[`JV_XTAG_CTX]);
@@ -256,7 +260,13 @@ module jv_sched_chk (
       a_keep_bounded :
       assert property (disable iff (!rst_n) fma_keep[ctx] |-> kept_cycles < KEEP_BOUND);
       a_empty_turn_kept :
-      assert property (disable iff (!rst_n) fma_empty_grant[ctx] |-> fma_keep[ctx] || flush[ctx]);
+      assert property (disable iff (!rst_n)
+        fma_empty_grant[ctx] |-> fma_keep[ctx] || fma_held[ctx] || flush[ctx]);
+      a_empty_turn_quiet :
+      assert property (disable iff (!rst_n)
+        fma_empty_grant[ctx] |=> !fma_slot_busy && (fma_grant == '0 || !fma_held[ctx]));
+      a_held_not_granted :
+      assert property (disable iff (!rst_n) fma_held[ctx] |-> !fma_grant[ctx]);
       a_empty_turn_no_op :
       assert property (disable iff (!rst_n) fma_empty_grant[ctx] |-> !(fma_keep[ctx] && fma_queue_count[ctx*CNT_W+:CNT_W] != '0));
 
@@ -287,3 +297,59 @@ module jv_sched_chk (
 endmodule
 
 bind jv_sched jv_sched_chk u_jv_sched_chk (.*);
+
+// the ten cycles that the trap-latency bound leaves a conflict-free op that is its context's
+// oldest entry, while no other context has a due or urgent op, its context is not a whole step
+// ahead and no aged load write or store read blocks its banks
+module jv_sched_wait_chk (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire [  `JV_CTX_N-1:0] flush,
+    input wire [  `JV_CTX_N-1:0] op_oldest,
+    input wire [3*`JV_CTX_N-1:0] head_slots,
+    input wire [  `JV_CTX_N-1:0] first_turn,
+    input wire [  `JV_CTX_N-1:0] op_urgent,
+    input wire [  `JV_CTX_N-1:0] head_mem_blocked,
+    input wire [  `JV_CTX_N-1:0] step_ahead,
+    input wire [  `JV_CTX_N-1:0] op_grant
+);
+
+  localparam CTX_N = `JV_CTX_N;
+  localparam OLDEST_WAIT = 10;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin : g_ctx
+      wire others_first = ((first_turn | op_urgent) & ~(CTX_N'(1) << ctx)) != '0;
+      wire clear_path = head_slots[3*ctx+:3] == 3'd2 && !step_ahead[ctx] && !others_first &&
+          !head_mem_blocked[ctx];
+      int waited;
+      logic qualified;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !op_oldest[ctx] || op_grant[ctx] || flush[ctx]) begin
+          waited <= 0;
+          qualified <= 1'b1;
+        end else begin
+          waited <= waited + 1;
+          qualified <= qualified && clear_path;
+        end
+      end
+
+      a_oldest_granted :
+      assert property (disable iff (!rst_n)
+        op_oldest[ctx] && qualified && clear_path && waited >= OLDEST_WAIT |-> op_grant[ctx]);
+      c_oldest_waited :
+      cover property (disable iff (!rst_n) op_oldest[ctx] && qualified && waited >= 6 && op_grant[ctx]);
+    end
+  endgenerate
+
+endmodule
+
+bind jv_sched_fma jv_sched_wait_chk u_jv_sched_wait_chk (
+    .*,
+    .step_ahead(u_arb.step_ahead)
+);

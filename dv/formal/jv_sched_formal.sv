@@ -18,7 +18,8 @@ module jv_sched_formal (
     input wire                              st_rd_req,
     input wire [            `JV_PREG_W-1:0] st_rd_pd,
     input wire                              st_rd_half,
-    input wire                              st_rd_aged
+    input wire                              st_rd_aged,
+    input wire                              fma_mark
 );
 
   localparam CTX_N = `JV_CTX_N;
@@ -102,6 +103,7 @@ module jv_sched_formal (
       .fma_in_a        (fma_in_a),
       .fma_in_b        (fma_in_b),
       .fma_in_c        (fma_in_c),
+      .fma_mark        (fma_mark),
       .fma_out_valid   (fma_out_valid),
       .fma_out_tag     (fma_out_tag),
       .fma_out_result  (fma_out_result),

@@ -17,6 +17,7 @@ Joinville-VPU is a vector floating-point unit shared by four scalar cores of a l
 - Element-group chaining from the FMA into the convert.
 - Precise overflow, illegal-op and load-fault traps with one-cycle rollback of the trapping context only.
 - Weighted FMA arbitration by start-time fair queuing with a reserved-rate deficit counter per context, and a register allocation rule that keeps every context's reserve.
+- An early overflow mark from the FMA lanes' first stage, which stops a trap-enabled context's younger FMA selects until the marked group writes back, and readiness notices from every register-file write.
 - AXI4-Stream load and store paths, APB4 register block (`sw/jv_regs.h`).
 
 ## Layout
@@ -59,7 +60,7 @@ Every figure below was measured by `make test` (the top-level test named in brac
 | load stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_load`) |
 | store stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_store`) |
 
-Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement): 297,318 cells and 36 macros (32 register-file and 4 landing-RAM `fakeregfile_64x64`), worst setup slack +237 ps, worst hold slack +47.9 ps, and the netlist leaves reset with every control output known when started from X in Icarus. Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT`: `jv_fma` 105,273 (one lane 6,896), `jv_sched` 102,596, `jv_rename` 61,356, `jv_vmem` 20,984, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33. The run takes about 30 minutes, so it is not part of CI. These figures are from the RTL before the last two changes to the FMA arbitration in `jv_sched` (fair queuing with kept turns, and the convert-flood fix); `jv_sched` synthesized alone after them keeps positive register-to-register slack (+187 ps), but the whole block has not been synthesized again.
+Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement): 297,318 cells and 36 macros (32 register-file and 4 landing-RAM `fakeregfile_64x64`), worst setup slack +237 ps, worst hold slack +47.9 ps, and the netlist leaves reset with every control output known when started from X in Icarus. Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT`: `jv_fma` 105,273 (one lane 6,896), `jv_sched` 102,596, `jv_rename` 61,356, `jv_vmem` 20,984, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33. The run takes about 30 minutes, so it is not part of CI. These figures are from the RTL before the later changes to the FMA arbitration in `jv_sched` (fair queuing with kept turns, the convert-flood fix, and the early overflow mark with readiness notices from every write). `jv_sched` synthesized alone with all of them has 109,102 cells and positive register-to-register slack (+209.9 ps); its paths from input ports, timed with the 900 ps input delay of a unit synthesized alone, show -581.7 ps (from `flush`, a register output of rename in the whole block). The whole block has not been synthesized again.
 
 ## Checks
 
@@ -77,9 +78,9 @@ Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, i
 
 Failing tests stay in the suite and are listed with their reason in `dv/tb/known_failures.txt`, which the test runner reads. The list below is the complete known-issues list.
 
-- Trap isolation with all four contexts backlogged at 4:2:1:1 is missed: the others' last commits move by up to +10 cycles (target 4) after context 0's stream ends, because context 0's squashed ops and kept turns are lost lane time (`target_trap_isolation_backlog`). This is the best figure after two attempts at the arbitration.
+- Trap isolation with all four contexts backlogged at 4:2:1:1 is missed: the others' commits move by +6 cycles, and one op of each by up to +10 (target 4), after context 0's stream ends (`target_trap_isolation_backlog`). The op that slips past the overflow mark and the kept turns after the flush are lost lane time, and the specification (Arbitration and isolation) shows that no arbitration order changes that sum. With a handler that acknowledges 16 or 64 cycles after the record, the isolation tests, run at those delays, also miss the target below share at 4:2:1:1 (-8 to +6 and -40 to +2) and, at 64 cycles, at 1:1:1:1 (-2 to +5, backlogged -10 to 0), because the kept turns after the flush grow with the delay and end after 32 cycles.
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
-- The trap-latency bound of 20 cycles is missed at 4:2:1:1 with one bank conflict per op: 23 cycles with seed 16 (`target_trap_latency/16`), 20 with seed 1. An op whose groups need three read cycles (all operands in one bank) can exceed it further. The eight-cycle urgent grant, kept through both arbitration designs, is not enough in that case.
+- The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1 (specification, Trap latency). In a stream the latency equals the gap between two selects, which the share target keeps above 20 cycles on average, and with conflicts in every context an op can wait behind urgent ops of two other contexts: 23 cycles with seed 16 (`target_trap_latency/16`), at most 20 with seeds 1 to 8.
 - The convert-latency monitor of the testbench can report a late convert falsely when a convert select is squashed by a flush before it enters the unit; this was seen with extra seeds of `random_mix` on earlier versions of the scheduler, and those seeds (17, 29, 54, 58) pass with the current one.
 - No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them at reduced size, which needs the field positions in `rtl/jv_defs.vh` derived from the context and register counts.
 - The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
