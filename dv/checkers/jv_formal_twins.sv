@@ -421,6 +421,459 @@ module jv_rename_trap_twin (
 
 endmodule
 
+module jv_vmem_store_twin (
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire                           m_axis_store_tvalid,
+    input wire                           m_axis_store_tready,
+    input wire [         `JV_HALF_W-1:0] m_axis_store_tdata,
+    input wire [          `JV_CTX_W-1:0] m_axis_store_tid,
+    input wire                           m_axis_store_tlast,
+    input wire                           disp_valid,
+    // only the context, reorder index, opcode and pa0 are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [         `JV_DISP_W-1:0] disp_bus,
+    input wire [         `JV_DONE_W-1:0] st_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [          `JV_CTX_N-1:0] flush,
+    input wire [`JV_CTX_N*`JV_ROB_W-1:0] rob_head,
+    input wire [          `JV_CTX_N-1:0] rob_head_valid,
+    input wire                           st_rd_req,
+    input wire [         `JV_PREG_W-1:0] st_rd_pd,
+    input wire                           st_rd_half,
+    input wire                           st_rd_gnt,
+    input wire [         `JV_HALF_W-1:0] st_rd_data,
+    input wire                           st_done_valid,
+    input wire [          `JV_CTX_W-1:0] req_ctx,
+    input wire [          `JV_ROB_W-1:0] req_rob
+);
+
+  localparam CTX_N = `JV_CTX_N;
+  localparam CTX_W = `JV_CTX_W;
+  localparam ROB_N = `JV_ROB_N;
+  localparam ROB_W = `JV_ROB_W;
+  localparam PREG_W = `JV_PREG_W;
+  localparam HALF_W = `JV_HALF_W;
+  localparam BEAT_W = CTX_W + 1 + HALF_W;
+  localparam OWED_N = 8;
+  localparam STORE_BOUND = 9;
+  localparam BEAT_BOUND = 2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // dispatched entries of each context as the store path sees them, until commit or flush
+  logic [ROB_N-1:0] valid_reg[CTX_N];
+  logic [ROB_N-1:0] store_reg[CTX_N];
+  logic [ROB_N-1:0] read0_reg[CTX_N];
+  logic [ROB_N-1:0] read1_reg[CTX_N];
+  logic [PREG_W-1:0] pd_reg[CTX_N][ROB_N];
+  logic [ROB_W-1:0] head_prev_reg[CTX_N];
+  logic [CTX_N-1:0] head_prev_valid_reg;
+  logic disp_prev_reg;
+  logic [CTX_W-1:0] disp_prev_ctx_reg;
+  logic [ROB_W-1:0] disp_prev_rob_reg;
+
+  wire [CTX_W-1:0] disp_ctx = disp_bus[`JV_DISP_CTX];
+  wire [ROB_W-1:0] disp_rob = disp_bus[`JV_DISP_ROB];
+  wire disp_store = disp_valid && disp_bus[`JV_DISP_OPC] == `JV_UOPC_ST;
+  wire read_fire = st_rd_req && st_rd_gnt;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CTX_N; c++) begin
+      if (!rst_n || flush[c]) begin
+        valid_reg[c] <= '0;
+      end else begin
+        // a committed entry may be renamed again in its commit cycle
+        if (head_prev_valid_reg[c] && !(rob_head_valid[c] &&
+            rob_head[c*ROB_W+:ROB_W] == head_prev_reg[c]) &&
+            !(disp_prev_reg && disp_prev_ctx_reg == c[CTX_W-1:0] &&
+              disp_prev_rob_reg == head_prev_reg[c])) begin
+          valid_reg[c][head_prev_reg[c]] <= 1'b0;
+        end
+        if (disp_valid && disp_ctx == c[CTX_W-1:0]) begin
+          valid_reg[c][disp_rob] <= 1'b1;
+          store_reg[c][disp_rob] <= disp_store;
+          read0_reg[c][disp_rob] <= 1'b0;
+          read1_reg[c][disp_rob] <= 1'b0;
+          pd_reg[c][disp_rob]    <= disp_bus[`JV_DISP_PA0];
+        end
+        if (read_fire && req_ctx == c[CTX_W-1:0]) begin
+          if (st_rd_half) read1_reg[c][req_rob] <= 1'b1;
+          else read0_reg[c][req_rob] <= 1'b1;
+        end
+      end
+      head_prev_reg[c] <= rob_head[c*ROB_W+:ROB_W];
+    end
+    head_prev_valid_reg <= rst_n ? rob_head_valid : '0;
+    disp_prev_reg       <= rst_n && disp_valid;
+    disp_prev_ctx_reg   <= disp_ctx;
+    disp_prev_rob_reg   <= disp_rob;
+  end
+
+  // entries older than the one in the read stage, in its context's order
+  logic [ROB_N-1:0] older;
+  always_comb begin
+    logic [ROB_W-1:0] head;
+    logic [ROB_W-1:0] offset;
+    logic [ROB_W-1:0] limit;
+    head  = rob_head[req_ctx*ROB_W+:ROB_W];
+    limit = req_rob - head;
+    for (int e = 0; e < ROB_N; e++) begin
+      offset   = ROB_W'(e) - head;
+      older[e] = valid_reg[req_ctx][e] && rob_head_valid[req_ctx] && offset < limit;
+    end
+  end
+
+
+  wire [ROB_N-1:0] read_both = store_reg[req_ctx] & read0_reg[req_ctx] & read1_reg[req_ctx];
+
+  // reads: the next half of a store whose older entries are all stores that have read both
+  a_read_entry :
+  assert property (disable iff (!rst_n) st_rd_req |->
+      valid_reg[req_ctx][req_rob] && store_reg[req_ctx][req_rob] && !flush[req_ctx] &&
+      st_rd_pd == pd_reg[req_ctx][req_rob]);
+  a_read_half :
+  assert property (disable iff (!rst_n) st_rd_req |->
+      st_rd_half == read0_reg[req_ctx][req_rob] && !read1_reg[req_ctx][req_rob]);
+  a_read_older :
+  assert property (disable iff (!rst_n) st_rd_req |-> (older & ~read_both) == '0);
+  a_read_pair :
+  assert property (disable iff (!rst_n) read_fire && !st_rd_half |=>
+      st_rd_req && st_rd_half && $stable(
+      st_rd_pd
+  ) && $stable(
+      req_ctx
+  ) && $stable(
+      req_rob
+  ));
+  a_done :
+  assert property (disable iff (!rst_n) st_done_valid == $past(
+      read_fire && st_rd_half
+  ) && (!st_done_valid || (st_done[`JV_DONE_CTX] == $past(
+      req_ctx
+  ) && st_done[`JV_DONE_ROB] == $past(
+      req_rob
+  ) && st_done[`JV_DONE_GRP])));
+
+  // a flush finds no store of its context that has been read and not committed
+  genvar g;
+  generate
+    for (g = 0; g < CTX_N; g = g + 1) begin : g_ctx
+      a_squash_read :
+      assert property (disable iff (!rst_n) flush[g] |->
+          (valid_reg[g] & (read0_reg[g] | read1_reg[g])) == '0);
+    end
+  endgenerate
+
+  // beats leave in read order, once each, with the data read
+  logic [BEAT_W-1:0] owed_q                                                                 [$];
+  logic              rsp_valid_reg;
+  logic              rsp_half_reg;
+  logic [ CTX_W-1:0] rsp_ctx_reg;
+  wire               beat = m_axis_store_tvalid && m_axis_store_tready;
+  wire  [BEAT_W-1:0] beat_seen = {m_axis_store_tid, m_axis_store_tlast, m_axis_store_tdata};
+  logic [BEAT_W-1:0] beat_expect;
+  logic              beat_owed;
+
+  always_comb begin
+    beat_owed   = owed_q.size() != 0;
+    beat_expect = beat_owed ? owed_q[0] : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    rsp_valid_reg <= rst_n && read_fire;
+    rsp_half_reg  <= st_rd_half;
+    rsp_ctx_reg   <= req_ctx;
+    if (!rst_n) begin
+      owed_q.delete();
+    end else begin
+      if (beat && owed_q.size() != 0) void'(owed_q.pop_front());
+      if (rsp_valid_reg && owed_q.size() < OWED_N) begin
+        owed_q.push_back({rsp_ctx_reg, rsp_half_reg, st_rd_data});
+      end
+    end
+  end
+
+  a_beat_owed :
+  assert property (disable iff (!rst_n) beat |-> beat_owed);
+  a_beat_order :
+  assert property (disable iff (!rst_n) beat && beat_owed |-> beat_seen == beat_expect);
+
+  // with the sink always ready and every read granted at once since reset, a beat leaves
+  // two cycles after its read and an eligible store reads both halves within nine cycles
+  logic ideal_reg;
+  int   store_wait[CTX_N];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ideal_reg <= 1'b1;
+    end else if (!m_axis_store_tready || (st_rd_req && !st_rd_gnt)) begin
+      ideal_reg <= 1'b0;
+    end
+  end
+
+  // the first store of each context that has not read its first half, and whether it may
+  // read by the rule of the specification
+  logic [CTX_N-1:0] store_eligible;
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      logic [ROB_W-1:0] head;
+      logic [ROB_W-1:0] e;
+      logic [ROB_W-1:0] prev;
+      logic found;
+      head = rob_head[c*ROB_W+:ROB_W];
+      found = 1'b0;
+      store_eligible[c] = 1'b0;
+      for (int k = 0; k < ROB_N; k++) begin
+        e = head + ROB_W'(k);
+        prev = e - 1'b1;
+        if (!found && rob_head_valid[c] && valid_reg[c][e] && store_reg[c][e] && !read0_reg[c][e]) begin
+          found = 1'b1;
+          store_eligible[c] = k == 0 || (valid_reg[c][prev] && store_reg[c][prev] &&
+                                         read0_reg[c][prev] && read1_reg[c][prev]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CTX_N; c++) begin
+      if (!rst_n || !store_eligible[c] || flush[c]) store_wait[c] <= 0;
+      else store_wait[c] <= store_wait[c] + 1;
+    end
+  end
+
+  generate
+    for (g = 0; g < CTX_N; g = g + 1) begin : g_drain
+      a_store_drained :
+      assert property (disable iff (!rst_n) ideal_reg && store_eligible[g] |->
+          store_wait[g] < STORE_BOUND);
+    end
+  endgenerate
+
+  a_beat_drained :
+  assert property (disable iff (!rst_n) ideal_reg && read_fire |-> ##BEAT_BOUND beat || !ideal_reg);
+
+endmodule
+
+module jv_sched_fma_arb_twin (
+    input wire                              clk,
+    input wire                              rst_n,
+    input wire [             `JV_CTX_N-1:0] flush,
+    input wire [`JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight,
+    input wire                              slot_free,
+    input wire [             `JV_CTX_N-1:0] op_ready,
+    input wire [             `JV_CTX_N-1:0] op_eligible,
+    input wire [             `JV_CTX_N-1:0] op_oldest,
+    input wire [           3*`JV_CTX_N-1:0] op_slots,
+    input wire [             `JV_CTX_N-1:0] op_soon,
+    input wire [             `JV_CTX_N-1:0] op_later,
+    input wire [             `JV_CTX_N-1:0] op_free,
+    input wire [             `JV_CTX_N-1:0] op_due,
+    input wire [             `JV_CTX_N-1:0] grant,
+    input wire [             `JV_CTX_N-1:0] free_grant
+);
+
+  localparam CTX_N = `JV_CTX_N;
+  localparam SLOTS_W = 3;
+  localparam STALL_LIMIT = 2;
+  localparam WEIGHT_W = `JV_WEIGHT_W;
+  localparam OLDEST_BOUND = 10;
+
+  // the trap-latency bound is stated at equal and at 4:2:1:1 weights
+  wire weights_equal = csr_weight == {CTX_N{csr_weight[WEIGHT_W-1:0]}};
+  wire weights_4211 = csr_weight == {4'd1, 4'd1, 4'd2, 4'd4};
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // grants
+  a_grant_one :
+  assert property (disable iff (!rst_n) $onehot0(grant));
+  a_grant_free :
+  assert property (disable iff (!rst_n) grant != '0 |-> slot_free);
+  a_grant_eligible :
+  assert property (disable iff (!rst_n) (grant & ~(op_eligible | op_due)) == '0);
+
+  // the scheduler side, as the formal proof assumes it
+  a_env_subsets :
+  assert property (disable iff (!rst_n)
+      (op_eligible & ~op_free) == '0 && (op_free & ~op_ready) == '0);
+  a_env_due :
+  assert property (disable iff (!rst_n) $onehot0(op_due) && (op_due == '0 || slot_free));
+
+  // the slot is held for the read cycles after the grant cycle, each up to three cycles long
+  logic             busy_reg;
+  int               busy_ctx_reg;
+  int               busy_slots_reg;
+  int               busy_cycles_reg;
+  logic [CTX_N-1:0] flushed_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg <= 1'b0;
+    end else if (grant != '0) begin
+      busy_reg        <= 1'b1;
+      busy_cycles_reg <= 0;
+      for (int c = 0; c < CTX_N; c++) begin
+        // a turn kept in its own flush cycle holds the slot as a two-slot op
+        if (grant[c]) begin
+          busy_ctx_reg   <= c;
+          busy_slots_reg <= flush[c] ? 2 : int'(op_slots[c*SLOTS_W+:SLOTS_W]);
+        end
+      end
+    end else if (slot_free) begin
+      busy_reg <= 1'b0;
+    end else begin
+      busy_cycles_reg <= busy_cycles_reg + 1;
+    end
+  end
+
+  a_env_slot_held :
+  assert property (disable iff (!rst_n) busy_reg && slot_free && !flush[busy_ctx_reg] |->
+      busy_cycles_reg >= busy_slots_reg - 1 &&
+      busy_cycles_reg <= (STALL_LIMIT + 1) * (busy_slots_reg - 1));
+  a_env_slot_free :
+  assert property (disable iff (!rst_n) !busy_reg |-> slot_free);
+
+  // one op's virtual time, 1024 over the weight rounded to an integer
+  function automatic [11:0] step_of;
+    input [3:0] weight;
+    begin
+      case (weight)
+        4'd1: step_of = 12'd1024;
+        4'd2: step_of = 12'd512;
+        4'd3: step_of = 12'd341;
+        4'd4: step_of = 12'd256;
+        4'd5: step_of = 12'd205;
+        4'd6: step_of = 12'd171;
+        4'd7: step_of = 12'd146;
+        4'd8: step_of = 12'd128;
+        4'd9: step_of = 12'd114;
+        4'd10: step_of = 12'd102;
+        4'd11: step_of = 12'd93;
+        4'd12: step_of = 12'd85;
+        4'd13: step_of = 12'd79;
+        4'd14: step_of = 12'd73;
+        4'd15: step_of = 12'd68;
+        default: step_of = 12'd1024;
+      endcase
+    end
+  endfunction
+
+  // lead and urgency as the specification states them, from the ports
+  localparam LEAD_W = 12;
+  localparam URGENT_WAIT = 8;
+  logic [LEAD_W-1:0] lead_ref_reg[CTX_N];
+  int                waited_reg  [CTX_N];
+  logic [LEAD_W-1:0] step_ref    [CTX_N];
+  logic [LEAD_W-1:0] advance;
+  logic [ CTX_N-1:0] urgent_ref;
+
+  always_comb begin
+    advance = '1;
+    for (int c = 0; c < CTX_N; c++) begin
+      step_ref[c] = step_of(csr_weight[c*WEIGHT_W+:WEIGHT_W]);
+      if (op_ready[c] && lead_ref_reg[c] < advance) advance = lead_ref_reg[c];
+    end
+    if (grant == '0 || op_ready == '0) advance = '0;
+    for (int c = 0; c < CTX_N; c++) begin
+      int overrun;
+      overrun = 0;
+      for (int k = 0; k < CTX_N; k++) begin
+        if (k != c && int'(op_slots[k*SLOTS_W+:SLOTS_W]) - 2 > overrun)
+          overrun = int'(op_slots[k*SLOTS_W+:SLOTS_W]) - 2;
+      end
+      urgent_ref[c] = op_eligible[c] && lead_ref_reg[c] < step_ref[c] &&
+          waited_reg[c] + overrun >= URGENT_WAIT;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CTX_N; c++) begin
+      int raised;
+      raised = int'(lead_ref_reg[c] > advance ? lead_ref_reg[c] - advance : '0) +
+          (grant[c] ? int'(step_ref[c]) : 0);
+      lead_ref_reg[c] <= !rst_n ? '0 : (raised > 4095 ? '1 : LEAD_W'(raised));
+      if (!rst_n || flush[c] || grant[c] || !op_oldest[c]) waited_reg[c] <= 0;
+      else if (waited_reg[c] != URGENT_WAIT) waited_reg[c] <= waited_reg[c] + 1;
+    end
+  end
+
+  // per context: read cycles in range and kept while the op waits, notice followed by
+  // readiness except once per op on a dispatch into an empty queue, due after two blocked
+  // cycles as the free pick
+  genvar g;
+  generate
+    for (g = 0; g < CTX_N; g = g + 1) begin : g_ctx
+      wire [SLOTS_W-1:0] slots = op_slots[g*SLOTS_W+:SLOTS_W];
+      logic token_reg;
+      logic [1:0] blocked_reg;
+      logic [SLOTS_W-1:0] slots_reg;
+      logic kept_reg;
+      logic soon_reg;
+      logic later_reg;
+      logic later_wait_reg;
+
+      always_ff @(posedge clk) begin
+        slots_reg      <= slots;
+        kept_reg       <= op_ready[g] && !grant[g] && !op_soon[g] && !flush[g];
+        soon_reg       <= op_soon[g] && !op_ready[g];
+        later_reg      <= op_later[g];
+        later_wait_reg <= later_reg && !op_ready[g] && !flush[g];
+        if (!rst_n || flush[g] || grant[g]) begin
+          token_reg   <= 1'b1;
+          blocked_reg <= 2'd0;
+        end else begin
+          if (soon_reg && !op_ready[g]) token_reg <= 1'b0;
+          if (free_grant[g] && op_free[g] && !op_eligible[g] && blocked_reg != 2'd2)
+            blocked_reg <= blocked_reg + 2'd1;
+        end
+      end
+
+      a_env_slots :
+      assert property (disable iff (!rst_n) slots >= 3'd2 && slots <= 3'd6);
+      a_env_slots_kept :
+      assert property (disable iff (!rst_n) kept_reg && !flush[g] |-> slots == slots_reg);
+      a_env_soon :
+      assert property (disable iff (!rst_n) soon_reg && !op_ready[g] && !flush[g] |-> token_reg);
+      a_env_later :
+      assert property (disable iff (!rst_n) later_wait_reg && !op_ready[g] && !flush[g] |->
+          token_reg);
+      a_env_due_blocked :
+      assert property (disable iff (!rst_n) op_due[g] |->
+          op_free[g] && !flush[g] && blocked_reg == 2'd2);
+
+      // a conflict-free op that is its context's oldest entry, with nothing holding it off,
+      // is granted within the wait that the trap-latency bound leaves after the pipeline
+      int oldest_wait;
+      always_ff @(posedge clk) begin
+        if (!rst_n || !op_oldest[g] || grant[g] || flush[g]) oldest_wait <= 0;
+        else oldest_wait <= oldest_wait + 1;
+      end
+
+      // the conditions under which the specification gives the wait, held since it became
+      // oldest: conflict-free and eligible, less than a whole step ahead, and no other
+      // context with a due or urgent op
+      wire others_clear = ((op_due | urgent_ref) & ~(CTX_N'(1) << g)) == '0;
+      wire conditions = op_eligible[g] && slots == 3'd2 && lead_ref_reg[g] < step_ref[g] &&
+          others_clear;
+      logic held_off_reg;
+      always_ff @(posedge clk) begin
+        if (!rst_n || !op_oldest[g] || grant[g] || flush[g]) held_off_reg <= 1'b0;
+        else if (!conditions) held_off_reg <= 1'b1;
+      end
+
+      a_oldest_wait :
+      assert property (disable iff (!rst_n)
+          (weights_equal || weights_4211) && op_oldest[g] && conditions && !held_off_reg |->
+          oldest_wait <= OLDEST_BOUND);
+    end
+  endgenerate
+
+endmodule
+
 bind jv_issue jv_issue_twin u_issue_twin (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -500,4 +953,46 @@ bind jv_rename jv_rename_trap_twin u_rename_trap_twin (
     .iq_pop      (iq_pop),
     .trap_valid  (trap_valid),
     .retire_valid(retire_valid)
+);
+
+bind jv_vmem_store jv_vmem_store_twin u_vmem_store_twin (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .m_axis_store_tvalid(m_axis_store_tvalid),
+    .m_axis_store_tready(m_axis_store_tready),
+    .m_axis_store_tdata (m_axis_store_tdata),
+    .m_axis_store_tid   (m_axis_store_tid),
+    .m_axis_store_tlast (m_axis_store_tlast),
+    .disp_valid         (disp_valid),
+    .disp_bus           (disp_bus),
+    .st_done            (st_done),
+    .flush              (flush),
+    .rob_head           (rob_head),
+    .rob_head_valid     (rob_head_valid),
+    .st_rd_req          (st_rd_req),
+    .st_rd_pd           (st_rd_pd),
+    .st_rd_half         (st_rd_half),
+    .st_rd_gnt          (st_rd_gnt),
+    .st_rd_data         (st_rd_data),
+    .st_done_valid      (st_done_valid),
+    .req_ctx            (req_ctx_reg),
+    .req_rob            (req_rob_reg)
+);
+
+bind jv_sched_fma_arb jv_sched_fma_arb_twin u_sched_fma_arb_twin (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .csr_weight (csr_weight),
+    .slot_free  (slot_free),
+    .op_ready   (op_ready),
+    .op_eligible(op_eligible),
+    .op_oldest  (op_oldest),
+    .op_slots   (op_slots),
+    .op_soon    (op_soon),
+    .op_later   (op_later),
+    .op_free    (op_free),
+    .op_due     (op_due),
+    .grant      (grant),
+    .free_grant (free_grant)
 );

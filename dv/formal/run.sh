@@ -3,12 +3,19 @@
 set -u
 cd "$(dirname "$0")"
 out=../../build/formal
-proofs=(jv_issue jv_sched_queue jv_vmem_load jv_rename jv_sched)
+proofs=(jv_issue jv_sched_queue jv_vmem_load jv_rename jv_sched jv_vmem_store jv_sched_fma_arb)
+known=known_failures.txt
 export TMPDIR=/tmp
 mkdir -p "$out"
 
 tasks_of() {
   sed -n '/^\[tasks\]/,/^\[/{/^\[/d;p}' "$1.sby" | awk 'NF { print $1 }'
+}
+
+# the mode and depth of a task, from its own line or the shared one
+option_of() {
+  sed -n '/^\[options\]/,/^\[/{/^\[/d;p}' "$1.sby" |
+    awk -v t="$2:" -v k="$3" '($1 == t && $2 == k) { v = $3; own = 1 } ($1 == k && !own) { v = $2 } END { print v }'
 }
 
 for proof in "${proofs[@]}"; do
@@ -19,16 +26,32 @@ for proof in "${proofs[@]}"; do
 done
 wait
 
-# a task without a PASS verdict fails, whatever the reason
+# a task without a PASS verdict fails, whatever the reason, unless it is listed with its
+# reason as a known failure; a listed task that passes fails too
 passed=0
 failed=0
+expected=0
 for proof in "${proofs[@]}"; do
   for task in $(tasks_of "$proof"); do
     verdict=$(awk '{ print $1; exit }' "$out/${proof}_$task/status" 2> /dev/null)
     seconds=$(awk '{ print $3; exit }' "$out/${proof}_$task/status" 2> /dev/null)
-    if [ "$verdict" = PASS ]; then
-      echo "PASS  $proof/$task (${seconds}s)"
+    mode=$(option_of "$proof" "$task" mode)
+    depth=$(option_of "$proof" "$task" depth)
+    reason=$(awk -v t="$proof/$task" '$1 == t { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
+    case "$mode" in
+      bmc) what="BMC at depth $depth" ;;
+      prove) what="proved" ;;
+      *) what="$mode" ;;
+    esac
+    if [ "$verdict" = PASS ] && [ -z "$reason" ]; then
+      echo "PASS  $proof/$task: $what (${seconds}s)"
       passed=$((passed + 1))
+    elif [ "$verdict" = PASS ]; then
+      echo "XPASS $proof/$task: listed as a known failure but passed"
+      failed=$((failed + 1))
+    elif [ "$verdict" = FAIL ] && [ -n "$reason" ]; then
+      echo "XFAIL $proof/$task: $reason"
+      expected=$((expected + 1))
     else
       echo "FAIL  $proof/$task: ${verdict:-no verdict}, see $out/${proof}_$task/logfile.txt"
       grep -h -E 'failed assertion|unreached cover|ERROR' "$out/${proof}_$task/logfile.txt" 2> /dev/null | head -n 5
@@ -36,5 +59,5 @@ for proof in "${proofs[@]}"; do
     fi
   done
 done
-echo "formal: $passed passed, $failed failed"
+echo "formal: $passed passed, $failed failed, $expected expected failures"
 [ "$failed" -eq 0 ]

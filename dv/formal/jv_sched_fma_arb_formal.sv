@@ -1,0 +1,340 @@
+`include "jv_defs.vh"
+
+module jv_sched_fma_arb_formal (
+    input wire                              clk,
+    input wire                              rst_n,
+    input wire [             `JV_CTX_N-1:0] flush,
+    input wire [`JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight,
+    input wire [             `JV_CTX_N-1:0] op_ready,
+    input wire [             `JV_CTX_N-1:0] op_eligible,
+    input wire [             `JV_CTX_N-1:0] op_oldest,
+    input wire [           3*`JV_CTX_N-1:0] op_slots,
+    input wire [             `JV_CTX_N-1:0] op_soon,
+    input wire [             `JV_CTX_N-1:0] op_later,
+    input wire [             `JV_CTX_N-1:0] op_free,
+    input wire [             `JV_CTX_N-1:0] op_due,
+    input wire                              slot_step,
+    input wire [             `JV_CTX_W-1:0] track_ctx
+);
+
+  localparam CTX_N = `JV_CTX_N;
+  localparam CTX_W = `JV_CTX_W;
+  localparam WEIGHT_W = `JV_WEIGHT_W;
+  localparam SLOTS_W = 3;
+  localparam [SLOTS_W-1:0] SLOTS_MIN = 2;
+  localparam [SLOTS_W-1:0] SLOTS_MAX = 6;
+  localparam STALL_LIMIT = 2;
+  localparam WAIT_W = 10;
+
+  wire [CTX_N-1:0] grant;
+  wire [CTX_N-1:0] free_grant;
+  wire             slot_free;
+
+  jv_sched_fma_arb u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .csr_weight (csr_weight),
+      .slot_free  (slot_free),
+      .op_ready   (op_ready),
+      .op_eligible(op_eligible),
+      .op_oldest  (op_oldest),
+      .op_slots   (op_slots),
+      .op_soon    (op_soon),
+      .op_later   (op_later),
+      .op_free    (op_free),
+      .op_due     (op_due),
+      .grant      (grant),
+      .free_grant (free_grant)
+  );
+
+  // start in reset, weights fixed after it
+  // the solver starts from this value, and the harness is never synthesized
+  /* verilator lint_off PROCASSINIT */
+  reg                      init_reg = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+  reg [CTX_N*WEIGHT_W-1:0] weight_reg;
+  reg [         CTX_W-1:0] track_ctx_reg;
+
+  always @(posedge clk) begin
+    init_reg      <= 1'b0;
+    weight_reg    <= csr_weight;
+    track_ctx_reg <= track_ctx;
+  end
+
+  // the slot: a grant holds it for the op's read cycles after the grant cycle, each of
+  // which may wait up to two cycles for convert reads, except while the op is its context's
+  // oldest entry or another context has a near-urgent oldest op; a flush of its owner frees it
+  reg                   busy_reg;
+  reg     [  CTX_W-1:0] busy_ctx_reg;
+  reg     [SLOTS_W-1:0] busy_left_reg;
+  reg     [        1:0] busy_stall_reg;
+  reg                   busy_oldest_reg;
+  reg     [  CTX_W-1:0] grant_ctx;
+  reg     [SLOTS_W-1:0] grant_slots;
+  wire                  hold_allowed;
+
+  integer               ctx;
+
+  always @* begin
+    grant_ctx = {CTX_W{1'b0}};
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (grant[ctx]) grant_ctx = grant_ctx | ctx[CTX_W-1:0];
+    end
+    grant_slots = op_slots[grant_ctx*SLOTS_W+:SLOTS_W];
+  end
+
+  assign slot_free = !busy_reg || flush[busy_ctx_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg <= 1'b0;
+    end else if (|grant) begin
+      busy_reg        <= 1'b1;
+      busy_ctx_reg    <= grant_ctx;
+      busy_left_reg   <= flush[grant_ctx] ? 3'd1 : grant_slots - 3'd1;
+      busy_stall_reg  <= 2'd0;
+      busy_oldest_reg <= op_oldest[grant_ctx];
+    end else if (busy_reg) begin
+      if (flush[busy_ctx_reg]) begin
+        busy_reg <= 1'b0;
+      end else if (slot_step || busy_stall_reg == STALL_LIMIT || !hold_allowed) begin
+        busy_left_reg  <= busy_left_reg - 3'd1;
+        busy_stall_reg <= 2'd0;
+        if (busy_left_reg == 3'd1) busy_reg <= 1'b0;
+      end else begin
+        busy_stall_reg <= busy_stall_reg + 2'd1;
+      end
+    end
+  end
+
+  // the head ops as the scheduler presents them
+  reg [CTX_N-1:0] ready_reg;
+  reg [CTX_N-1:0] soon_reg;
+  reg [CTX_N-1:0] later_reg;
+  reg [CTX_N-1:0] later_prev_reg;
+  reg [CTX_N-1:0] grant_reg;
+  reg [CTX_N-1:0] flush_reg;
+  reg [CTX_N-1:0] push_token_reg;
+  reg [SLOTS_W*CTX_N-1:0] slots_reg;
+  reg [2*CTX_N-1:0] blocked_reg;
+
+  reg [CTX_N-1:0] notice_reg;
+
+  always @(posedge clk) begin
+    notice_reg     <= op_soon;
+    ready_reg      <= op_ready;
+    soon_reg       <= op_soon & ~op_ready;
+    later_reg      <= op_later;
+    later_prev_reg <= later_reg;
+    grant_reg      <= grant;
+    flush_reg      <= flush;
+    slots_reg      <= op_slots;
+  end
+
+  always @* begin
+    if (init_reg) assume (!rst_n);
+    if (!rst_n) assume (flush == {CTX_N{1'b0}});
+    if (!init_reg) assume (csr_weight == weight_reg && track_ctx == track_ctx_reg);
+    assume ((flush & flush_reg) == {CTX_N{1'b0}});
+    assume ((op_eligible & ~op_free) == {CTX_N{1'b0}});
+    assume ((op_free & ~op_ready) == {CTX_N{1'b0}});
+    assume ((op_due & (op_due - 1'b1)) == {CTX_N{1'b0}});
+    if (op_due != {CTX_N{1'b0}}) assume (slot_free);
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      assume (csr_weight[ctx*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
+      assume (op_slots[ctx*SLOTS_W+:SLOTS_W] >= SLOTS_MIN &&
+              op_slots[ctx*SLOTS_W+:SLOTS_W] <= SLOTS_MAX);
+
+      // a head op keeps its read cycles until it is granted or flushed
+      if (!init_reg && ready_reg[ctx] && !grant_reg[ctx] && !notice_reg[ctx] && !flush_reg[ctx] &&
+          !flush[ctx])
+        assume (op_slots[ctx*SLOTS_W+:SLOTS_W] == slots_reg[ctx*SLOTS_W+:SLOTS_W]);
+
+      // notice of readiness: a writeback of the last source makes the op ready next cycle,
+      // one booked for next cycle within two; a dispatch into an empty queue gives notice
+      // once per op, with no promise of readiness
+      if (!init_reg && rst_n && soon_reg[ctx] && !op_ready[ctx] && !flush[ctx])
+        assume (push_token_reg[ctx]);
+      if (!init_reg && rst_n && later_prev_reg[ctx] && !ready_reg[ctx] && !op_ready[ctx] &&
+          !flush[ctx] && !flush_reg[ctx])
+        assume (push_token_reg[ctx]);
+
+      // a due op was the free pick and lost its first read cycle to converts twice
+      if (op_due[ctx]) assume (op_free[ctx] && !flush[ctx] && blocked_reg[2*ctx+:2] == 2'd2);
+    end
+  end
+
+  // due history and notice tokens, per context
+  always @(posedge clk) begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (!rst_n || flush[ctx] || grant[ctx]) begin
+        blocked_reg[2*ctx+:2] <= 2'd0;
+        push_token_reg[ctx]   <= 1'b1;
+      end else begin
+        if (free_grant[ctx] && op_free[ctx] && !op_eligible[ctx] && blocked_reg[2*ctx+:2] != 2'd2)
+          blocked_reg[2*ctx+:2] <= blocked_reg[2*ctx+:2] + 2'd1;
+        if (soon_reg[ctx] && !op_ready[ctx]) push_token_reg[ctx] <= 1'b0;
+      end
+    end
+  end
+
+  // grants
+  a_grant_one :
+  assert property (@(posedge clk) init_reg || !rst_n || (grant & (grant - 1'b1)) == '0);
+  a_grant_free :
+  assert property (@(posedge clk) init_reg || !rst_n || grant == '0 || slot_free);
+  a_grant_eligible :
+  assert property (@(posedge clk) init_reg || !rst_n || (grant & ~(op_eligible | op_due)) == '0);
+
+  // progress of the tracked context
+  reg [WAIT_W-1:0] wait_reg;
+  wire track_eligible = op_eligible[track_ctx_reg];
+  wire track_grant = grant[track_ctx_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n || !track_eligible || track_grant) begin
+      wait_reg <= {WAIT_W{1'b0}};
+    end else if (wait_reg != {WAIT_W{1'b1}}) begin
+      wait_reg <= wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+`ifdef W4211
+  always @* assume (csr_weight == 16'h1124);
+`endif
+`ifdef WEQUAL
+  always @* assume (csr_weight == {CTX_N{csr_weight[WEIGHT_W-1:0]}});
+`endif
+
+  // the trap-latency wait: a conflict-free op that is its context's oldest entry, with
+  // nothing holding it off, counted from the cycle it becomes oldest
+  reg [WAIT_W-1:0] oldest_wait_reg;
+  wire track_oldest = op_oldest[track_ctx_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n || !track_oldest || track_grant || flush[track_ctx_reg]) begin
+      oldest_wait_reg <= {WAIT_W{1'b0}};
+    end else if (oldest_wait_reg != {WAIT_W{1'b1}}) begin
+      oldest_wait_reg <= oldest_wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // one op's virtual time, 1024 over the weight rounded to an integer
+  function automatic [11:0] step_of;
+    input [3:0] weight;
+    begin
+      case (weight)
+        4'd1: step_of = 12'd1024;
+        4'd2: step_of = 12'd512;
+        4'd3: step_of = 12'd341;
+        4'd4: step_of = 12'd256;
+        4'd5: step_of = 12'd205;
+        4'd6: step_of = 12'd171;
+        4'd7: step_of = 12'd146;
+        4'd8: step_of = 12'd128;
+        4'd9: step_of = 12'd114;
+        4'd10: step_of = 12'd102;
+        4'd11: step_of = 12'd93;
+        4'd12: step_of = 12'd85;
+        4'd13: step_of = 12'd79;
+        4'd14: step_of = 12'd73;
+        4'd15: step_of = 12'd68;
+        default: step_of = 12'd1024;
+      endcase
+    end
+  endfunction
+
+  // lead and urgency as the specification states them, from the ports: a grant adds the
+  // step, and every grant lowers all leads, down to zero, by the smallest lead among the
+  // contexts with a ready op
+  localparam LEAD_W = 12;
+  localparam [3:0] URGENT_WAIT = 8;
+
+  reg     [ LEAD_W-1:0] lead_ref_reg[0:CTX_N-1];
+  reg     [        3:0] waited_reg  [0:CTX_N-1];
+  reg     [ LEAD_W-1:0] step_ref    [0:CTX_N-1];
+  reg     [ LEAD_W-1:0] advance;
+  reg     [  CTX_N-1:0] urgent_ref;
+  reg     [  CTX_N-1:0] near_ref;
+  reg     [SLOTS_W-1:0] overrun;
+  reg     [   LEAD_W:0] raised      [0:CTX_N-1];
+  integer               other;
+
+  always @* begin
+    advance = {LEAD_W{1'b1}};
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      step_ref[ctx] = step_of(csr_weight[ctx*WEIGHT_W+:WEIGHT_W]);
+      if (op_ready[ctx] && lead_ref_reg[ctx] < advance) advance = lead_ref_reg[ctx];
+    end
+    if (grant == {CTX_N{1'b0}} || op_ready == {CTX_N{1'b0}}) advance = {LEAD_W{1'b0}};
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      overrun = {SLOTS_W{1'b0}};
+      for (other = 0; other < CTX_N; other = other + 1) begin
+        if (other != ctx && op_slots[other*SLOTS_W+:SLOTS_W] - SLOTS_MIN > overrun)
+          overrun = op_slots[other*SLOTS_W+:SLOTS_W] - SLOTS_MIN;
+      end
+      urgent_ref[ctx] = op_eligible[ctx] && lead_ref_reg[ctx] < step_ref[ctx] &&
+          {1'b0, waited_reg[ctx]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT};
+      near_ref[ctx] = op_oldest[ctx] && op_eligible[ctx] && lead_ref_reg[ctx] < step_ref[ctx] &&
+          {1'b0, waited_reg[ctx]} + {2'b00, overrun} + 5'd2 >= {1'b0, URGENT_WAIT};
+    end
+  end
+
+  assign hold_allowed = !busy_oldest_reg &&
+      (near_ref & ~({{(CTX_N - 1) {1'b0}}, 1'b1} << busy_ctx_reg)) == {CTX_N{1'b0}};
+
+  always @* begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      raised[ctx] = {1'b0, (lead_ref_reg[ctx] > advance) ? lead_ref_reg[ctx] - advance : {LEAD_W{1'b0}}} +
+          (grant[ctx] ? {1'b0, step_ref[ctx]} : {(LEAD_W + 1) {1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (!rst_n) begin
+        lead_ref_reg[ctx] <= {LEAD_W{1'b0}};
+      end else begin
+        lead_ref_reg[ctx] <= raised[ctx][LEAD_W] ? {LEAD_W{1'b1}} : raised[ctx][LEAD_W-1:0];
+      end
+      if (!rst_n || flush[ctx] || grant[ctx] || !op_oldest[ctx]) begin
+        waited_reg[ctx] <= 4'd0;
+      end else if (waited_reg[ctx] != URGENT_WAIT) begin
+        waited_reg[ctx] <= waited_reg[ctx] + 4'd1;
+      end
+    end
+  end
+
+`ifdef OLDEST
+  // the conditions under which the specification gives the wait: from the cycle it becomes
+  // oldest until its select, the op is conflict-free and eligible, its context is less than
+  // a whole step ahead, and no other context has a due or urgent op
+  always @* begin
+    if (!init_reg && rst_n && track_oldest) begin
+      assume (op_eligible[track_ctx_reg] && !flush[track_ctx_reg]);
+      assume (op_slots[track_ctx_reg*SLOTS_W+:SLOTS_W] == SLOTS_MIN);
+      assume (lead_ref_reg[track_ctx_reg] < step_ref[track_ctx_reg]);
+      for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+        if (ctx[CTX_W-1:0] != track_ctx_reg) assume (!op_due[ctx] && !urgent_ref[ctx]);
+      end
+    end
+  end
+
+  a_oldest_wait :
+  assert property (@(posedge clk) init_reg || !rst_n || !track_oldest ||
+                   oldest_wait_reg <= `OLDEST);
+
+  // reachability: a grant at the longest wait allowed, an urgent grant, and a grant after
+  // another context's op held the slot
+  c_grant_longest :
+  cover property (@(posedge clk) !init_reg && rst_n && track_grant && oldest_wait_reg == `OLDEST);
+  c_grant_urgent :
+  cover property (@(posedge clk) !init_reg && rst_n && track_grant && urgent_ref[track_ctx_reg]);
+  c_grant_behind_long_op :
+  cover property (@(posedge clk) !init_reg && rst_n && track_grant && oldest_wait_reg >= 6 &&
+                  busy_ctx_reg != track_ctx_reg);
+`endif
+
+
+endmodule
