@@ -92,7 +92,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - Trap isolation is missed when context 0's core acknowledges late: with contexts 1 to 3 below their share and a 64-cycle acknowledge, context 3 commits up to +6 cycles later just after context 0 returns (3 of 8 runs), and with all four backlogged the others' commits move from -347 to +28 cycles (18 of 24 runs; `trap_isolation_*` in `dv/tb/known_failures.txt`).
 - The trap-latency bound is missed in two random mixes: 40 cycles at 2:2:2:2, where an overflowing FMAW waits 29 cycles as the oldest entry before its first FMA select (`random_mix/197`), and 37 cycles at 4:2:1:1 (`random_mix/254`).
 - No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them in the layout build (`JV_CTX_N=2 JV_PREG_N=96 JV_LANE_N=4`), which has been synthesized (above) but not laid out. The testbench is written for sixteen lanes, so the layout build is linted and elaborated but not simulated.
-- The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
+- The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12. The store path's order, squash safety and drain are proved unbounded, but the progress of an FMA op that is not its context's oldest entry is not proved, and the arbiter's proof of the trap-latency wait fails: a conflict-free oldest op can be granted 11 cycles after it becomes oldest against the 10 that the bound leaves (`dv/formal/known_failures.txt`, which the formal runner reads).
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage alone, which has no target (100.0% of the bits not excluded, `make coverage`). APB read-data bits 21, 23 and 29 of `jv_top`, which only a counter at 2^21 or more sets, are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Three of the 30 mutants survive the tests: one is proved equivalent by a SymbiYosys miter (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons.
 - A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.
