@@ -84,6 +84,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The convert-latency monitor of the testbench can report a late convert falsely when a convert select is squashed by a flush before it enters the unit; this was seen with extra seeds of `random_mix` on earlier versions of the scheduler, and those seeds (17, 29, 54, 58) pass with the current one.
 - No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them at reduced size, which needs the field positions in `rtl/jv_defs.vh` derived from the context and register counts.
 - The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
+- The scheduler's aged-request proof (`jv_sched/aged`) does not complete since the early overflow mark, the kept turns of a held context and the convert rules for a near-urgent op were added: its base case and induction at depth 18 grew past 10 GB of solver memory, with the mark free and with it held low, and were stopped. `jv_sched/reach` passes.
 - Verilator's coverage has no points on continuous assignments, so assign-only logic (`jv_vrf`, `jv_top`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) is not measured, and neither is toggle or expression coverage.
 - Three of the 30 mutants survive the tests: one is proved equivalent by a SymbiYosys miter (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons.
 - A flush can leave up to three dead entries in the memory path's write-request buffer, which then cost other contexts up to three load-write cycles.

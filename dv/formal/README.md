@@ -26,7 +26,7 @@ The `reach` and `reach_contract` tasks are cover runs that show the assumptions 
 - Load path: load numbers come from issue in write order. A note is not live in its context's flush cycle. At most 31 loads of a context are owed. A beat is sent only for an LD written in an earlier cycle, in load order, and is held with its payload until taken. Rename dispatches the live loads of a context in order, only with `ld_room` and never in the flush cycle. The grant is free.
 - Beat data is a label (dead bit, beat, live index) repeated in every byte, and pd0 and the reorder index of a dispatched LD are its context and live index. The load path never looks at either, so the labels lose no behaviour and make every misplaced beat visible.
 - Rename: issue never presents an odd pair base on a legal op, and weights are never 0. Head ops, rooms, completion events, `cvt_pending` and acknowledges are otherwise free every cycle.
-- Scheduler: the real FMA and convert pipelines are attached. Rename dispatches only into a queue with room and never in the flush cycle, and a context does not flush in two cycles running. A memory request is held with its register and half until granted, and may be withdrawn only by a flush. The aged bits may rise at any time while their request waits and stay high until the grant. The early overflow mark is a free input, so the proof covers every pattern of marks and holds.
+- Scheduler: the real FMA and convert pipelines are attached. Rename dispatches only into a queue with room and never in the flush cycle, and a context does not flush in two cycles running. A memory request is held with its register and half until granted, and may be withdrawn only by a flush. The aged bits may rise at any time while their request waits and stay high until the grant. The early overflow mark is a free input.
 
 ## Limits
 
