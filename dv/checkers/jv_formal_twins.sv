@@ -671,11 +671,21 @@ module jv_sched_fma_arb_twin (
     input wire [             `JV_CTX_N-1:0] op_later,
     input wire [             `JV_CTX_N-1:0] op_free,
     input wire [             `JV_CTX_N-1:0] op_due,
+    input wire [             `JV_CTX_N-1:0] op_near,
     input wire [             `JV_CTX_N-1:0] grant,
-    input wire [             `JV_CTX_N-1:0] free_grant
+    input wire [             `JV_CTX_N-1:0] free_grant,
+    input wire [             `JV_CTX_N-1:0] held,
+    input wire [             `JV_CTX_N-1:0] empty_turn,
+    input wire                              slot_stall,
+    input wire                              slot_busy,
+    input wire [             `JV_CTX_W-1:0] slot_ctx,
+    input wire [             `JV_ROB_W-1:0] slot_rob,
+    input wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
+    input wire [             `JV_CTX_N-1:0] rob_head_valid
 );
 
   localparam CTX_N = `JV_CTX_N;
+  localparam ROB_W = `JV_ROB_W;
   localparam SLOTS_W = 3;
   localparam STALL_LIMIT = 2;
   localparam WEIGHT_W = `JV_WEIGHT_W;
@@ -702,13 +712,20 @@ module jv_sched_fma_arb_twin (
       (op_eligible & ~op_free) == '0 && (op_free & ~op_ready) == '0);
   a_env_due :
   assert property (disable iff (!rst_n) $onehot0(op_due) && (op_due == '0 || slot_free));
+  a_env_held_quiet :
+  assert property (disable iff (!rst_n) ((op_soon | op_later) & held) == '0);
+  a_env_held_turn :
+  assert property (disable iff (!rst_n) (grant & held & ~empty_turn) == '0);
 
-  // the slot is held for the read cycles after the grant cycle, each up to three cycles long
+  // the slot: an op holds it for the read cycles after the grant cycle, each up to three
+  // cycles long, and a flush of its owner frees it; an empty turn holds it for exactly its
+  // read cycles, through a flush, unless it was kept for a hold that ends without a flush
   logic             busy_reg;
   int               busy_ctx_reg;
   int               busy_slots_reg;
   int               busy_cycles_reg;
-  logic [CTX_N-1:0] flushed_reg;
+  logic             busy_empty_reg;
+  logic             busy_cut_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -721,21 +738,44 @@ module jv_sched_fma_arb_twin (
         if (grant[c]) begin
           busy_ctx_reg   <= c;
           busy_slots_reg <= flush[c] ? 2 : int'(op_slots[c*SLOTS_W+:SLOTS_W]);
+          busy_empty_reg <= empty_turn[c];
+          busy_cut_reg   <= held[c] && !flush[c];
         end
       end
     end else if (slot_free) begin
       busy_reg <= 1'b0;
     end else begin
       busy_cycles_reg <= busy_cycles_reg + 1;
+      if (flush[busy_ctx_reg]) busy_cut_reg <= 1'b0;
     end
   end
 
+  wire busy_cut = busy_cut_reg && !held[busy_ctx_reg] && !flush[busy_ctx_reg];
+
   a_env_slot_held :
-  assert property (disable iff (!rst_n) busy_reg && slot_free && !flush[busy_ctx_reg] |->
+  assert property (disable iff (!rst_n) busy_reg && !busy_empty_reg && slot_free &&
+      !flush[busy_ctx_reg] |->
       busy_cycles_reg >= busy_slots_reg - 1 &&
       busy_cycles_reg <= (STALL_LIMIT + 1) * (busy_slots_reg - 1));
+  a_env_slot_released :
+  assert property (disable iff (!rst_n) busy_reg && !busy_empty_reg &&
+      (flush[busy_ctx_reg] || busy_cycles_reg >= (STALL_LIMIT + 1) * (busy_slots_reg - 1)) |->
+      slot_free);
+  a_env_turn_held :
+  assert property (disable iff (!rst_n) busy_reg && busy_empty_reg |->
+      slot_free == (busy_cycles_reg >= busy_slots_reg - 1 || busy_cut));
   a_env_slot_free :
   assert property (disable iff (!rst_n) !busy_reg |-> slot_free);
+
+  // convert reads hold a read cycle of the slot only while its op is not its context's
+  // oldest entry and no other context's oldest op is near urgent, and an op once oldest stays so
+  wire slot_oldest = rob_head_valid[slot_ctx] && rob_head[slot_ctx*ROB_W+:ROB_W] == slot_rob;
+  a_env_slot_keep :
+  assert property (disable iff (!rst_n) slot_stall |->
+      !slot_oldest && (op_near & ~(CTX_N'(1) << slot_ctx)) == '0);
+  a_env_slot_oldest :
+  assert property (disable iff (!rst_n) slot_busy && slot_oldest && grant == '0 |=>
+      !slot_busy || flush[slot_ctx] || slot_oldest);
 
   // one op's virtual time, 1024 over the weight rounded to an integer
   function automatic [11:0] step_of;
@@ -801,14 +841,17 @@ module jv_sched_fma_arb_twin (
     end
   end
 
-  // per context: read cycles in range and kept while the op waits, notice followed by
-  // readiness except once per op on a dispatch into an empty queue, due after two blocked
-  // cycles as the free pick
+  // per context: read cycles in range and kept while the op waits; a notice followed by
+  // readiness, except for a dispatch into an empty queue and for a hold that starts, each once
+  // per op; due after two blocked cycles as the free pick
   genvar g;
   generate
     for (g = 0; g < CTX_N; g = g + 1) begin : g_ctx
       wire [SLOTS_W-1:0] slots = op_slots[g*SLOTS_W+:SLOTS_W];
-      logic token_reg;
+      wire op_taken = grant[g] && !held[g];
+      logic push_token_reg;
+      logic hold_token_reg;
+      logic hold_open_reg;
       logic [1:0] blocked_reg;
       logic [SLOTS_W-1:0] slots_reg;
       logic kept_reg;
@@ -816,17 +859,27 @@ module jv_sched_fma_arb_twin (
       logic later_reg;
       logic later_wait_reg;
 
+      wire soon_lost = soon_reg && !op_ready[g] && !flush[g];
+      wire later_lost = later_wait_reg && !op_ready[g] && !flush[g];
+
       always_ff @(posedge clk) begin
         slots_reg      <= slots;
         kept_reg       <= op_ready[g] && !grant[g] && !op_soon[g] && !flush[g];
         soon_reg       <= op_soon[g] && !op_ready[g];
         later_reg      <= op_later[g];
         later_wait_reg <= later_reg && !op_ready[g] && !flush[g];
-        if (!rst_n || flush[g] || grant[g]) begin
-          token_reg   <= 1'b1;
-          blocked_reg <= 2'd0;
+        if (!rst_n || flush[g] || op_taken) begin
+          push_token_reg <= 1'b1;
+          hold_token_reg <= 1'b1;
+          hold_open_reg  <= 1'b0;
+          blocked_reg    <= 2'd0;
         end else begin
-          if (soon_reg && !op_ready[g]) token_reg <= 1'b0;
+          // a hold withdraws every notice given before it, and then no notice comes
+          hold_open_reg <= held[g] && (hold_open_reg ||
+              ((soon_lost || later_lost) && !push_token_reg));
+          if ((soon_lost || later_lost) && held[g] && push_token_reg) push_token_reg <= 1'b0;
+          else if ((soon_lost || later_lost) && held[g]) hold_token_reg <= 1'b0;
+          else if (soon_lost) push_token_reg <= 1'b0;
           if (free_grant[g] && op_free[g] && !op_eligible[g] && blocked_reg != 2'd2)
             blocked_reg <= blocked_reg + 2'd1;
         end
@@ -837,13 +890,15 @@ module jv_sched_fma_arb_twin (
       a_env_slots_kept :
       assert property (disable iff (!rst_n) kept_reg && !flush[g] |-> slots == slots_reg);
       a_env_soon :
-      assert property (disable iff (!rst_n) soon_reg && !op_ready[g] && !flush[g] |-> token_reg);
+      assert property (disable iff (!rst_n) soon_lost && !held[g] |-> push_token_reg);
       a_env_later :
-      assert property (disable iff (!rst_n) later_wait_reg && !op_ready[g] && !flush[g] |->
-          token_reg);
+      assert property (disable iff (!rst_n) !later_lost || held[g]);
+      a_env_withdrawn :
+      assert property (disable iff (!rst_n) (soon_lost || later_lost) && held[g] |->
+          push_token_reg || hold_token_reg || hold_open_reg);
       a_env_due_blocked :
       assert property (disable iff (!rst_n) op_due[g] |->
-          op_free[g] && !flush[g] && blocked_reg == 2'd2);
+          op_free[g] && !flush[g] && !held[g] && blocked_reg == 2'd2);
 
       // a conflict-free op that is its context's oldest entry, with nothing holding it off,
       // is granted within the wait that the trap-latency bound leaves after the pipeline
@@ -857,8 +912,8 @@ module jv_sched_fma_arb_twin (
       // oldest: conflict-free and eligible, less than a whole step ahead, and no other
       // context with a due or urgent op
       wire others_clear = ((op_due | urgent_ref) & ~(CTX_N'(1) << g)) == '0;
-      wire conditions = op_eligible[g] && slots == 3'd2 && lead_ref_reg[g] < step_ref[g] &&
-          others_clear;
+      wire conditions = op_eligible[g] && !held[g] && slots == 3'd2 &&
+          lead_ref_reg[g] < step_ref[g] && others_clear;
       logic held_off_reg;
       always_ff @(posedge clk) begin
         if (!rst_n || !op_oldest[g] || grant[g] || flush[g]) held_off_reg <= 1'b0;
@@ -979,20 +1034,29 @@ bind jv_vmem_store jv_vmem_store_twin u_vmem_store_twin (
     .req_rob            (req_rob_reg)
 );
 
-bind jv_sched_fma_arb jv_sched_fma_arb_twin u_sched_fma_arb_twin (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .flush      (flush),
-    .csr_weight (csr_weight),
-    .slot_free  (slot_free),
-    .op_ready   (op_ready),
-    .op_eligible(op_eligible),
-    .op_oldest  (op_oldest),
-    .op_slots   (op_slots),
-    .op_soon    (op_soon),
-    .op_later   (op_later),
-    .op_free    (op_free),
-    .op_due     (op_due),
-    .grant      (grant),
-    .free_grant (free_grant)
+bind jv_sched_fma jv_sched_fma_arb_twin u_sched_fma_arb_twin (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .csr_weight    (csr_weight),
+    .slot_free     (u_arb.slot_free),
+    .op_ready      (u_arb.op_ready),
+    .op_eligible   (u_arb.op_eligible),
+    .op_oldest     (u_arb.op_oldest),
+    .op_slots      (u_arb.op_slots),
+    .op_soon       (u_arb.op_soon),
+    .op_later      (u_arb.op_later),
+    .op_free       (u_arb.op_free),
+    .op_due        (u_arb.op_due),
+    .op_near       (u_arb.op_near),
+    .grant         (u_arb.grant),
+    .free_grant    (u_arb.free_grant),
+    .held          (held),
+    .empty_turn    (u_turn.empty_turn),
+    .slot_stall    (u_issue.slot_go & ~u_issue.slot_clear),
+    .slot_busy     (slot_busy),
+    .slot_ctx      (slot_ctx),
+    .slot_rob      (slot_rob),
+    .rob_head      (rob_head),
+    .rob_head_valid(rob_head_valid)
 );

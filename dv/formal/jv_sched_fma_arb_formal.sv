@@ -13,7 +13,10 @@ module jv_sched_fma_arb_formal (
     input wire [             `JV_CTX_N-1:0] op_later,
     input wire [             `JV_CTX_N-1:0] op_free,
     input wire [             `JV_CTX_N-1:0] op_due,
+    input wire [             `JV_CTX_N-1:0] held,
+    input wire                              turn_empty,
     input wire                              slot_step,
+    input wire                              slot_oldest,
     input wire [             `JV_CTX_W-1:0] track_ctx
 );
 
@@ -28,6 +31,7 @@ module jv_sched_fma_arb_formal (
 
   wire [CTX_N-1:0] grant;
   wire [CTX_N-1:0] free_grant;
+  wire [CTX_N-1:0] op_near;
   wire             slot_free;
 
   jv_sched_fma_arb u_arb (
@@ -44,6 +48,8 @@ module jv_sched_fma_arb_formal (
       .op_later   (op_later),
       .op_free    (op_free),
       .op_due     (op_due),
+      .op_urgent  (),
+      .op_near    (op_near),
       .grant      (grant),
       .free_grant (free_grant)
   );
@@ -64,12 +70,17 @@ module jv_sched_fma_arb_formal (
 
   // the slot: a grant holds it for the op's read cycles after the grant cycle, each of
   // which may wait up to two cycles for convert reads, except while the op is its context's
-  // oldest entry or another context has a near-urgent oldest op; a flush of its owner frees it
+  // oldest entry or another context has a near-urgent oldest op, and a flush of its owner
+  // frees it. An empty turn holds it for its read cycles with no wait, through a flush, and
+  // one kept for a hold ends in the cycle the hold ends without a flush.
   reg                   busy_reg;
   reg     [  CTX_W-1:0] busy_ctx_reg;
   reg     [SLOTS_W-1:0] busy_left_reg;
   reg     [        1:0] busy_stall_reg;
   reg                   busy_oldest_reg;
+  reg                   busy_empty_reg;
+  reg                   busy_cut_reg;
+  wire                  busy_cut;
   reg     [  CTX_W-1:0] grant_ctx;
   reg     [SLOTS_W-1:0] grant_slots;
   wire                  hold_allowed;
@@ -84,7 +95,8 @@ module jv_sched_fma_arb_formal (
     grant_slots = op_slots[grant_ctx*SLOTS_W+:SLOTS_W];
   end
 
-  assign slot_free = !busy_reg || flush[busy_ctx_reg];
+  assign busy_cut  = busy_cut_reg && !held[busy_ctx_reg] && !flush[busy_ctx_reg];
+  assign slot_free = !busy_reg || (flush[busy_ctx_reg] && !busy_empty_reg) || busy_cut;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -95,10 +107,15 @@ module jv_sched_fma_arb_formal (
       busy_left_reg   <= flush[grant_ctx] ? 3'd1 : grant_slots - 3'd1;
       busy_stall_reg  <= 2'd0;
       busy_oldest_reg <= op_oldest[grant_ctx];
+      busy_empty_reg  <= turn_empty || held[grant_ctx] || flush[grant_ctx];
+      busy_cut_reg    <= held[grant_ctx] && !flush[grant_ctx];
     end else if (busy_reg) begin
-      if (flush[busy_ctx_reg]) begin
+      busy_oldest_reg <= busy_oldest_reg || slot_oldest;
+      if (flush[busy_ctx_reg]) busy_cut_reg <= 1'b0;
+      if (slot_free) begin
         busy_reg <= 1'b0;
-      end else if (slot_step || busy_stall_reg == STALL_LIMIT || !hold_allowed) begin
+      end else if (busy_empty_reg || slot_step || busy_stall_reg == STALL_LIMIT ||
+                   !hold_allowed) begin
         busy_left_reg  <= busy_left_reg - 3'd1;
         busy_stall_reg <= 2'd0;
         if (busy_left_reg == 3'd1) busy_reg <= 1'b0;
@@ -116,6 +133,10 @@ module jv_sched_fma_arb_formal (
   reg [CTX_N-1:0] grant_reg;
   reg [CTX_N-1:0] flush_reg;
   reg [CTX_N-1:0] push_token_reg;
+  reg [CTX_N-1:0] hold_token_reg;
+  reg [CTX_N-1:0] hold_open_reg;
+  reg [CTX_N-1:0] soon_lost;
+  reg [CTX_N-1:0] later_lost;
   reg [SLOTS_W*CTX_N-1:0] slots_reg;
   reg [2*CTX_N-1:0] blocked_reg;
 
@@ -152,29 +173,47 @@ module jv_sched_fma_arb_formal (
         assume (op_slots[ctx*SLOTS_W+:SLOTS_W] == slots_reg[ctx*SLOTS_W+:SLOTS_W]);
 
       // notice of readiness: a writeback of the last source makes the op ready next cycle,
-      // one booked for next cycle within two; a dispatch into an empty queue gives notice
-      // once per op, with no promise of readiness
-      if (!init_reg && rst_n && soon_reg[ctx] && !op_ready[ctx] && !flush[ctx])
-        assume (push_token_reg[ctx]);
-      if (!init_reg && rst_n && later_prev_reg[ctx] && !ready_reg[ctx] && !op_ready[ctx] &&
-          !flush[ctx] && !flush_reg[ctx])
-        assume (push_token_reg[ctx]);
+      // one booked for next cycle within two, unless a hold starts; a dispatch into an empty
+      // queue gives notice with no promise of readiness. Each exception comes once per op.
+      // A held context gives no notice.
+      if (held[ctx]) assume (!op_soon[ctx] && !op_later[ctx]);
+      if (!init_reg && rst_n && soon_lost[ctx] && !held[ctx]) assume (push_token_reg[ctx]);
+      if (!init_reg && rst_n && later_lost[ctx]) assume (held[ctx]);
+      if (!init_reg && rst_n && (soon_lost[ctx] || later_lost[ctx]) && held[ctx])
+        assume (push_token_reg[ctx] || hold_token_reg[ctx] || hold_open_reg[ctx]);
 
       // a due op was the free pick and lost its first read cycle to converts twice
-      if (op_due[ctx]) assume (op_free[ctx] && !flush[ctx] && blocked_reg[2*ctx+:2] == 2'd2);
+      if (op_due[ctx])
+        assume (op_free[ctx] && !flush[ctx] && !held[ctx] && blocked_reg[2*ctx+:2] == 2'd2);
     end
   end
 
-  // due history and notice tokens, per context
+  // due history and notice tokens, per context; a turn kept for a hold takes no op
+  always @* begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      soon_lost[ctx] = soon_reg[ctx] && !op_ready[ctx] && !flush[ctx];
+      later_lost[ctx] = later_prev_reg[ctx] && !ready_reg[ctx] && !op_ready[ctx] &&
+          !flush[ctx] && !flush_reg[ctx];
+    end
+  end
+
   always @(posedge clk) begin
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
-      if (!rst_n || flush[ctx] || grant[ctx]) begin
+      if (!rst_n || flush[ctx] || (grant[ctx] && !held[ctx])) begin
         blocked_reg[2*ctx+:2] <= 2'd0;
         push_token_reg[ctx]   <= 1'b1;
+        hold_token_reg[ctx]   <= 1'b1;
+        hold_open_reg[ctx]    <= 1'b0;
       end else begin
+        // a hold withdraws every notice given before it, and then no notice comes
+        hold_open_reg[ctx] <= held[ctx] && (hold_open_reg[ctx] ||
+            ((soon_lost[ctx] || later_lost[ctx]) && !push_token_reg[ctx]));
         if (free_grant[ctx] && op_free[ctx] && !op_eligible[ctx] && blocked_reg[2*ctx+:2] != 2'd2)
           blocked_reg[2*ctx+:2] <= blocked_reg[2*ctx+:2] + 2'd1;
-        if (soon_reg[ctx] && !op_ready[ctx]) push_token_reg[ctx] <= 1'b0;
+        if ((soon_lost[ctx] || later_lost[ctx]) && held[ctx] && push_token_reg[ctx])
+          push_token_reg[ctx] <= 1'b0;
+        else if ((soon_lost[ctx] || later_lost[ctx]) && held[ctx]) hold_token_reg[ctx] <= 1'b0;
+        else if (soon_lost[ctx]) push_token_reg[ctx] <= 1'b0;
       end
     end
   end
@@ -256,7 +295,6 @@ module jv_sched_fma_arb_formal (
   reg     [ LEAD_W-1:0] step_ref    [0:CTX_N-1];
   reg     [ LEAD_W-1:0] advance;
   reg     [  CTX_N-1:0] urgent_ref;
-  reg     [  CTX_N-1:0] near_ref;
   reg     [SLOTS_W-1:0] overrun;
   reg     [   LEAD_W:0] raised      [0:CTX_N-1];
   integer               other;
@@ -276,13 +314,11 @@ module jv_sched_fma_arb_formal (
       end
       urgent_ref[ctx] = op_eligible[ctx] && lead_ref_reg[ctx] < step_ref[ctx] &&
           {1'b0, waited_reg[ctx]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT};
-      near_ref[ctx] = op_oldest[ctx] && op_eligible[ctx] && lead_ref_reg[ctx] < step_ref[ctx] &&
-          {1'b0, waited_reg[ctx]} + {2'b00, overrun} + 5'd2 >= {1'b0, URGENT_WAIT};
     end
   end
 
-  assign hold_allowed = !busy_oldest_reg &&
-      (near_ref & ~({{(CTX_N - 1) {1'b0}}, 1'b1} << busy_ctx_reg)) == {CTX_N{1'b0}};
+  assign hold_allowed = !busy_oldest_reg && !slot_oldest &&
+      (op_near & ~({{(CTX_N - 1) {1'b0}}, 1'b1} << busy_ctx_reg)) == {CTX_N{1'b0}};
 
   always @* begin
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
@@ -312,7 +348,7 @@ module jv_sched_fma_arb_formal (
   // a whole step ahead, and no other context has a due or urgent op
   always @* begin
     if (!init_reg && rst_n && track_oldest) begin
-      assume (op_eligible[track_ctx_reg] && !flush[track_ctx_reg]);
+      assume (op_eligible[track_ctx_reg] && !held[track_ctx_reg] && !flush[track_ctx_reg]);
       assume (op_slots[track_ctx_reg*SLOTS_W+:SLOTS_W] == SLOTS_MIN);
       assume (lead_ref_reg[track_ctx_reg] < step_ref[track_ctx_reg]);
       for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin

@@ -21,7 +21,7 @@ A task passes only on a PASS verdict. A BMC task is reported as "BMC at depth N"
 | `jv_csr/counters` | every counter register of every context reads back, without an error, as the number of its events since reset modulo 2^32 (a read in an event's cycle returns the value before it), and a write to it completes without an error and changes nothing, so only reset clears it | k-induction at depth 2, unbounded | `jv_csr_count_twin` |
 | `jv_vmem_store/order` | store reads per context in program order: the next half of the oldest store that has not read both, half 0 then half 1 back to back, each once, and only when every older entry is a store that has read both halves, so no store of a squashed op is read; done the cycle after the second read; beats leave in read order, each exactly once, with the data read and the context as the id | k-induction at depth 2, unbounded | `jv_vmem_store_twin` |
 | `jv_vmem_store/drain` | with the sink always ready and every read granted at once, a store reads its second half at most 9 cycles after it becomes eligible (oldest, or behind a store that has read both halves) and each beat leaves 2 cycles after its read; an eligible store is never squashed | k-induction at depth 2, unbounded | `a_store_drained`, `a_beat_drained` in `jv_vmem_store_twin` |
-| `jv_sched_fma_arb/oldest_equal`, `oldest_4211` | a conflict-free FMA op that is its context's oldest entry is granted at most 10 cycles after it becomes oldest, at equal and at 4:2:1:1 weights, while its context's lead is below its step and no other context has a due or urgent op | BMC at depth 15; fails, see Limits | `a_oldest_wait` in `jv_sched_fma_arb_twin` |
+| `jv_sched_fma_arb/oldest_equal`, `oldest_4211` | a conflict-free FMA op that is its context's oldest entry is granted at most 10 cycles after it becomes oldest, at equal and at 4:2:1:1 weights, while its context's lead is below its step and no other context has a due or urgent op | BMC at depth 15 (the reset cycle and 14 more) | `a_oldest_wait` in `jv_sched_fma_arb_twin` |
 
 The `reach` and `reach_contract` tasks are cover runs that show the assumptions leave the interesting states reachable: a full queue turning over, a tracked item with seven ahead of it, discards in the acknowledge cycle, overflow without the contract, a dead beat dropped ahead of a live one, a flushed beat in the request buffer, an aged load write granted, an aged request granted after two cycles of waiting in the scheduler, a counter read in the cycle of its event and a write to a counter, and a commit beside a rename and a rollback beside a retire, a store read behind a store that is not the oldest entry, a trap of a context with a store waiting while an older store of it is still on the stream, a store beat leaving behind three others, an FMA grant at the longest wait allowed, an urgent grant, and a grant after another context's op held the slot.
 
@@ -36,11 +36,11 @@ The `reach` and `reach_contract` tasks are cover runs that show the assumptions 
 - Register block: the requester keeps the APB4 setup and access phases, and `flush` rises with `trap_valid`. Event inputs are otherwise free, in reset too.
 - Scheduler: the real FMA and convert pipelines are attached. Rename dispatches only into a queue with room and never in the flush cycle, and a context does not flush in two cycles running. A memory request is held with its register and half until granted, and may be withdrawn only by a flush. The aged bits may rise at any time while their request waits and stay high until the grant. The early overflow mark is a free input, so the proof covers every pattern of marks and holds.
 - Store path: each context has a model reorder buffer of 16 entries. Rename allocates one entry per cycle, in order, with room (an entry that commits in the same cycle counts as room), dispatching an ST only with `st_room`, or allocates an illegal op without dispatch. It commits the head when it is not a store or when the store's done event has arrived, traps only on a head that is not a store, empties the buffer at the end of the trap cycle, pulses `flush` the cycle after, and allocates nothing of that context in either cycle. The head may start anywhere after reset, as it can after any run of commits. The register of a store (its pa0) is labelled with its context and reorder index, and the register file returns, the cycle after a granted read, the label and half read in the low bits and zero above, so the data path is checked on the label bits alone. The read grant and the sink's ready are free, except in `drain`, where the sink is always ready and every read is granted at once.
-- FMA arbiter: the arbiter alone, with its inputs as the scheduler presents them. Weights are fixed after reset and never 0. A head op holds two to six read cycles, and keeps that figure while it waits, unless it is flushed or a dispatch into an empty queue was noticed the cycle before (a kept turn ending). A grant holds the slot for the op's read cycles after the grant cycle, each of which convert reads may delay by up to two cycles, except while the op is its context's oldest entry or another context has a near-urgent oldest op (eight cycles less its overrun, less two, with its lead below its step), as the specification states; a grant in the context's own flush cycle (a kept turn) holds it for one. A flush of the owner frees the slot, and a context does not flush in two cycles running. Eligible is a subset of free, free of ready. A notice of readiness is followed by readiness in the next cycle (two for a booked writeback) unless the context is flushed, except once per grant or flush for a dispatch into an empty queue. A due op is one-hot, comes only with a free slot, and only after two cycles in which the context was the free pick and its first read cycle was claimed. The oldest-entry tasks add the specification's conditions, with lead and urgency recomputed from the ports by the documented rules: from the cycle the tracked op becomes oldest until its grant it is conflict-free and eligible, its context's lead is below its step, and no other context has a due or urgent op.
+- FMA arbiter: the arbiter alone, with its inputs as the scheduler presents them, and a free hold per context. Weights are fixed after reset and never 0. A head op holds two to six read cycles, and keeps that figure while it waits, unless it is flushed or a dispatch into an empty queue was noticed the cycle before. A grant of an op holds the slot for the op's read cycles after the grant cycle, each of which convert reads may delay by up to two cycles, except while the op is its context's oldest entry (which it stays once it is) or another context's oldest op is near urgent by the arbiter's own flag, and a flush of the owner frees it. A grant of a held context is an empty turn, and so may be any other grant. An empty turn holds the slot for exactly its read cycles, a grant in the owner's flush cycle for one, and a flush does not end it, but a turn kept for a hold ends in the cycle the hold ends without a flush. A context does not flush in two cycles running. Eligible is a subset of free, free of ready. A held context gives no notice of readiness. A notice is followed by readiness in the next cycle (two for a booked writeback) unless the context is flushed, except that a dispatch into an empty queue may give notice without it, and a hold may withdraw the notices given before it, each once per op (a grant that is not an empty turn, or a flush). A due op is one-hot, comes only with a free slot and an unheld context, and only after two cycles in which the context was the free pick and its first read cycle was claimed, counted since its op was granted or flushed. The oldest-entry tasks add the specification's conditions, with lead and urgency recomputed from the ports by the documented rules: from the cycle the tracked op becomes oldest until its grant it is conflict-free, eligible and not held, its context's lead is below its step, and no other context has a due or urgent op. The twin is bound to the scheduler's FMA side, so that it also checks the holds, the empty turns, the slot's convert waits and its op's oldest state.
 
 ## Limits
 
-The oldest-entry tasks fail, at equal and at 4:2:1:1 weights alike. At 4:2:1:1, context 3's conflict-free FMAW becomes the oldest entry in cycle O. Context 2 is granted in O+3 an op with six read cycles, when context 3 is near urgent (a wait of three plus an overrun of four from that op). From O+4 the op holds the slot and is no longer a head op, the overrun drops to zero, context 3 is no longer near urgent, and convert reads hold the op's next read cycle in O+4 and O+5. The slot is free again in O+11, and context 3, urgent since O+8, is granted then: a wait of 11 cycles against the 10 that the trap-latency bound leaves after the pipeline, and a record in O+21. The specification's argument needs the slot owner's read cycles to stay protected from the cycle the waiting op first turns near urgent. With the scheduler of this release, which lets convert reads hold any read cycle of the slot, the same wait of 11 is reached more simply: the op with six read cycles granted in O itself, five of its read cycles held. The proofs are bounded at depth 15, so they cover an op that becomes oldest within about four cycles of reset.
+The oldest-entry tasks are bounded at depth 15, so they cover an op that becomes oldest within about four cycles of reset, behind grants made from reset on. The arbiter raises its near-urgent flag from the overrun of the cycle before, so an op granted with six read cycles while the waiting op is near urgent keeps its read cycles protected in the cycle after its grant, when it no longer counts in the overrun, and the cover task reaches a grant at exactly the ten-cycle wait.
 
 The progress of an FMA op that is not its context's oldest entry is not proved. From the rules, a continuously eligible op of context c is passed by contexts within their rate while c is not, for at most 8W/w + 1 cycles after the allowance floor of four ops owed (W the weight sum, w the weight of c), then by contexts within their rate with a smaller lead, each grant of which raises that context's lead over c's by its step, so at most 4095/step + 1 times per context with 12-bit leads, and every grant holds the slot for up to 16 cycles. That gives 273 cycles at 1:1:1:1 and 561 cycles for a weight-1 context at 4:2:1:1. The argument does not bound the grants to contexts behind c in the cycles in which a notice withholds c, nor the kept turns, and no proof closed: a BMC run reaches waits of 16 cycles within 18 cycles of reset and no further in 20 minutes, and PDR did not converge at a bound of 512 cycles in 10 minutes.
 
