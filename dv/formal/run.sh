@@ -18,13 +18,20 @@ option_of() {
     awk -v t="$2:" -v k="$3" '($1 == t && $2 == k) { v = $3; own = 1 } ($1 == k && !own) { v = $2 } END { print v }'
 }
 
+run_task() {
+  rm -rf "$out/$1_$2"
+  sby -f -d "$out/$1_$2" "$1.sby" "$2" > "$out/$1_$2.log" 2>&1
+}
+
+# the aged-request proof of the scheduler needs about 17 GB, so it runs after the others
+alone=jv_sched/aged
 for proof in "${proofs[@]}"; do
   for task in $(tasks_of "$proof"); do
-    rm -rf "$out/${proof}_$task"
-    sby -f -d "$out/${proof}_$task" "$proof.sby" "$task" > "$out/${proof}_$task.log" 2>&1 &
+    [ "$proof/$task" = "$alone" ] || run_task "$proof" "$task" &
   done
 done
 wait
+run_task "${alone%/*}" "${alone#*/}"
 
 # a task without a PASS verdict fails, whatever the reason, unless it is listed with its
 # reason as a known failure; a listed task that passes fails too

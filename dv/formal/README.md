@@ -17,7 +17,7 @@ A task passes only on a PASS verdict. A BMC task is reported as "BMC at depth N"
 | `jv_rename/own` | every physical register exactly one of free, committed-mapped or pending | BMC at depth 7 (the reset cycle and 6 more) | `a_partition` in `jv_rename_chk` |
 | `jv_rename/counters` | free count and per-context held counts equal the vectors they count | BMC at depth 6 (the reset cycle and 5 more) | `a_free_count`, `a_held` in `jv_rename_chk` |
 | `jv_rename/hold` | a trap record stays on the port, unchanged, until its acknowledge, and the trapped context renames and retires nothing meanwhile | k-induction at depth 3, unbounded | `a_trap_hold` in `jv_rename_chk`, `jv_rename_trap_twin` |
-| `jv_sched/aged` | an aged load write or store read is granted within 16 cycles, with the real FMA and convert pipelines attached | k-induction at depth 18, unbounded | `a_ld_aged_served`, `a_st_aged_served` in `jv_sched_chk` |
+| `jv_sched/aged` | an aged load write or store read is granted within 16 cycles, with the real FMA and convert pipelines attached, built with four lanes (`JV_LANE_N=4`), because at sixteen the solver outgrew the machine and the lane width does not enter the port arbitration; run after the other tasks because it needs about 17 GB | k-induction at depth 18, unbounded | `a_ld_aged_served`, `a_st_aged_served` in `jv_sched_chk` |
 | `jv_csr/counters` | every counter register of every context reads back, without an error, as the number of its events since reset modulo 2^32 (a read in an event's cycle returns the value before it), and a write to it completes without an error and changes nothing, so only reset clears it | k-induction at depth 2, unbounded | `jv_csr_count_twin` |
 | `jv_vmem_store/order` | store reads per context in program order: the next half of the oldest store that has not read both, half 0 then half 1 back to back, each once, and only when every older entry is a store that has read both halves, so no store of a squashed op is read; done the cycle after the second read; beats leave in read order, each exactly once, with the data read and the context as the id | k-induction at depth 2, unbounded | `jv_vmem_store_twin` |
 | `jv_vmem_store/drain` | with the sink always ready and every read granted at once, a store reads its second half at most 9 cycles after it becomes eligible (oldest, or behind a store that has read both halves) and each beat leaves 2 cycles after its read; an eligible store is never squashed | k-induction at depth 2, unbounded | `a_store_drained`, `a_beat_drained` in `jv_vmem_store_twin` |
