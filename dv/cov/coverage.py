@@ -138,7 +138,8 @@ def parse_dat(path, problems):
             if not signal:
                 problems.append(f"{os.path.basename(path)} line {number}: toggle point not understood")
                 continue
-            module = keys.get("page", "").split("/", 1)[-1]
+            # a parameterized module carries Verilator's suffix of its parameter values
+            module = re.sub(r"__.*$", "", keys.get("page", "").split("/", 1)[-1])
             bit = int(signal.group(2)) if signal.group(2) else None
             toggles[(module, keys.get("h", ""), signal.group(1), bit)][int(signal.group(3))] += count
     return points, user, toggles
