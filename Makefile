@@ -33,6 +33,8 @@ mutants:
 
 -include dv/cov/cov.mk
 -include dv/formal/formal.mk
+-include syn/pnr/pnr.mk
+-include syn/gates.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -9,12 +9,24 @@ proc jv_setting {name default} {
 set clock_period [jv_setting CLOCK_PERIOD 2500]
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# the logic around the block is clocked by the same tree, so port delays count
+# from the clock at one of the block's own registers (or macros); with an ideal
+# clock that is the clock edge itself
+set reference {}
+set register_clocks [all_registers -clock_pins -edge_triggered]
+if {[llength $register_clocks] == 0} {
+  set register_clocks [get_pins -quiet -hierarchical -filter "is_clock==1"]
+}
+if {[llength $register_clocks] > 0} {
+  set reference [list -reference_pin [lindex $register_clocks 0]]
+}
+
 # the cores, the load-store unit and the apb bridge take about a third of the cycle
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max [jv_setting INPUT_DELAY_MAX 900] $data_inputs
-set_input_delay -clock clk -min [jv_setting INPUT_DELAY_MIN 50] $data_inputs
-set_output_delay -clock clk -max [jv_setting OUTPUT_DELAY_MAX 900] [all_outputs]
-set_output_delay -clock clk -min [jv_setting OUTPUT_DELAY_MIN 0] [all_outputs]
+set_input_delay -clock clk -max [jv_setting INPUT_DELAY_MAX 900] {*}$reference $data_inputs
+set_input_delay -clock clk -min [jv_setting INPUT_DELAY_MIN 50] {*}$reference $data_inputs
+set_output_delay -clock clk -max [jv_setting OUTPUT_DELAY_MAX 900] {*}$reference [all_outputs]
+set_output_delay -clock clk -min [jv_setting OUTPUT_DELAY_MIN 0] {*}$reference [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]

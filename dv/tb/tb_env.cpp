@@ -7,7 +7,12 @@
 #include <cstring>
 
 #include "Vjv_top.h"
+// the gate-level build has no checkers and so no dpi header
+#if __has_include("Vjv_top__Dpi.h")
 #include "Vjv_top__Dpi.h"
+#else
+#include "svdpi.h"
+#endif
 #include "jv_regs.h"
 #include "verilated.h"
 
@@ -181,6 +186,7 @@ Env::Env(VerilatedContext* context, Vjv_top* top, const std::string& test_name, 
     : name(test_name), seed(test_seed), rng(mix_hash(test_seed, 0x7e57)), context_(context), top_(top) {
   g_env = this;
   trace_ = std::getenv("JV_TB_TRACE") != nullptr;
+  ports_only_ = context->commandArgsPlusMatch("jv_ports_only")[0] != 0;
   for (int c = 0; c < kCtx; c++) core[c].ctx = c;
   init_mirror();
   top_->clk = 0;
@@ -572,7 +578,7 @@ void Env::process() {
     if (apb_phase_ == 1) apb_phase_ = 2;
     return;
   }
-  if (!state_seen_) {
+  if (!state_seen_ && !ports_only_) {
     error("the bound checker reported no state this cycle: jv_top_mon is not bound");
     throw Abort();
   }
@@ -718,14 +724,14 @@ void Env::resolve_writes() {
       }
     } else {
       take = true;
-      if (!p.ev_accept)
+      if (!p.ev_accept && !ports_only_)
         error("ctx %d: op tag %02x from a core that keeps the contract was not accepted", c, p.op.op.tag);
     }
     if (!take) continue;
     if (p.owed && !op_illegal(p.op.op)) p.owed->live = true;
     accepted[c]++;
     model.accept(c, p.op.op, p.rm_csr, p.trap_en, p.op.op.opcode == OPC_LD ? p.beat : nullptr);
-    if (!op_illegal(p.op.op)) {
+    if (!op_illegal(p.op.op) && !ports_only_) {
       Renamable r;
       r.op = p.op;
       r.rm = p.op.op.rm == RM_DYN ? p.rm_csr : p.op.op.rm;
@@ -763,6 +769,7 @@ void Env::handle_trap(int c) {
   }
 
   // latency from the cycle the trapping entry became oldest
+  if (ports_only_) return;
   bool head_valid = (prev_head_valid_ >> c) & 1;
   unsigned head = (prev_head_ >> (4 * c)) & 0xf;
   if (!head_valid) {
@@ -857,7 +864,7 @@ void Env::handle_retire(int c, unsigned tag, unsigned flags) {
     rob_[c][index].live = false;
   } else {
     found = false;
-    error("ctx %d: retire of tag %02x with no dispatched op in the reorder mirror", c, tag);
+    if (!ports_only_) error("ctx %d: retire of tag %02x with no dispatched op in the reorder mirror", c, tag);
   }
   if (found) {
     const RobEntry& e = entry;
@@ -1542,7 +1549,7 @@ void Env::final_checks() {
             (long long)(accepted[c] + discarded[c] + ambiguous[c]));
     if (uint32_t(afull_want) != afull_count)
       error("ctx %d: AFULL_CYCLES %u, expected %lld", c, afull_count, (long long)afull_want);
-    if (traps[c] == 0 && groups != uint32_t(cvt_in_count[c]))
+    if (traps[c] == 0 && groups != uint32_t(cvt_in_count[c]) && !ports_only_)
       error("ctx %d: CVT_GROUPS %u, convert groups seen %lld", c, groups, (long long)cvt_in_count[c]);
     if (traps[c] == 0 && slots < uint32_t(fma_slots[c]))
       error("ctx %d: FMA_SLOTS %u, fewer than the %lld slots seen", c, slots, (long long)fma_slots[c]);
@@ -1557,7 +1564,7 @@ void Env::final_checks() {
   measure("mirror: %lld dispatches, %lld group events, %lld done events, %lld register writes checked; store packets %lld",
           (long long)disp_count_, (long long)group_events.size(), (long long)done_count_, (long long)vrf_write_count_,
           (long long)store_packets_);
-  if (disp_count_ == 0 || done_count_ == 0) error("the observation points reported no dispatch or completion");
+  if ((disp_count_ == 0 || done_count_ == 0) && !ports_only_) error("the observation points reported no dispatch or completion");
 }
 
 // monitor events

@@ -476,6 +476,7 @@ class Env {
   ApbTxn ctrl_write_;
   void apply_ctrl(const ApbTxn& txn);
   bool trace_ = false;
+  bool ports_only_ = false;  // no bound checkers, as in the gate-level build
   void trace_cycle();
   int64_t disp_count_ = 0;
   int64_t done_count_ = 0;

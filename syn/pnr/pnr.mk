@@ -1,0 +1,39 @@
+# layout of each unit by the stock flow; jv_fma runs as one of its sixteen
+# identical lanes, and jv_sched and jv_rename at the reduced size of
+# PNR_REDUCED_DEFINES
+.PHONY: pnr pnr-report
+
+PNR_UNITS   ?= jv_vmem jv_vrf jv_issue jv_fma_lane jv_csr jv_cvt
+PNR_BUILD   := $(abspath $(BUILD))/pnr
+PNR_CORES   ?= 4
+PNR_REDUCED_DEFINES ?=
+
+pnr_utilization = $(or $(pnr_utilization_$(1)),50)
+pnr_density     = $(or $(pnr_density_$(1)),0.60)
+pnr_utilization_jv_vrf := 25
+pnr_macros_jv_vrf      := fakeregfile_64x64
+pnr_macros_jv_vmem     := fakeregfile_64x64
+pnr_defines_jv_sched   = $(PNR_REDUCED_DEFINES)
+pnr_defines_jv_rename  = $(PNR_REDUCED_DEFINES)
+
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	bash syn/pnr/report.sh $(PNR_UNITS) || status=1; \
+	exit $$status
+
+pnr-%:
+	mkdir -p $(PNR_BUILD)/$*
+	{ echo "commit $$(git rev-parse HEAD)"; echo "rtl tree $$(git rev-parse HEAD:rtl)"; \
+	  git diff --quiet HEAD -- rtl && echo "rtl clean" || echo "rtl modified"; \
+	  echo "defines $(pnr_defines_$*)"; } > $(PNR_BUILD)/$*/rtl.txt
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	  WORK_HOME=$(PNR_BUILD)/$* NUM_CORES=$(PNR_CORES) JV_ROOT=$(CURDIR) JV_UNIT=$* \
+	  JV_MACROS="$(pnr_macros_$*)" JV_DEFINES="$(pnr_defines_$*)" \
+	  JV_UTILIZATION=$(call pnr_utilization,$*) JV_DENSITY=$(call pnr_density,$*) \
+	  > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
+
+pnr-report:
+	bash syn/pnr/report.sh $(PNR_UNITS)
