@@ -34,15 +34,26 @@ else
 fi
 
 # smoke test in verilator; the bound checkers probe internal signals that the
-# flattened netlist lacks, so the testbench runs on its port-level checks alone
+# flattened netlist lacks, so the testbench runs on its port-level checks alone.
+# the cells are replaced by their liberty functions first, because verilator
+# runs out of memory on 300,000 instances of the udp-based cell models
 start=$SECONDS
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+libs=""
+for lib in "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_*.lib.gz "$lib_dir"/asap7sc7p5t_SEQ_RVT_SS_*.lib; do
+  libs+="read_liberty -ignore_miss_func $lib; "
+done
+TMPDIR=/tmp yosys -q -l "$out/flatten.log" -p "$libs read_liberty -lib $lib_dir/fakeregfile_64x64.lib; \
+  read_verilog $netlist; hierarchy -check -top jv_top; flatten; opt_clean; \
+  write_verilog -noattr $out/jv_top_gates.v" > /dev/null 2>&1 ||
+  { tail -n 5 "$out/flatten.log"; echo "FAIL flattening $netlist"; exit 1; }
 model=()
 for f in dv/model/*.cpp; do
   case "$f" in *_test.cpp) ;; *) model+=("$f") ;; esac
 done
 if verilator --cc --exe --build -j "$jobs" --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style --top-module jv_top --prefix Vjv_top -Mdir "$out/obj" -o Vjv_tb \
-    "$netlist" dv/models/fakeregfile_64x64.v "${cells[@]}" dv/tb/*.cpp "${model[@]}" \
+    "$out/jv_top_gates.v" dv/models/fakeregfile_64x64.v dv/tb/*.cpp "${model[@]}" \
     -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/tb -I$PWD/sw" > "$out/build.log" 2>&1; then
   build_time=$((SECONDS - start))
   start=$SECONDS

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Synthesizes one top module to ASAP7 slow-corner cells and times it. For jv_top
-# it also checks the netlist out of reset in Icarus.
+# Synthesizes one top module to ASAP7 slow-corner cells and times it. The netlist
+# of jv_top is simulated by syn/gates.sh (make gates).
 # usage: syn/run_synth.sh [top]   environment: TOP, RTL_F (file list), OUT (folder),
 # CLOCK_PERIOD and the port delays read by syn/jv.sdc
 set -euo pipefail
@@ -55,11 +55,3 @@ if ! grep -q -E '^setup slack [0-9.]+ ps, hold slack [0-9.]+ ps$' "$OUT/summary.
   echo "$TOP: timing not met"
   exit 1
 fi
-
-# the netlist, started from x in icarus, must leave reset with known control outputs
-cells_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
-iverilog -g2005 -Irtl -o "$OUT/reset_sim" -s jv_top_reset_tb syn/jv_top_reset_tb.v "$OUT/$TOP.v" \
-  dv/models/fakeregfile_64x64.v "$cells_dir"/*RVT*.v "$cells_dir/empty.v" > "$OUT/reset_sim.log" 2>&1 || {
-  tail -n 20 "$OUT/reset_sim.log"; exit 1; }
-vvp -n "$OUT/reset_sim" | tee -a "$OUT/reset_sim.log"
-grep -q '^PASS' "$OUT/reset_sim.log" || { echo "$TOP: netlist reset check failed"; exit 1; }

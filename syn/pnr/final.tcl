@@ -2,8 +2,9 @@
 set handle [open $::env(REPORTS_DIR)/6_jv_signoff.rpt w]
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
-  puts $handle [format "%s setup %.1f hold %.1f" $corner \
-    [sta::worst_slack_scene $scene max] [sta::worst_slack_scene $scene min]]
+  set setup [sta::time_sta_ui [sta::worst_slack_scene $scene max]]
+  set hold [sta::time_sta_ui [sta::worst_slack_scene $scene min]]
+  puts $handle [format "%s setup %.1f hold %.1f" $corner $setup $hold]
 }
 
 set unrouted 0
