@@ -51,10 +51,13 @@ model=()
 for f in dv/model/*.cpp; do
   case "$f" in *_test.cpp) ;; *) model+=("$f") ;; esac
 done
-if verilator --cc --exe --build -j "$jobs" --x-assign unique --x-initial unique \
+# verilator holds several GB, so it exits before the c++ compile starts
+rm -rf "$out/obj"
+if verilator --cc --exe --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style --top-module jv_top --prefix Vjv_top -Mdir "$out/obj" -o Vjv_tb \
     "$out/jv_top_gates.v" dv/models/fakeregfile_64x64.v dv/tb/*.cpp "${model[@]}" \
-    -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/tb -I$PWD/sw" > "$out/build.log" 2>&1; then
+    -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/tb -I$PWD/sw" > "$out/build.log" 2>&1 &&
+    make -C "$out/obj" -f Vjv_top.mk -j "$jobs" >> "$out/build.log" 2>&1; then
   build_time=$((SECONDS - start))
   start=$SECONDS
   "$out/obj/Vjv_tb" +test=smoke +seed=1 +jv_ports_only +verilator+rand+reset+2 +verilator+seed+1 \

@@ -12,7 +12,7 @@ fail() {
 }
 
 metric() {
-  sed -n -E "s/^ *\"$1\": *([-0-9.eE+]+),?$/\1/p" "$2" | tail -n 1
+  sed -n -E "s/^[[:space:]]*\"$1\":[[:space:]]*([-0-9.eE+]+),?$/\1/p" "$2" | tail -n 1
 }
 
 for unit in "$@"; do
