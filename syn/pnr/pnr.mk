@@ -24,16 +24,19 @@ pnr:
 	bash syn/pnr/report.sh $(PNR_UNITS) || status=1; \
 	exit $$status
 
+# rtl.txt names the commit that the netlist was synthesized from
 pnr-%:
 	mkdir -p $(PNR_BUILD)/$*
 	{ echo "commit $$(git rev-parse HEAD)"; echo "rtl tree $$(git rev-parse HEAD:rtl)"; \
 	  git diff --quiet HEAD -- rtl && echo "rtl clean" || echo "rtl modified"; \
-	  echo "defines $(pnr_defines_$*)"; } > $(PNR_BUILD)/$*/rtl.txt
+	  echo "defines $(pnr_defines_$*)"; } > $(PNR_BUILD)/$*/rtl.next
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
 	  WORK_HOME=$(PNR_BUILD)/$* NUM_CORES=$(PNR_CORES) JV_ROOT=$(CURDIR) JV_UNIT=$* \
 	  JV_MACROS="$(pnr_macros_$*)" JV_DEFINES="$(pnr_defines_$*)" \
 	  JV_UTILIZATION=$(call pnr_utilization,$*) JV_DENSITY=$(call pnr_density,$*) \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
+	cd $(PNR_BUILD)/$* && if [ results/asap7/$*/base/1_2_yosys.v -nt rtl.txt ]; then \
+	  mv rtl.next rtl.txt; else rm rtl.next; fi
 
 pnr-report:
 	bash syn/pnr/report.sh $(PNR_UNITS)
