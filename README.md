@@ -61,7 +61,7 @@ Every figure below was measured by `make test` (the top-level test named in brac
 
 Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement), on the RTL of commit 4a3180a: 299,082 cells and 36 macros (32 register-file and 4 landing-RAM `fakeregfile_64x64`), worst setup slack +187.4 ps and worst hold slack +47.9 ps. Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT`: `jv_fma` 105,273 (one lane 6,896), `jv_sched` 102,596, `jv_rename` 61,356, `jv_vmem` 20,984, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33. The run takes about 30 minutes, so it is not part of CI. The cells per unit are from the RTL before the last two changes to the FMA arbitration in `jv_sched`.
 
-Gate-level simulation (`make gates`) of that netlist: started from X in Icarus with the ASAP7 cell models, it leaves reset with every control output known (140 s), and it passes the top-level `smoke` test in Verilator in the same 212 cycles as the RTL, with its 34 store packets compared against the reference model. The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench is built without them and runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). For Verilator the cells are first replaced by their Liberty functions in Yosys (320 s), because 300,000 instances of the cell models exhausted the memory. The Verilator build took about 18 minutes and the test itself under a second.
+Gate-level simulation (`make gates`) of that netlist: started from X in Icarus with the ASAP7 cell models, it leaves reset with every control output known, and it passes the top-level `smoke` test in Verilator in the same 212 cycles as the RTL, with its 34 store packets compared against the reference model. The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench is built without them and runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory. `make gates` takes 18 minutes: 1 minute for the reset check, 17 for the conversion and the Verilator build, and under a second for the test.
 
 Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast corner BC, one configuration `syn/pnr/config.mk` and the constraints `syn/jv.sdc`): each unit is laid out alone, `jv_fma` as one of its sixteen identical lanes. The port delays of `syn/jv.sdc` count from the clock at one of the unit's own registers, because the logic on the far side of every port sits on the same clock tree. Without that reference, the 50 ps minimum input delay against a propagated clock of about 250 ps left 2,900 hold violations in `jv_vmem`. The reset is timed from placement on, because it reaches the registers unbuffered until then. `syn/pnr/report.sh` prints one line per unit from the flow's reports and fails on a missing report or a missed unit.
 
@@ -70,7 +70,7 @@ Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast
 | `jv_fma_lane` | 7,051 | 0 | 51% | yes | 0 | +507.9 / +42.9 | +1,103.5 / +29.4 | 33 min | 4a3180a |
 | `jv_csr` | 6,253 | 0 | 53% | yes | 0 | +141.7 / +72.5 | +447.5 / +51.2 | 38 min | 4a3180a |
 | `jv_cvt` | 4,728 | 0 | 58% | yes | 0 | +510.3 / +36.1 | +609.5 / +27.0 | 15 min | 4a3180a |
-VRF_ROW
+| `jv_vrf` | 10,010 after clock tree | 32 | 25% | no | | +890.2 / +10.1 after clock tree, both corners | | missed | 4a3180a |
 | `jv_vmem` | 22,413 | 4 | 53% | not finished | | +239.9 / -0.1 at global route, both corners | | 22 min to global route | 4a3180a |
 | `jv_issue` | not run | | | | | | | | |
 
@@ -98,7 +98,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is missed at 4:2:1:1 with one bank conflict per op: 23 cycles with seed 16 (`target_trap_latency/16`), 20 with seed 1. An op whose groups need three read cycles (all operands in one bank) can exceed it further. The eight-cycle urgent grant, kept through both arbitration designs, is not enough in that case.
 - The convert-latency monitor of the testbench can report a late convert falsely when a convert select is squashed by a flush before it enters the unit; this was seen with extra seeds of `random_mix` on earlier versions of the scheduler, and those seeds (17, 29, 54, 58) pass with the current one.
-- The release layout is incomplete. `jv_issue` has not been laid out, and the detailed route of `jv_vmem` was stopped twice by the machine running out of memory (the router peaks at 7.4 GB), so its figures end at global route. `jv_sched` and `jv_rename` are over 40,000 cells alone and will be laid out at the reduced size of `PNR_REDUCED_DEFINES` once the field positions in `rtl/jv_defs.vh` are derived from the context and register counts. The layout timing uses the fakeregfile_64x64 Liberty, which has one corner, at both corners.
+- The release layout is incomplete. `jv_issue` has not been laid out, and the detailed route of `jv_vmem` was stopped twice by the machine running out of memory (the router peaks at 7.4 GB), so its figures end at global route. `jv_vrf` missed in two attempts: at 25% utilization the global route did not clear the horizontal congestion beside the macro pins (about 3,200 overflowing cells after ten extra iterations), and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints still failing (worst -167 ps, at `g_port[6].u_ram.g_column[1].u_macro/wdata_in[39]`). Its next attempt needs a macro placement that leaves routing channels at the pin edges. `jv_sched` and `jv_rename` are over 40,000 cells alone and will be laid out at the reduced size of `PNR_REDUCED_DEFINES` once the field positions in `rtl/jv_defs.vh` are derived from the context and register counts. The layout timing uses the fakeregfile_64x64 Liberty, which has one corner, at both corners.
 - The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
 - Verilator's coverage has no points on continuous assignments, so assign-only logic (`jv_vrf`, `jv_top`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) is not measured, and neither is toggle or expression coverage.
 - Three of the 30 mutants survive the tests: one is proved equivalent by a SymbiYosys miter (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons.
