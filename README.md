@@ -98,7 +98,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is missed at 4:2:1:1 with one bank conflict per op: 23 cycles with seed 16 (`target_trap_latency/16`), 20 with seed 1. An op whose groups need three read cycles (all operands in one bank) can exceed it further. The eight-cycle urgent grant, kept through both arbitration designs, is not enough in that case.
 - The convert-latency monitor of the testbench can report a late convert falsely when a convert select is squashed by a flush before it enters the unit; this was seen with extra seeds of `random_mix` on earlier versions of the scheduler, and those seeds (17, 29, 54, 58) pass with the current one.
-- The release layout is incomplete. `jv_issue` has not been laid out, and the detailed route of `jv_vmem` was stopped twice by the machine running out of memory (the router peaks at 7.4 GB), so its figures end at global route. `jv_vrf` missed in two attempts: at 25% utilization the global route did not clear the horizontal congestion beside the macro pins (about 3,200 overflowing cells after ten extra iterations), and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints still failing (worst -167 ps, at `g_port[6].u_ram.g_column[1].u_macro/wdata_in[39]`). Its next attempt needs a macro placement that leaves routing channels at the pin edges. `jv_sched` and `jv_rename` are over 40,000 cells alone and will be laid out at the reduced size of `PNR_REDUCED_DEFINES` once the field positions in `rtl/jv_defs.vh` are derived from the context and register counts. The layout timing uses the fakeregfile_64x64 Liberty, which has one corner, at both corners.
+- The release layout is incomplete. `jv_issue` has not been laid out, and the detailed route of `jv_vmem` was stopped twice by the machine running out of memory (the router peaks at 7.4 GB), so its figures end at global route. `jv_vrf` missed in two attempts: at 25% utilization the global route did not clear the horizontal congestion beside the macro pins (about 3,200 overflowing cells after ten extra iterations), and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints still failing (worst -167 ps, at `g_port[6].u_ram.g_column[1].u_macro/wdata_in[39]`). Its next attempt needs a macro placement that leaves routing channels at the pin edges. `jv_sched` and `jv_rename` are over 40,000 cells alone, so they are laid out at the reduced size of `PNR_REDUCED_DEFINES` (two contexts, 96 physical registers, four lanes), which needs the derived field positions of `rtl/jv_defs.vh`. With those definitions the flow synthesizes them to 34,373 and 26,748 cells, but neither has been laid out. The layout timing uses the fakeregfile_64x64 Liberty, which has one corner, at both corners.
 - The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
 - Verilator's coverage has no points on continuous assignments, so assign-only logic (`jv_vrf`, `jv_top`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) is not measured, and neither is toggle or expression coverage.
 - Three of the 30 mutants survive the tests: one is proved equivalent by a SymbiYosys miter (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons.
