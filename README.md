@@ -32,7 +32,7 @@ Joinville-VPU is a vector floating-point unit shared by four scalar cores of a l
 
 ## Build and test
 
-Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, python3 with softfloatpy and ml-dtypes, and for `make synth` OpenSTA, Icarus Verilog and the ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
+Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, python3 with softfloatpy and ml-dtypes, and for `make synth`, `make gates` and `make pnr` OpenSTA, Icarus Verilog and the OpenROAD flow with its ASAP7 platform in `$FLOW_HOME`.
 
 ```
 make test    # closing line "N passed, N failed"
@@ -66,7 +66,22 @@ Every figure below was measured by `make test` (the top-level test named in brac
 | load stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_load`) |
 | store stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_store`) |
 
-Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement): 297,318 cells and 36 macros (32 register-file and 4 landing-RAM `fakeregfile_64x64`), worst setup slack +237 ps, worst hold slack +47.9 ps, and the netlist leaves reset with every control output known when started from X in Icarus. Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT`: `jv_fma` 105,273 (one lane 6,896), `jv_sched` 102,596, `jv_rename` 61,356, `jv_vmem` 20,984, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33. The run takes about 30 minutes, so it is not part of CI. These figures are from the RTL before the later changes to the FMA arbitration in `jv_sched` (fair queuing with kept turns, the convert-flood fix, and the early overflow mark with readiness notices from every write). `jv_sched` synthesized alone with all of them has 109,102 cells and positive register-to-register slack (+209.9 ps); its paths from input ports, timed with the 900 ps input delay of a unit synthesized alone, show -581.7 ps (from `flush`, a register output of rename in the whole block). The whole block has not been synthesized again. Synthesized alone the same way from the current RTL, with the defines of the smaller builds (specification, Configuration) added to the file list, `jv_rename` has 27,863 cells and `jv_sched` 80,096 in the reduced build, `jv_sched` has 49,206 with eight lanes, and in the layout build `jv_rename` has 26,997 and `jv_sched` 34,314.
+Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement), on the RTL of commit 4a3180a: 299,082 cells and 36 macros (32 register-file and 4 landing-RAM `fakeregfile_64x64`), worst setup slack +187.4 ps and worst hold slack +47.9 ps. Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT`: `jv_fma` 105,273 (one lane 6,896), `jv_sched` 102,596, `jv_rename` 61,356, `jv_vmem` 20,984, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33. The run takes about 30 minutes, so it is not part of CI. The cells per unit are from the RTL before the last two changes to the FMA arbitration in `jv_sched`.
+
+Gate-level simulation (`make gates`) of that netlist: started from X in Icarus with the ASAP7 cell models, it leaves reset with every control output known, and it passes the top-level `smoke` test in Verilator in the same 212 cycles as the RTL, with its 34 store packets compared against the reference model. The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench is built without them and runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory. `make gates` takes 18 minutes: 1 minute for the reset check, 17 for the conversion and the Verilator build, and under a second for the test.
+
+Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast corner BC, one configuration `syn/pnr/config.mk` and the constraints `syn/jv.sdc`): each unit is laid out alone, `jv_fma` as one of its sixteen identical lanes. The port delays of `syn/jv.sdc` count from the clock at one of the unit's own registers, because the logic on the far side of every port sits on the same clock tree. Without that reference, the 50 ps minimum input delay against a propagated clock of about 250 ps left 2,900 hold violations in `jv_vmem`. The reset is timed from placement on, because it reaches the registers unbuffered until then. `syn/pnr/report.sh` prints one line per unit from the flow's reports and fails on a missing report or a missed unit.
+
+| unit | cells | macros | utilization | routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | run time | RTL |
+|---|---|---|---|---|---|---|---|---|---|
+| `jv_fma_lane` | 7,051 | 0 | 51% | yes | 0 | +507.9 / +42.9 | +1,103.5 / +29.4 | 33 min | 4a3180a |
+| `jv_csr` | 6,253 | 0 | 53% | yes | 0 | +141.7 / +72.5 | +447.5 / +51.2 | 38 min | 4a3180a |
+| `jv_cvt` | 4,728 | 0 | 58% | yes | 0 | +510.3 / +36.1 | +609.5 / +27.0 | 15 min | 4a3180a |
+| `jv_vrf` | 10,010 after clock tree | 32 | 25% | no | | +890.2 / +10.1 after clock tree, both corners | | missed | 4a3180a |
+| `jv_vmem` | 22,413 | 4 | 53% | not finished | | +239.9 / -0.1 at global route, both corners | | 22 min to global route | 4a3180a |
+| `jv_issue` | not run | | | | | | | | |
+
+Run times are on 2 cores (`jv_vmem` on 4) of a shared machine. Every layout ran on the RTL of commit 4a3180a (the later commits change no file in `rtl/`), and each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it.
 
 ## Checks
 
@@ -80,7 +95,9 @@ Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, i
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test | yes |
 | `make coverage` | line and branch coverage of `rtl/` over the top-level tests, toggle coverage of the modules made of continuous assignments, and the cover points of `doc/test_plan.rst` | yes |
 | `make formal` | SymbiYosys proofs in `dv/formal/` (depths and assumptions in its README) | yes |
-| `make synth` | whole-block synthesis and timing, gate-level reset check | no |
+| `make synth` | whole-block synthesis and timing | no |
+| `make gates` | the synthesized netlist from X through reset in Icarus, and the `smoke` test in Verilator | no |
+| `make pnr` | layout of each unit, then `syn/pnr/report.sh` | no |
 
 ## Known issues
 
@@ -88,11 +105,10 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 
 - Trap isolation with all four contexts backlogged at 4:2:1:1 is missed: the others' commits move by +6 cycles, and one op of each by up to +10 (target 4), after context 0's stream ends (`target_trap_isolation_backlog`). The op that slips past the overflow mark and the kept turns after the flush are lost lane time, and the specification (Arbitration and isolation) shows that no arbitration order changes that sum. With a handler that acknowledges 16 or 64 cycles after the record, the isolation tests, run at those delays, also miss the target below share at 4:2:1:1 (-8 to +6 and -40 to +2) and, at 64 cycles, at 1:1:1:1 (-2 to +5, backlogged -10 to 0), because the kept turns after the flush grow with the delay and end after 32 cycles.
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
-- The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1 (specification, Trap latency). In a stream the latency equals the gap between two selects, which the share target keeps above 20 cycles on average, and with conflicts in every context an op can wait behind urgent ops of two other contexts: 23 cycles with seed 16 (`target_trap_latency/16`), at most 20 with seeds 1 to 8.
-- Trap isolation is missed when context 0's core acknowledges late: with contexts 1 to 3 below their share and a 64-cycle acknowledge, context 3 commits up to +6 cycles later just after context 0 returns (3 of 8 runs), and with all four backlogged the others' commits move from -347 to +28 cycles (18 of 24 runs; `trap_isolation_*` in `dv/tb/known_failures.txt`).
-- The trap-latency bound is missed in two random mixes: 40 cycles at 2:2:2:2, where an overflowing FMAW waits 29 cycles as the oldest entry before its first FMA select (`random_mix/197`), and 37 cycles at 4:2:1:1 (`random_mix/254`).
-- No layout has been run, and there is no `make pnr` target yet. The timing above is before placement with an ideal clock. The gate-level netlist has passed only the reset check, not a top-level test. `jv_sched` and `jv_rename` are over 40,000 cells alone, so the release layout must run them in the layout build (`JV_CTX_N=2 JV_PREG_N=96 JV_LANE_N=4`), which has been synthesized (above) but not laid out. The testbench is written for sixteen lanes, so the layout build is linted and elaborated but not simulated.
-- The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12. The store path's order, squash safety and drain are proved unbounded, but the progress of an FMA op that is not its context's oldest entry is not proved, and the arbiter's proof of the trap-latency wait fails: a conflict-free oldest op can be granted 11 cycles after it becomes oldest against the 10 that the bound leaves (`dv/formal/known_failures.txt`, which the formal runner reads).
-- Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage alone, which has no target (100.0% of the bits not excluded, `make coverage`). APB read-data bits 21, 23 and 29 of `jv_top`, which only a counter at 2^21 or more sets, are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
+- The trap-latency bound of 20 cycles is missed at 4:2:1:1 with one bank conflict per op: 23 cycles with seed 16 (`target_trap_latency/16`), 20 with seed 1. An op whose groups need three read cycles (all operands in one bank) can exceed it further. The eight-cycle urgent grant, kept through both arbitration designs, is not enough in that case.
+- The convert-latency monitor of the testbench can report a late convert falsely when a convert select is squashed by a flush before it enters the unit; this was seen with extra seeds of `random_mix` on earlier versions of the scheduler, and those seeds (17, 29, 54, 58) pass with the current one.
+- The release layout is incomplete. `jv_issue` has not been laid out, and the detailed route of `jv_vmem` was stopped twice by the machine running out of memory (the router peaks at 7.4 GB), so its figures end at global route. `jv_vrf` missed in two attempts: at 25% utilization the global route did not clear the horizontal congestion beside the macro pins (about 3,200 overflowing cells after ten extra iterations), and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints still failing (worst -167 ps, at `g_port[6].u_ram.g_column[1].u_macro/wdata_in[39]`). Its next attempt needs a macro placement that leaves routing channels at the pin edges. `jv_sched` and `jv_rename` are over 40,000 cells alone, so they are laid out at the reduced size of `PNR_REDUCED_DEFINES` (two contexts, 96 physical registers, four lanes), which needs the derived field positions of `rtl/jv_defs.vh`. With those definitions the flow synthesizes them to 34,373 and 26,748 cells, but neither has been laid out. The layout timing uses the fakeregfile_64x64 Liberty, which has one corner, at both corners.
+- The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the store side, the FMA arbiter's progress and the trap-latency bound are not proved.
+- Verilator's coverage has no points on continuous assignments, so assign-only logic (`jv_vrf`, `jv_top`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) is not measured, and neither is toggle or expression coverage.
 - Three of the 30 mutants survive the tests: one is proved equivalent by a SymbiYosys miter (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons.
 - A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.
