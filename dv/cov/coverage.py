@@ -138,8 +138,7 @@ def parse_dat(path, problems):
             if not signal:
                 problems.append(f"{os.path.basename(path)} line {number}: toggle point not understood")
                 continue
-            # a parameterized module carries Verilator's suffix of its parameter values
-            module = re.sub(r"__.*$", "", keys.get("page", "").split("/", 1)[-1])
+            module = keys.get("page", "").split("/", 1)[-1]
             bit = int(signal.group(2)) if signal.group(2) else None
             toggles[(module, keys.get("h", ""), signal.group(1), bit)][int(signal.group(3))] += count
     return points, user, toggles
@@ -178,6 +177,11 @@ def read_exclusions(points):
     return lines, modules, problems
 
 
+def base_module(module):
+    # a parameterized module carries Verilator's suffix of its parameter values
+    return re.sub(r"__.*$", "", module)
+
+
 def read_toggle_exclusions(toggles):
     problems = []
     rules = []
@@ -203,7 +207,7 @@ def read_toggle_exclusions(toggles):
     for key in toggles:
         module, _, signal, bit = key
         for number, rule_module, rule_signal, bits in rules:
-            if module == rule_module and signal == rule_signal and (bits is None or bit in bits):
+            if rule_module in (module, base_module(module)) and signal == rule_signal and (bits is None or bit in bits):
                 matched[number].add(bit)
                 excluded.add(key)
     for number, module, signal, bits in rules:
@@ -230,6 +234,7 @@ def report_toggles(toggles, failures):
     untoggled = collections.defaultdict(set)
     for key, (rose, fell) in sorted(toggles.items(), key=lambda item: str(item[0])):
         module, instance, signal, bit = key
+        module = base_module(module)
         if key in excluded:
             if rose or fell:
                 failures.append(f"excluded toggle {module} {signal}[{bit}] of {instance} changed "
