@@ -141,7 +141,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A trap-enabled context alone with every group falsely marked takes empty turns through its hold and passes two ops every twelve cycles, not eleven, and with competitors each empty turn costs it share.
      - medium
      - No kept turn is taken while no other context has an eligible op, and an empty turn taken during a hold ends in the cycle the hold ends without a flush. The figure of eleven cycles holds, and the share cost of a false mark with competitors is stated.
-     - Checker assertion that an empty turn leaves the slot empty in the next cycle unless its hold ended; top-level tests with marked data in ``random_mix``.
+     - FMA arbiter checker assertion that an empty turn holds the slot for its read cycles unless its hold ends without a flush. ``target_utilization_marked`` marks every one of its 2,000 groups and checks the eleven-cycle figure. Every ``random_mix`` seed marks groups (434 to 2,256 per seed) with other contexts competing, but no test measures the share cost of a false mark.
    * - 23
      - Whether FMA_SLOTS and FMA_LOST count empty kept turns and held ops was not stated, so the counters could not be checked.
      - medium
@@ -166,7 +166,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The testbench could not see ``fma_mark``, so it could not check the mark against the test or tell where a younger op slipped.
      - low
      - ``fma_mark`` is an observation point of the top-level monitors.
-     - None yet: the wire is listed among the observation points, and no monitor reads it.
+     - The top-level monitor check, in every top-level test, that ``fma_mark`` follows each group on ``fma_in`` by one cycle, as the test on the exponent fields of its source registers gives, and is low after a cycle with no group. A group whose context is flushed in the mark cycle is not checked, and no monitor yet finds the younger op that slips past a mark.
    * - 28
      - A weight change under load left open whether stored allowances are clamped to the new range and whether the next grant adds the old step or the new one.
      - low

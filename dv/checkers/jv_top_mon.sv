@@ -27,6 +27,7 @@ module jv_top_mon (
     input wire [           `JV_DISP_W-1:0] disp_bus,
     input wire                             fma_in_valid,
     input wire [           `JV_XTAG_W-1:0] fma_in_tag,
+    input wire                             fma_mark,
     input wire                             fma_out_valid,
     input wire [           `JV_XTAG_W-1:0] fma_out_tag,
     input wire                             cvt_in_valid,
@@ -109,6 +110,7 @@ module jv_top_mon (
     input int accept_mask,
     input int select_mask
   );
+  import "DPI-C" function void jv_mon_mark(input int mark);
   import "DPI-C" function void jv_mon_ld_wr(
     input int pd,
     input int half,
@@ -174,6 +176,7 @@ module jv_top_mon (
       end
       jv_mon_state(int'(rob_head), int'(rob_head_valid), int'(flush), int'(cvt_pending),
                    int'(ev_accept), int'(ev_cvt_group));
+      jv_mon_mark(int'(fma_mark));
     end
   end
 
@@ -198,6 +201,10 @@ module jv_top_mon (
       &issue_afull && !(|trap_valid) && !(|retire_valid) && !m_axis_store_tvalid &&
       !(|{trap_cause, trap_tag, trap_element, trap_flags, retire_tag, retire_flags}))
   else jv_mon_fail("reset_outputs_quiet", 0);
+
+  reset_mark_low :
+  assert property (@(posedge clk) !rst_n && !rst_n_prev_reg |-> !fma_mark)
+  else jv_mon_fail("reset_mark_low", 0);
 
   first_cycle_accepts :
   assert property (@(posedge clk) rst_n && !rst_n_prev_reg |->
@@ -329,6 +336,7 @@ bind jv_top jv_top_mon u_top_mon (
     .disp_bus           (disp_bus),
     .fma_in_valid       (fma_in_valid),
     .fma_in_tag         (fma_in_tag),
+    .fma_mark           (fma_mark),
     .fma_out_valid      (fma_out_valid),
     .fma_out_tag        (fma_out_tag),
     .cvt_in_valid       (cvt_in_valid),

@@ -581,6 +581,7 @@ void Env::process() {
     disps_.clear();
     ld_wr_.clear();
     prev_trap_valid_ = 0;
+    mark_entered_ = false;
     if (apb_phase_ == 1) apb_phase_ = 2;
     return;
   }
@@ -640,6 +641,7 @@ void Env::process() {
   disps_.clear();
   handle_load_requests();
   handle_cvt_selects();
+  check_mark();
   for (auto& x : xtags_) handle_xtag(x);
   xtags_.clear();
   retire_cvt_selects();
@@ -1152,6 +1154,15 @@ void Env::handle_xtag(const Xtag& x) {
       return;
     }
   }
+  // a group presented in its context's flush cycle does not enter, so it is never marked
+  if (x.unit == 0 && !((flush_mask_ >> x.ctx) & 1)) {
+    mark_entered_ = true;
+    mark_ctx_ = x.ctx;
+    mark_want_ = -1;
+    mark_tag_ = -1;
+    mark_group_ = x.group;
+  }
+
   RobEntry& e = rob_[x.ctx][x.rob];
   if (!e.live) {
     error("ctx %d: %s for reorder entry %d group %d, which holds no live op", x.ctx, unit_name[x.unit], x.rob,
@@ -1189,6 +1200,10 @@ void Env::handle_xtag(const Xtag& x) {
   if (x.unit == 0) {
     int slots = opc == OPC_FMA_VV ? 2 : 1;
     fma_in_count++;
+    if (mark_entered_) {
+      mark_want_ = expected_mark(e, x.group);
+      mark_tag_ = int(e.op.tag & 0xff);
+    }
     if (fma_in_first < 0) fma_in_first = cycle;
     fma_in_last = cycle;
     fma_slots[x.ctx] += slots;
@@ -1246,6 +1261,62 @@ void Env::handle_xtag(const Xtag& x) {
       }
     }
   }
+}
+
+// early overflow mark from the source registers as the op reads them: 1 marked, 0 not marked, -1 when no known
+// lane is marked and some source word was never written since its register was allocated
+int Env::expected_mark(const RobEntry& e, int group) const {
+  unsigned opc = e.op.opcode;
+  bool widening = opc == OPC_FMAW_VV || opc == OPC_FMAW_VF;
+  int pa = e.src[0], pb = e.src[2], pc = widening ? e.src[3 + group] : e.src[3];
+  auto valid = [](int p) { return p >= 0 && p < kPhysRegs; };
+  bool undecided = false;
+  for (int l = 0; l < 16; l++) {
+    // exponent fields as the lane receives them, a widened bf16 keeping its own
+    int exp_a = -1, exp_b = -1, exp_c = -1;
+    int word = widening ? 8 * group + l / 2 : l;
+    int shift = widening ? 16 * (l % 2) : 0;
+    if (valid(pa) && ((phys_written_[pa] >> word) & 1)) {
+      uint32_t v = phys_data_[pa][word];
+      exp_a = widening ? int((v >> (shift + 7)) & 0xff) : int((v >> 23) & 0xff);
+    }
+    if (opc == OPC_FMAW_VF) {
+      exp_b = int((e.op.scalar >> 7) & 0xff);
+    } else if (valid(pb) && ((phys_written_[pb] >> word) & 1)) {
+      uint32_t v = phys_data_[pb][word];
+      exp_b = widening ? int((v >> (shift + 7)) & 0xff) : int((v >> 23) & 0xff);
+    }
+    if (valid(pc) && ((phys_written_[pc] >> l) & 1)) exp_c = int((phys_data_[pc][l] >> 23) & 0xff);
+
+    // a field of zero counts as one
+    if (exp_a == 0) exp_a = 1;
+    if (exp_b == 0) exp_b = 1;
+    if (exp_c == 0) exp_c = 1;
+    if (exp_c >= 254 || (exp_a >= 0 && exp_b >= 0 && exp_a + exp_b >= 380)) return 1;
+    if (exp_a < 0 || exp_b < 0 || exp_c < 0) undecided = true;
+  }
+  return undecided ? -1 : 0;
+}
+
+// fma_mark in cycle t+1 against the group that entered in t; a flush of its context in t+1 may leave it high
+void Env::check_mark() {
+  if (!mark_entered_) {
+    if (mark_) error("fma_mark high with no FMA group entered in the cycle before");
+  } else if ((flush_mask_ >> mark_ctx_) & 1) {
+    mark_flushed++;
+  } else {
+    mark_groups += mark_;
+    if (mark_want_ < 0) {
+      mark_undecided++;
+    } else {
+      mark_checked++;
+      mark_expected += mark_want_;
+      if (int(mark_) != mark_want_)
+        error("ctx %d: fma_mark %d for tag %02x group %d, its source exponent fields give %d", mark_ctx_, int(mark_),
+              mark_tag_, mark_group_, mark_want_);
+    }
+  }
+  mark_entered_ = false;
 }
 
 // results selected before cycle t and not yet written hold or will hold a buffer entry
@@ -1668,6 +1739,10 @@ void Env::final_checks() {
           (long long)entered, (long long)cvt_squashed);
   measure("load beat to register write worst %d cycles; longest load stream stall %d cycles", load_latency_worst,
           load_stall_worst);
+  measure("early overflow mark: %lld FMA groups marked; %lld groups checked against their sources, %lld of them "
+          "marked; %lld undecided on unwritten source words, %lld not checked for a flush in the mark cycle",
+          (long long)mark_groups, (long long)mark_checked, (long long)mark_expected, (long long)mark_undecided,
+          (long long)mark_flushed);
   measure("mirror: %lld dispatches, %lld group events, %lld done events, %lld register writes checked, %lld committed "
           "words compared with the model; store packets %lld",
           (long long)disp_count_, (long long)group_events.size(), (long long)done_count_, (long long)vrf_write_count_,
@@ -1717,6 +1792,8 @@ void Env::on_state(int head, int head_valid, int flush, int pending, int accept,
 
 void Env::on_ld_wr(int pd, int half, int gnt) { ld_wr_.push_back({pd, half, gnt}); }
 
+void Env::on_mark(int mark) { mark_ = mark != 0; }
+
 void Env::on_fail(const char* what, int ctx) {
   if (cycle < 2) return;  // power-up: the checker's history registers are not yet loaded
   if (std::strcmp(what, "core_contract") == 0) {
@@ -1753,6 +1830,10 @@ void jv_mon_vrf_read(int port, int row) {
 
 void jv_mon_state(int head, int head_valid, int flush_mask, int pending_mask, int accept_mask, int select_mask) {
   if (tb::g_env) tb::g_env->on_state(head, head_valid, flush_mask, pending_mask, accept_mask, select_mask);
+}
+
+void jv_mon_mark(int mark) {
+  if (tb::g_env) tb::g_env->on_mark(mark);
 }
 
 void jv_mon_ld_wr(int pd, int half, int gnt) {

@@ -265,6 +265,11 @@ class Env {
   int64_t cvt_selected = 0;      // convert selects on the scheduler's group event
   int64_t cvt_squashed = 0;      // of those, dropped by a flush before or as they reach the unit
   int64_t load_requests = 0;     // cycles with a load-write request
+  int64_t mark_groups = 0;       // groups that entered the lanes with fma_mark high in the next cycle
+  int64_t mark_expected = 0;     // of the groups checked, those whose sources call for the mark
+  int64_t mark_checked = 0;
+  int64_t mark_undecided = 0;    // a source word the mirror has not seen, and no known lane marked
+  int64_t mark_flushed = 0;      // the group's context flushed in the mark cycle
   int64_t committed_words = 0;   // destination words of committed ops compared with the model
   std::vector<std::pair<int64_t, int>> slot_events;  // cycle, context; one per slot
   int64_t last_fma_in[kCtx];
@@ -319,6 +324,7 @@ class Env {
   void on_vrf_read(int port, int row);
   void on_state(int head, int head_valid, int flush, int pending, int accept, int select);
   void on_ld_wr(int pd, int half, int gnt);
+  void on_mark(int mark);
   void on_fail(const char* what, int ctx);
 
   jv::Model model;
@@ -360,6 +366,8 @@ class Env {
   void handle_trap(int ctx);
   void handle_disp(const Disp& d);
   void handle_xtag(const Xtag& x);
+  int expected_mark(const RobEntry& e, int group) const;
+  void check_mark();
   void handle_done(const Done& d);
   void handle_store_beat();
   void handle_load_beat();
@@ -480,6 +488,14 @@ class Env {
   int64_t last_cvt_select_[kCtx] = {};
   int64_t cvt_select_at_[64] = {};
   unsigned select_mask_ = 0;
+
+  // early overflow mark of the group that entered the lanes in the cycle before
+  bool mark_ = false;
+  bool mark_entered_ = false;
+  int mark_ctx_ = 0;
+  int mark_want_ = 0;  // 1 marked, 0 not, -1 undecided
+  int mark_tag_ = 0;
+  int mark_group_ = 0;
   struct LoadWrite {
     int pd, half, gnt;
   };
