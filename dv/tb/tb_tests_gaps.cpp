@@ -3,7 +3,9 @@
 #include <string>
 #include <vector>
 
+#if __has_include("Vjv_top__Dpi.h")
 #include "Vjv_top__Dpi.h"
+#endif
 #include "jv_regs.h"
 #include "tb_env.h"
 

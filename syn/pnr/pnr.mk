@@ -13,6 +13,8 @@ pnr_density     = $(or $(pnr_density_$(1)),0.60)
 pnr_utilization_jv_vrf := 25
 pnr_macros_jv_vrf      := fakeregfile_64x64
 pnr_macros_jv_vmem     := fakeregfile_64x64
+pnr_macros_jv_rename   := fakeregfile_64x64
+pnr_macros_jv_sched    := fakeregfile_64x64
 pnr_defines_jv_sched   = $(PNR_REDUCED_DEFINES)
 pnr_defines_jv_rename  = $(PNR_REDUCED_DEFINES)
 
