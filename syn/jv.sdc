@@ -25,6 +25,13 @@ if {[llength $register_clocks] > 0} {
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock clk -max [jv_setting INPUT_DELAY_MAX 900] {*}$reference $data_inputs
 set_input_delay -clock clk -min [jv_setting INPUT_DELAY_MIN 50] {*}$reference $data_inputs
+
+# flush leaves a reorder-buffer register and fma_mark the and of two FMA
+# stage-1 registers, so only their wire and buffers across the block count
+set registered_inputs [get_ports -quiet -filter "direction==input" {flush fma_mark}]
+if {[llength $registered_inputs] > 0} {
+  set_input_delay -clock clk -max [jv_setting REGISTERED_INPUT_DELAY_MAX 400] {*}$reference $registered_inputs
+}
 set_output_delay -clock clk -max [jv_setting OUTPUT_DELAY_MAX 900] {*}$reference [all_outputs]
 set_output_delay -clock clk -min [jv_setting OUTPUT_DELAY_MIN 0] {*}$reference [all_outputs]
 
