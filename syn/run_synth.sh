@@ -2,7 +2,7 @@
 # Synthesizes one top module to ASAP7 slow-corner cells and times it. The netlist
 # of jv_top is simulated by syn/gates.sh (make gates).
 # usage: syn/run_synth.sh [top]   environment: TOP, RTL_F (file list), OUT (folder),
-# CLOCK_PERIOD and the port delays read by syn/jv.sdc
+# KEEP_HIERARCHY, CLOCK_PERIOD and the port delays read by syn/jv.sdc
 set -euo pipefail
 cd "$(dirname "$0")/.."
 

@@ -27,7 +27,9 @@ hierarchy -check -top $top
 
 # coarse and fine passes as in the stock flow, with its parallel-prefix adders
 set synth_args [list -noabc -extra-map $platform/common/lcu_kogge_stone.v]
-synth -top $top -flatten -run :fine {*}$synth_args
+# KEEP_HIERARCHY keeps the modules apart, so that stat counts cells per submodule
+set flatten [expr {[info exists ::env(KEEP_HIERARCHY)] ? {} : {-flatten}}]
+synth -top $top {*}$flatten -run :fine {*}$synth_args
 synth -top $top -run fine: {*}$synth_args
 opt -purge
 
