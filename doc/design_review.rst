@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. Each row below is a fault shown with a failing case, the fix now in the specification, and the test or run that covers it. A second set of cases, found by reading the plan, follows the first.
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. Each row below is a fault shown with a failing case, the fix now in the specification, and the test or run that covers it. A second set of cases, found by reading the plan, follows the first. A named test that fails is listed in ``dv/tb/known_failures.txt`` and reported as an expected failure, and its row says so.
 
 .. list-table:: Faults found in the plan
    :header-rows: 1
@@ -26,7 +26,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - At 4:2:1:1 a weight-1 context's FMAW becomes oldest in an empty reorder buffer while the others are backlogged. Its two groups are granted a round apart and the record comes 25 cycles after the entry became oldest.
      - high
      - The groups of one op are granted in consecutive cycles, and an FMA op that has been its context's oldest entry for eight cycles without a select is granted ahead of the fair order. The bound is counted from the cycle the entry becomes oldest, at equal and at 4:2:1:1 weights.
-     - Top-level tests ``target_trap_latency`` and ``trap_latency_weight1``; the trap-latency monitor runs in every test.
+     - Top-level tests ``target_trap_latency`` and ``trap_latency_weight1`` (11 to 20 cycles over 64 traps), and the trap-latency monitor in every test. ``target_trap_latency`` fails with seed 16 (23 cycles with bank conflicts in every context at 4:2:1:1), and ``random_mix`` fails with seeds 197 and 254 (25 and 48 cycles), all expected failures.
    * - 4
      - Almost-full rises with three entries free, but a core may write once in the rising cycle and three times after it, and the fourth write is dropped.
      - high
@@ -36,7 +36,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - An FMA group selected three cycles earlier holds the write slot a convert needs, so the convert issues three cycles after its producer's writeback.
      - high
      - A convert is selected without regard to its write slot and its result waits in a two-entry write buffer per bank half. The write sets the ready bits.
-     - Top-level test ``target_utilization``; the convert-latency monitor runs in every test.
+     - Top-level test ``target_utilization``, with the convert destinations in the banks the FMA writes (worst 1 cycle). The convert-latency monitor runs in every test but fails a late group only in the utilization runs. Elsewhere a group that waits behind an older convert of its context, a busy unit or port or a full write buffer is counted and not failed, and the random mixes show such waits of up to 34 cycles, which is a known issue.
    * - 6
      - A context stalled 300 cycles on a load gains its weight at every replenish and then takes about 33 slots from each other context.
      - high
@@ -61,17 +61,17 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - With the plan's first latencies every op holds its reorder entry 16 cycles, so all 16 entries are busy at full rate.
      - medium
      - Rename to select is one cycle and an entry is reusable in its commit cycle, which leaves about 15 entries at full rate.
-     - Top-level test ``target_utilization``, which reports peak reorder and register occupancy.
+     - Top-level test ``target_utilization``, which reports peak reorder and register occupancy (15 entries and 23 registers at 100% lane use).
    * - 11
      - Accumulators in v0 to v15 with va and vb in banks that half of them use make two groups in four take a second read cycle, and lane use falls to about 67%.
      - medium
      - The placement rule is kept and the specification states the bank rule for software. Steering results away from their sources was rejected because registers would migrate into a few banks.
-     - Top-level test ``target_utilization_collide``, which reports the lane use with colliding placement (the cost is in the README's results).
+     - Top-level test ``target_utilization_collide``, which reports the lane use with colliding placement (50.0%, against 100.0% under the bank rule).
    * - 12
      - At 15:1:1:1 a trap in context 0 moves a weight-1 context's commit by up to 15 cycles, and the squashed work of context 0 delays the others by about 6 cycles.
      - medium
      - The arbiter keeps no round-robin credit state for a trap to shift, and a trapping context keeps its turns as empty two-slot ops until its next FMA op arrives, for at most 32 cycles. The squashed work is bounded by context 0's groups in flight. The target is measured at equal and 4:2:1:1 weights, and the shift at extreme weights is a stated limitation.
-     - Top-level tests ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog`` and ``isolation_15111``.
+     - Top-level tests ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog`` and ``isolation_15111`` (-25 to +12 cycles at 15:1:1:1, reported only). ``target_trap_isolation_backlog`` fails at 4:2:1:1 (+10 cycles) and is an expected failure.
 
 .. list-table:: Cases from a second reading of the plan
    :header-rows: 1
@@ -96,12 +96,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - At 4:2:1:1 with one bank conflict per op, a weight-1 context's overflowing FMAW becomes oldest and is reported 24 cycles later.
      - high
      - An FMA op that has been its context's oldest entry for eight cycles without a select is granted ahead of the fair order and still charged.
-     - Top-level test ``target_trap_latency`` with one bank conflict per op and ``trap_latency_weight1``.
+     - Top-level test ``target_trap_latency`` with one bank conflict per op and ``trap_latency_weight1`` (11 to 20 cycles with one conflict per op). ``target_trap_latency`` fails with seed 16 (23 cycles) and is an expected failure.
    * - 16
      - A lightly loaded context with a dependent chain finishes about 10 cycles earlier when context 0 traps, because small arbitration shifts add up, and the backlogged check only looked for later commits.
      - medium
      - The isolation tests check movement in both directions. Kept turns of the trapping context and a rate tier ahead of the fair order keep the other contexts' grants where they were.
-     - The three trap-isolation tests check movement in both directions.
+     - The three trap-isolation tests check movement in both directions. ``target_trap_isolation_backlog`` fails at 4:2:1:1 (+10 cycles) and is an expected failure.
    * - 17
      - A dropped LD adds two beats to a discard count, so the next two beats, which belong to the oldest accepted LD, are discarded and every accepted LD receives its successor's data.
      - high
@@ -126,12 +126,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - At 4:2:1:1 a conflict-free oldest op of context 3 waits while an op of context 0 in the slot has its second read cycle held two cycles by convert reads, or while a convert that has waited eight cycles blocks its write bank, and its trap record comes 21 or more cycles after it became oldest.
      - medium
      - Two cycles before an oldest op turns urgent, convert reads keep off the read ports of the op in the slot, never hold a read cycle of an oldest op in the slot, and keep off an urgent op's first ports when the slot is free for it. An urgent op is exempt from the aged-convert block. Several urgent ops go by rate, lead and ready order. The ten-cycle wait holds while the op's context is not a whole step ahead, no other context has a due or urgent op and no aged load write or store read blocks its banks, and the cases outside these conditions are listed with their cost.
-     - Scheduler checker assertion of the ten-cycle wait under those conditions in every top-level test; ``target_trap_latency`` at its seeds and ``trap_latency_weight1``.
+     - Scheduler checker assertion of the ten-cycle wait under those conditions in every top-level test; ``target_trap_latency`` at its seeds and ``trap_latency_weight1``. ``target_trap_latency`` fails with seed 16, where two other contexts have urgent ops (23 cycles), and is an expected failure.
    * - 20
      - A context held by a mark competes with empty turns while its head op still waits for its sources, or with an empty queue, so other contexts lose slots that the trap-free run gave them (+4 and +6 cycles at 4:2:1:1).
      - medium
      - A held context keeps a turn only in the cycles in which its head op would compete without the hold, and none with an empty queue. A context whose trapping op was its last FMA op keeps no turns.
-     - Top-level tests ``target_trap_isolation_equal``, ``target_trap_isolation_4211`` and ``target_trap_isolation_backlog``; checker assertions that a held context is never granted and that an empty turn belongs to a held or kept context.
+     - Top-level tests ``target_trap_isolation_equal``, ``target_trap_isolation_4211`` and ``target_trap_isolation_backlog``, the last of which fails at 4:2:1:1 (+10 cycles) and is an expected failure; checker assertions that a held context is never granted and that an empty turn belongs to a held or kept context.
    * - 21
      - A read cycle held by convert reads after the select moves the group's writeback, so a mark matched to a reservation booked at select finds no entry four cycles ahead and younger ops keep executing.
      - medium
@@ -141,7 +141,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A trap-enabled context alone with every group falsely marked takes empty turns through its hold and passes two ops every twelve cycles, not eleven, and with competitors each empty turn costs it share.
      - medium
      - No kept turn is taken while no other context has an eligible op, and an empty turn taken during a hold ends in the cycle the hold ends without a flush. The figure of eleven cycles holds, and the share cost of a false mark with competitors is stated.
-     - FMA arbiter checker assertion that an empty turn holds the slot for its read cycles unless its hold ends without a flush. ``target_utilization_marked`` marks every one of its 2,000 groups and checks the eleven-cycle figure. Every ``random_mix`` seed marks groups (434 to 2,256 per seed) with other contexts competing, but no test measures the share cost of a false mark.
+     - FMA arbiter checker assertion that an empty turn holds the slot for its read cycles unless its hold ends without a flush. ``target_utilization_marked`` marks every one of its 2,000 groups and checks the eleven-cycle figure. Every ``random_mix`` seed marks groups (434 to 2,256 per seed) with other contexts competing, but no test measures the share cost of a false mark. Seeds 197 and 254 fail the trap-latency bound and are expected failures.
    * - 23
      - Whether FMA_SLOTS and FMA_LOST count empty kept turns and held ops was not stated, so the counters could not be checked.
      - medium
@@ -155,8 +155,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 25
      - The isolation figures depended on an unstated handler, and the definition of wasted lane time counted the trapping op's own read cycles while the table did not.
      - medium
-     - The isolation handler is specified (acknowledge h cycles after the record, write again every op after the trapping op, not the trapping op), the definition counts only work that the trap run repeats plus empty turns, and the shifts are given for h = 0, 2, 16 and 64. The backlogged case at 4:2:1:1 and every case with h of 16 or more stay misses.
-     - The three top-level isolation tests, run with acknowledge delays of 0, 2, 16 and 64 cycles.
+     - The isolation handler is specified (acknowledge h cycles after the record, write again every op after the trapping op, not the trapping op), the definition counts only work that the trap run repeats plus empty turns, and the shifts are given for h = 0, 2, 16 and 64. The backlogged case at 4:2:1:1 stays a miss at every h, and a handler that acknowledges 16 cycles or more after the record can miss in the other cases.
+     - The three top-level isolation tests at h = 0, and ``trap_isolation_*`` at h = 2, 16 and 64 with four seeds each. Expected failures: backlogged at 4:2:1:1 at every h, backlogged at 1:1:1:1 in two of four runs with h = 16 and all four with h = 64, and below their share in three of eight runs with h = 64 (up to +6 cycles). Every other run stays within 4 cycles.
    * - 26
      - The budget row gave the mark three cycles after the select, which holds only for group 0 of a conflict-free FMAW, and the ``fma_in`` timing left out read cycles held by convert reads.
      - low

@@ -30,8 +30,8 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``random_mix``
      - 1 to 17, 29, 54, 58, 142, 148, 197, 233, 254, 266
-     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic
-     -
+     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seeds 197 and 254 fail the trap-latency bound (25 and 48 cycles) and are expected failures.
+     - 22
    * - ``corner_group1_overflow``
      - 1
      - overflow in group 1 of an FMAW after its convert consumed group 0
@@ -47,7 +47,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
    * - ``corner_two_traps``
      - 1
      - traps in two contexts in one cycle while a third commits, each pair of overflow and illegal causes
-     -
+     - 24
    * - ``corner_rollback_empty``
      - 1
      - a load-fault rollback in a cycle with the free list empty
@@ -71,7 +71,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
    * - ``contract_break``
      - 1
      - a core that breaks the contract loses ops and sets the issue-overflow error bit
-     - 4
+     - 4, 17
    * - ``cfg_ctrl_change``
      - 1
      - rounding mode and trap enable changed over APB around the write cycles of a backlogged context
@@ -95,7 +95,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
    * - ``target_utilization_trap_enabled``, ``target_utilization_marked``
      - 1
      - the same stream with the overflow trap enabled, on normal data (no group marked, lanes busy at least 90% of cycles) and on data that marks every group through accumulators with exponent field 254 and never overflows (two conflict-free ops every eleven cycles, 4/11 of the cycles busy to within one point); no trap, every result against the model
-     -
+     - 22
    * - ``target_share_equal``, ``target_share_4211``
      - 1
      - FMA share in every sliding 1,024-cycle window at 1:1:1:1 and 4:2:1:1
@@ -103,23 +103,23 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
    * - ``weight_change``
      - 1
      - weights changed from 1:1:1:1 to 4:2:1:1 over APB with all four contexts backlogged
-     -
+     - 28
    * - ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog``, ``isolation_15111``
      - 1
-     - commit-cycle shift of contexts 1 to 3 when context 0 traps, below their share and backlogged; 15:1:1:1 reported only
-     - 12
+     - commit-cycle shift of contexts 1 to 3 when context 0 traps, below their share and backlogged; 15:1:1:1 reported only. ``target_trap_isolation_backlog`` fails at 4:2:1:1 (+10 cycles) and is an expected failure.
+     - 12, 16, 20, 25, 29
    * - ``trap_isolation_<w>_<load>_ack<d>``
      - 1 to 4
-     - the same comparison with context 0's acknowledge 2, 16 or 64 cycles after its record, at 1:1:1:1 and 4:2:1:1 (``equal``, ``4211``), contexts 1 to 3 below their share (context 3's chain written at 5/4 of its share period) or all four backlogged (``below``, ``backlog``); the seed picks the trapping op, the start of contexts 1 to 3 and their data, and each run prints the worst earlier and later shift per context
-     - 12
+     - the same comparison with context 0's acknowledge 2, 16 or 64 cycles after its record, at 1:1:1:1 and 4:2:1:1 (``equal``, ``4211``), contexts 1 to 3 below their share (context 3's chain written at 5/4 of its share period) or all four backlogged (``below``, ``backlog``); the seed picks the trapping op, the start of contexts 1 to 3 and their data, and each run prints the worst earlier and later shift per context. Eighteen of the 24 backlogged runs and three of the 24 below-share runs fail the 4-cycle bound and are expected failures: backlogged at 4:2:1:1 with every delay, backlogged at 1:1:1:1 with 16 cycles (seeds 1 and 2) and 64 cycles, and below their share with 64 cycles (seed 4 at 1:1:1:1, seeds 1 and 4 at 4:2:1:1)
+     - 12, 25
    * - ``trap_load_latency``
      - 1, 2
      - context 1 streams loads with FMAW.VF ops chained on them while context 0 traps (overflow and load fault) with up to five of its own beats between acceptance and register write; every beat-to-write latency of context 1 equals that of the run without the trap
      -
    * - ``target_trap_latency``, ``trap_latency_weight1``
      - 1 (and 16)
-     - oldest-to-record latency of a weight-1 context's overflowing FMAW with the others backlogged, with and without bank conflicts
-     - 3
+     - oldest-to-record latency of a weight-1 context's overflowing FMAW with the others backlogged, with and without bank conflicts. ``target_trap_latency`` with seed 16 fails at 4:2:1:1 with bank conflicts in every context (23 cycles) and is an expected failure.
+     - 3, 15, 19
    * - ``trap_latency_equal``, ``trap_latency_equal_conflict``, ``trap_latency_4211``, ``trap_latency_4211_conflict_w4``, ``trap_latency_4211_conflict_w2``
      - 1 to 8
      - the same latency at 1:1:1:1 with and without bank conflicts, at 4:2:1:1 without them, and at 4:2:1:1 with conflicts in the weight-4 and in the weight-2 context; the seed picks the data and the spacing of the eight traps
@@ -127,7 +127,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
    * - ``flooding``
      - 1, 2
      - per-op latency of a context at its share while another writes as fast as the contract allows and keeps trapping
-     -
+     - 29
    * - ``share_load_stall``, ``load_stall_300``
      - 1
      - a context's load held 300 cycles at equal weights; shares after the release
@@ -139,7 +139,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
    * - ``load_write_starvation``
      - 1
      - load writes under a move stream that writes the same bank
-     -
+     - 14
    * - ``load_errors``
      - 1
      - load faults on each beat and slot, and TLAST on the wrong beat
@@ -151,11 +151,11 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
    * - ``stream_throughput_load``, ``stream_throughput_store``
      - 1
      - one beat per cycle for back-to-back loads and back-to-back stores of one context
-     -
+     - 18
    * - ``store_precision``
      - 1
      - stores behind a trapping op never reach the stream, and a retired store is sent across a later trap
-     -
+     - 13, 18
    * - ``cov_product_overflow``
      - 1
      - every lane's product beyond the fp32 range with a finite fused sum, in FMAW.VV, FMAW.VF and FMA.VV and every rounding mode; no trap with the trap enable set
@@ -196,6 +196,50 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 1
      - a core that sees the record three cycles late and acknowledges before its last op launched ahead of it; ``jv_core_chk`` must fire once for each such op
      - 2
+
+Invariants and corner cases
+---------------------------
+
+The three invariants of the specification are checked in every top-level test, and each of its corner cases has a directed test and a cover point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - invariant
+     - check
+   * - committed state equals the reference model's in-order prefix
+     - Every retire pulse and trap record is compared with the model's next op of that context in program order, every committed destination register with the model's value at its retire, and every store packet and register dump with the model's registers.
+   * - accrued flags are the OR over committed ops only
+     - The model merges an op's flags only at its retire, and FLAGS of every context is read and compared with it at the end of every test and by the background APB reads of ``random_mix``. The comparison is skipped while a merged flag depends on a register value that the model treats as unknown. ``cfg_flags_w1c`` clears FLAGS in each cycle around a flag-merging retire.
+   * - every physical register is exactly one of free, mapped or pending release
+     - Assertion ``a_partition`` of the rename checker in every test, and the formal task ``jv_rename/own``, bounded at depth 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - corner case
+     - test
+     - cover point
+   * - overflow in group 1 after the convert has consumed group 0
+     - ``corner_group1_overflow``
+     - ``cp_group1_overflow_after_convert``
+   * - a product that overflows fp32 while the fused sum is finite
+     - ``corner_product_overflow``, ``cov_product_overflow``
+     - ``cp_product_overflow_finite``
+   * - fp32 values between the bf16 maximum and the rounding boundary, under each rounding mode
+     - ``corner_bf16_boundary``
+     - ``cp_bf16_boundary``
+   * - traps in two contexts in one cycle while a third commits
+     - ``corner_two_traps``
+     - ``cp_two_traps_commit``
+   * - rollback with the free list empty
+     - ``corner_rollback_empty``
+     - ``cp_rollback_free_empty``
+   * - a weight change under full load
+     - ``weight_change``
+     - ``cp_weight_write_loaded``
 
 Coverage
 --------
