@@ -267,7 +267,7 @@ Isolation. The isolation target is measured with a handler of fixed behaviour in
 
 A trap moves no commit of a context that stays within its rate, except by an op granted two or more cycles before that context turned ready on a convert or load write, or by a kept turn after the flush where the trapping context would not have competed. A context above its rate sees the trapping context's kept turns where its ops would have competed during the hold, and as a ready two-slot op after the flush. The lane time that the trap wastes is what the trap run spends on the FMA slot beyond the trap-free run: the read cycles of younger FMA groups that executed, were squashed and are written again by the handler, plus the empty cycles of kept turns. The trapping op's own read cycles are spent in both runs, because the handler does not write it again, so they are not counted. A handler that wrote it again would add them. When the lanes are busy every cycle and the trapping context ends its stream first, the others' last commits move later by exactly the wasted time, because the same work then finishes that much later. No arbitration order changes this sum, so it comes down only by wasting less lane time. Handing the turns to the others instead does not move backlogged contexts earlier for long, because the trapping context's allowance grows while it is away, up to one op, and puts it ahead again when it returns, so it takes those slots back. A context above its rate that runs a chain is moved earlier instead, by up to 14 cycles in the below-share case at 4:2:1:1 with h = 0, which is why the turns are kept.
 
-The mark does not shorten the wasted time, because the turns that it empties are still kept. The trapping context owns its share of the slot from the cycle after the trapping op's last read cycle, L1+1, until its handler's next FMA op is captured. With the trapping op the oldest entry at its writeback, the flush and the trap record come in L1+9, the acknowledge in L1+9+h, the first op written again in L1+10+h, renamed in L1+11+h and captured at its end. After the flush the kept turns last h+3 cycles, at most 32. At 4:2:1:1 all four backlogged, with a slipped op of four read cycles, the wasted time is therefore about 4 + (h+3)/2 cycles in whole two-cycle turns, 6 cycles for h = 0. Beyond 32 cycles the trapping context is away without kept turns, and the others move earlier by what they take of its share. The shift of the commits of contexts 1 to 3 in the top-level isolation tests, seed 1, with the mark computed by the test above:
+The mark does not shorten the wasted time, because the turns that it empties are still kept. The trapping context owns its share of the slot from the cycle after the trapping op's last read cycle, L1+1, until its handler's next FMA op is captured. With the trapping op the oldest entry at its writeback, the flush and the trap record come in L1+9, the acknowledge in L1+9+h, the first op written again in L1+10+h, renamed in L1+11+h and captured at its end. After the flush the kept turns last h+3 cycles, at most 32. At 4:2:1:1 all four backlogged, with a slipped op of four read cycles, the wasted time is therefore about 4 + (h+3)/2 cycles in whole two-cycle turns, 6 cycles for h = 0. Beyond 32 cycles the trapping context is away without kept turns, and the others move earlier by what they take of its share. The shift of the commits of contexts 1 to 3 in the top-level isolation tests with seed 1 (the h = 0 column from ``target_trap_isolation_*``, the others from ``trap_isolation_*``, which trap at a later op and phase):
 
 .. list-table::
    :header-rows: 1
@@ -279,24 +279,24 @@ The mark does not shorten the wasted time, because the turns that it empties are
      - h = 64
    * - contexts 1 to 3 below their share, 1:1:1:1
      - -1 to 0
-     - -1 to 0
-     - -1 to 0
-     - -2 to +5
+     - -3 to +1
+     - -1 to +2
+     - -2 to +2
    * - contexts 1 to 3 below their share, 4:2:1:1
      - 0 to 0
-     - 0 to 0
-     - -8 to +6
-     - -40 to +2
+     - -2 to +2
+     - -2 to +2
+     - -2 to +5
    * - all four backlogged, 1:1:1:1
      - 0 to 0
-     - 0 to 0
-     - 0 to 0
-     - -10 to 0
+     - 0 to +2
+     - 0 to +6
+     - -171 to 0
    * - all four backlogged, 4:2:1:1
      - 0 to +10
-     - -2 to +12
-     - -10 to +18
-     - -59 to +27
+     - -8 to +4
+     - -19 to +17
+     - -69 to +17
 
 At 1:1:1:1 with all four backlogged context 0 does not end first, so the wasted time falls on its own last ops. At 4:2:1:1 with all four backlogged, the others' ops after context 0's stream ends move by the wasted time, +6 for h = 0, and the op of each context that meets context 0's last ops moves by up to +10. The isolation target of 4 cycles is met for h = 0 and h = 2 except with all four backlogged at 4:2:1:1, and it is missed in the cases above that exceed it: a handler that takes 16 cycles or more to acknowledge keeps turns long enough, or leaves the slot long enough after 32 cycles, to move a context above its rate by more than four cycles.
 

@@ -6,7 +6,7 @@ mkdir -p "$out"
 
 python3 dv/unit/cvt/cvt_vectors.py "$out/vectors.txt"
 
-if ! verilator --cc --exe --build -j 0 --assert \
+if ! verilator --cc --exe --build -j "${JOBS:-0}" --assert \
   --x-assign unique --x-initial unique \
   -Irtl -Mdir "$out/obj" --top-module jv_cvt_tb -o jv_cvt_tb -CFLAGS -O1 \
   rtl/jv_cvt.v rtl/jv_cvt_lane.v rtl/jv_ram_1r1w.v rtl/jv_vrf.v \

@@ -6,14 +6,14 @@ mkdir -p "$out"
 
 python3 dv/unit/fma/fma_vectors.py "$out/vectors.txt" "$out/random.txt"
 
-verilator --cc --exe --build -j 0 --assert \
+verilator --cc --exe --build -j "${JOBS:-0}" --assert \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Irtl -Mdir "$out/obj" --top-module jv_fma -o jv_fma_tb \
   -CFLAGS -O1 \
   rtl/jv_fma.v rtl/jv_fma_lane.v rtl/jv_fma_csa.v rtl/jv_fma_lzc.v rtl/jv_fma_unpack.v \
   dv/checkers/jv_fma_chk.sv dv/unit/fma/jv_fma_tb.cpp >"$out/build.log"
 
-verilator --cc --exe --build -j 0 \
+verilator --cc --exe --build -j "${JOBS:-0}" \
   -Wno-fatal -Irtl -Mdir "$out/lane_obj" --top-module jv_fma_lane -o jv_fma_lane_tb \
   -CFLAGS -O1 \
   rtl/jv_fma_lane.v rtl/jv_fma_csa.v rtl/jv_fma_lzc.v rtl/jv_fma_unpack.v \

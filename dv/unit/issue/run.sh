@@ -4,7 +4,7 @@ set -e
 out=build/issue
 mkdir -p "$out"
 verilator --cc --exe --build --assert -Wall --x-assign unique --x-initial unique \
-  -O2 -j 0 --top-module jv_issue_tb -Irtl -Mdir "$out/obj" \
+  -O2 -j "${JOBS:-0}" --top-module jv_issue_tb -Irtl -Mdir "$out/obj" \
   -CFLAGS "-O1 -std=c++17 -I$(pwd)/sw" \
   rtl/jv_issue.v rtl/jv_csr.v \
   dv/checkers/jv_issue_chk.sv dv/checkers/jv_csr_chk.sv \

@@ -3,7 +3,7 @@
 out=build/rename
 mkdir -p "$out"
 
-if ! verilator --cc --exe --build -j 0 --assert \
+if ! verilator --cc --exe --build -j "${JOBS:-0}" --assert \
   --x-assign unique --x-initial unique --public-flat-rw \
   -Wno-fatal -Irtl -Mdir "$out/obj" --top-module jv_rename -o jv_rename_tb \
   -CFLAGS -O1 \

@@ -5,7 +5,7 @@ set -euo pipefail
 out=build/vmem
 mkdir -p "$out"
 
-verilator --cc --exe --build -j 0 -O2 --assert \
+verilator --cc --exe --build -j "${JOBS:-0}" -O2 --assert \
   --x-assign unique --x-initial unique \
   -Irtl --top-module jv_vmem --Mdir "$out/obj" -o tb_vmem \
   rtl/jv_vmem.v rtl/jv_vmem_load.v rtl/jv_vmem_store.v rtl/jv_ram_1r1w.v \
