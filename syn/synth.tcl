@@ -22,13 +22,16 @@ foreach lib $libs {
 }
 read_liberty -lib $::env(LIB_DIR)/fakeregfile_64x64.lib
 
-read_slang -D SYNTHESIS -Irtl -f $::env(RTL_F) --top $top --ignore-assertions
+# KEEP_HIERARCHY keeps the modules apart, so that stat counts cells per submodule
+set keep [info exists ::env(KEEP_HIERARCHY)]
+set flatten [expr {$keep ? {} : {-flatten}}]
+set slang_keep [expr {$keep ? {--keep-hierarchy} : {}}]
+
+read_slang -D SYNTHESIS -Irtl -f $::env(RTL_F) --top $top --ignore-assertions {*}$slang_keep
 hierarchy -check -top $top
 
 # coarse and fine passes as in the stock flow, with its parallel-prefix adders
 set synth_args [list -noabc -extra-map $platform/common/lcu_kogge_stone.v]
-# KEEP_HIERARCHY keeps the modules apart, so that stat counts cells per submodule
-set flatten [expr {[info exists ::env(KEEP_HIERARCHY)] ? {} : {-flatten}}]
 synth -top $top {*}$flatten -run :fine {*}$synth_args
 synth -top $top -run fine: {*}$synth_args
 opt -purge

@@ -73,24 +73,23 @@ Every figure below was measured by `make test`, in the top-level test named in b
 
 Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the current RTL: 279,563 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +85.3 ps and worst hold slack +47.9 ps. The run takes about 30 minutes, so it is not part of CI.
 
-Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from the current RTL: `jv_sched` 102,089 and 1 macro, `jv_rename` 40,704 and 4 macros, `jv_vmem` 21,419 and 4 macros, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the block's 900 ps port delays on its internal ports, so only its register-to-register slack is meaningful there. The large submodules and structures below were measured on the RTL before the last scheduler change (the early overflow mark, readiness notices and kept turns), from a synthesis without flattening.
+Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from the current RTL: `jv_sched` 102,089 and 1 macro, `jv_rename` 40,704 and 4 macros, `jv_vmem` 21,419 and 4 macros, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the block's 900 ps port delays on its internal ports, so only its register-to-register slack is meaningful there. The submodules below come from `make synth TOP=jv_sched KEEP_HIERARCHY=1` and `make synth TOP=jv_rename KEEP_HIERARCHY=1` on the current RTL, which keep the hierarchy and so count 104,075 and 42,819 cells, a little more than the flattened units.
 
 | unit | submodule or structure | cells |
 |---|---|---|
-| `jv_sched` | FMA select (`jv_sched_fma` with its plan, head, turn and issue stages) | 45,946 |
-| `jv_sched` | FMA operand crossbar and holding registers (`jv_sched_fma_opnd`), the largest structure | 22,518 |
-| `jv_sched` | ready bits, register-file port control and bypass in `jv_sched` itself, the second largest | about 18,500 |
-| `jv_sched` | convert select and queues (`jv_sched_cvt`), the convert queues now in one macro | 17,386 |
-| `jv_sched` | convert write buffers (`jv_sched_wbuf`) | 17,029 |
-| `jv_sched` | four FMA queues, the third largest | 14,000 |
-| `jv_sched` | FMA arbiter (`jv_sched_fma_arb`) | 3,524 |
-| `jv_rename` | physical-register decoders and allocation masks, the largest | about 14,000 |
-| `jv_rename` | map reads of the head ops, the second largest | about 7,000 |
-| `jv_rename` | completion-event merge, the third largest | about 5,500 |
-| `jv_rename` | one context's reorder buffer (`jv_rename_rob`) with its payload macro | 3,020 |
-| `jv_rename` | free list (`jv_rename_free`) | 1,851 |
+| `jv_sched` | FMA operand crossbar and holding registers (`jv_sched_fma_opnd`), the largest structure | 19,165 |
+| `jv_sched` | ready bits, register-file port control and bypass in `jv_sched` itself, the second largest | 18,896 |
+| `jv_sched` | convert write buffers (`jv_sched_wbuf`), the third largest | 16,748 |
+| `jv_sched` | convert select (`jv_sched_cvt`) and its queues in one macro (`jv_sched_shared_queue`) | 14,793 and 2,281 |
+| `jv_sched` | four FMA queues (`jv_sched_queue`) | 14,226 |
+| `jv_sched` | four FMA head evaluations (`jv_sched_fma_head` with their read plans) | 12,456 |
+| `jv_sched` | FMA arbiter (`jv_sched_fma_arb`) | 3,506 |
+| `jv_sched` | FMA issue and read stages (`jv_sched_fma_issue` with its plans), kept turns (`jv_sched_fma_turn`) and the rest of `jv_sched_fma` | 1,535, 346 and 123 |
+| `jv_rename` | map tables, their reads for the head ops, physical-register decoders, allocation masks and the completion-event merge, all in `jv_rename` itself | 28,903 |
+| `jv_rename` | four reorder buffers (`jv_rename_rob`) with their payload macros | 12,107 |
+| `jv_rename` | free list (`jv_rename_free`) | 1,809 |
 
-Two structures were larger than their job. The reorder-buffer fields read only at commit (tag, destination and the new and old registers) now sit in one macro per context behind the RAM wrapper, which took `jv_rename` from 61,356 to 40,566 cells. The four convert queues, which see one dispatch and one pop per cycle, share one macro, and the write buffers and map updates are written as and-or selects, which took `jv_sched` from 103,575 to 93,155 cells. Both changes keep every cycle figure of the specification, and the top-level test logs matched the ones before cycle for cycle.
+The three largest structures of `jv_rename` sit in its own module: the physical-register decoders and allocation masks, the map reads of the head ops and the completion-event merge. Two structures were larger than their job. The reorder-buffer fields read only at commit (tag, destination and the new and old registers) now sit in one macro per context behind the RAM wrapper, which took `jv_rename` from 61,356 to 40,566 cells. The four convert queues, which see one dispatch and one pop per cycle, share one macro, and the write buffers and map updates are written as and-or selects, which took `jv_sched` from 103,575 to 93,155 cells. Both changes keep every cycle figure of the specification, and the top-level test logs matched the ones before cycle for cycle.
 
 Gate-level simulation (`make gates`) of that netlist: started from X in Icarus with the ASAP7 cell models, it leaves reset with every control output known (51 s), and it passes the top-level `smoke` test in Verilator (18 minutes to build, under a second to run). The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
 
