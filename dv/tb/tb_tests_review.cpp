@@ -1,0 +1,101 @@
+#include <algorithm>
+#include <cstdio>
+#include <vector>
+
+#include "jv_regs.h"
+#include "tb_env.h"
+
+using namespace tb;
+
+namespace {
+
+void init_regs(Env& e, int c) {
+  for (int r = 0; r < kArchRegs; r++) e.push(c, load(unsigned(r), gen_vec(e.rng, PROF_NORMAL)));
+}
+
+ScriptOp planned(ScriptOp s, int64_t cycle) {
+  s.at = cycle;
+  return s;
+}
+
+// Context 2's loads hold every spare register of bank 0 while context 3 rewrites its own bank-0 registers,
+// which rename then places in bank 1. Once both commit, bank 0 has sixteen spare registers, enough for a
+// move stream that writes bank 0 in every cycle.
+void widen_bank0(Env& e) {
+  int64_t hold = e.cycle + 80;
+  for (int i = 0; i < 8; i++) {
+    ScriptOp ld = load(unsigned(4 * i), gen_vec(e.rng, PROF_NORMAL));
+    ld.beat_at = hold;
+    e.push(2, ld);
+  }
+  for (int i = 0; i < 8; i++) e.push(3, planned(mov(unsigned(4 * i), 3), e.cycle + 30));
+  e.drain();
+}
+
+// Context 1 moves a register into bank 0 at the offset from context 2's FMA.VV, whose result also goes to
+// bank 0. With the flood, context 0 moves registers from bank 3 into bank 0, one per cycle.
+int64_t victim_latency(Env& e, int offset, bool flood, int64_t* flood_end) {
+  e.reset(10);
+  e.rng.seed(mix_hash(e.seed, 0xb0f, uint64_t(offset + 64)));
+  for (int c = 0; c < kCtx; c++) init_regs(e, c);
+  e.drain();
+  widen_bank0(e);
+
+  int64_t start = e.cycle + 40;
+  if (flood) {
+    for (int i = 0; i < 600; i++) {
+      ScriptOp m = mov(unsigned(4 * (i % 8)), unsigned(4 * (i % 8) + 3));
+      if (i == 0) m.at = start - 30;
+      e.push(0, m);
+    }
+  }
+  e.push(2, planned(fma_vv(8, 17, 18, 21), start));
+  e.push(1, planned(mov(4, 3), start + offset));
+
+  size_t before = e.retire_cycles[1].size();
+  e.run_until([&] { return e.retire_cycles[1].size() > before; }, 20000, "the victim's move");
+  int64_t latency = -1;
+  if (e.retire_cycles[1].size() > before && !e.write_log[1].empty())
+    latency = e.retire_cycles[1].back() - e.write_log[1].back().first;
+  e.drain();
+  *flood_end = e.retire_cycles[0].empty() ? -1 : e.retire_cycles[0].back() - e.write_log[1].back().first;
+  e.dump_regs(0x7);
+  e.final_checks();
+  return latency;
+}
+
+// A convert result parked in a write buffer drains only in a cycle with no FMA writeback and no direct convert
+// write on its bank half. Another context's move stream into that bank must not hold it there, and with it
+// the parked context's commits, longer than the flooding bound.
+void test_convert_buffer_flood(Env& e) {
+  int64_t worst = 0;
+  int worst_offset = 0;
+  for (int offset = 0; offset <= 10; offset++) {
+    int64_t end_alone = 0, end_flood = 0;
+    int64_t alone = victim_latency(e, offset, false, &end_alone);
+    int64_t flooded = victim_latency(e, offset, true, &end_flood);
+    if (alone < 0 || flooded < 0) {
+      e.error("offset %d: the victim's move did not retire (alone %lld, flooded %lld)", offset, (long long)alone,
+              (long long)flooded);
+      continue;
+    }
+    e.measure("offset %d: victim move write to retire %lld cycles alone, %lld under the flood; the flood's last "
+              "retire %lld cycles after the victim's write",
+              offset, (long long)alone, (long long)flooded, (long long)end_flood);
+    if (flooded - alone > worst) {
+      worst = flooded - alone;
+      worst_offset = offset;
+    }
+  }
+  e.measure("worst added latency of the victim's move %lld cycles at offset %d, bound 8", (long long)worst,
+            worst_offset);
+  if (worst > 8)
+    e.error("a move flood of another context delayed context 1's parked convert result by %lld cycles, more than 8",
+            (long long)worst);
+}
+
+const TestRegistrar kReviewTests[] = {
+    {"convert_buffer_flood", test_convert_buffer_flood},
+};
+
+}  // namespace
