@@ -94,8 +94,69 @@ void test_convert_buffer_flood(Env& e) {
             (long long)worst);
 }
 
+// Context 0 streams FMAW.VF/CVT.N pairs at the full lane rate, with its accumulators in banks 2 and 3, its
+// multiplicands in bank 0 and its narrowed results in bank 0. Context 1's moves read and write bank 1, which the
+// stream never touches, so only the convert select stands between them and the convert unit.
+int64_t move_latency_worst(Env& e, bool stream, int* retired) {
+  static const unsigned acc[8] = {2, 6, 10, 14, 18, 22, 26, 30};
+  static const unsigned dst[4] = {0, 4, 8, 12};
+  e.reset(10);
+  e.rng.seed(mix_hash(e.seed, 0xb7a5));
+  for (int c = 0; c < 2; c++) init_regs(e, c);
+  e.drain();
+
+  int64_t start = e.cycle + 20;
+  if (stream) {
+    for (int i = 0; i < 500; i++) {
+      ScriptOp f = fmaw_vf(acc[i % 8], 16 + 4 * unsigned(i % 2), 0x3f80, acc[i % 8]);
+      if (i == 0) f.at = start;
+      e.push(0, f);
+      e.push(0, cvt_n(dst[i % 4], acc[i % 8]));
+    }
+  }
+  const int moves = 6;
+  // two bursts of three, so that the later moves of a burst are already queued when the first one goes
+  for (int i = 0; i < moves; i++) {
+    ScriptOp m = mov(5 + 4 * unsigned(i % 2), 9 + 4 * unsigned(i % 4));
+    if (i % 3 == 0) m.at = start + 200 + 100 * (i / 3);
+    e.push(1, m);
+  }
+
+  size_t before = e.retire_cycles[1].size();
+  size_t writes = e.write_log[1].size();
+  e.run_until([&] { return e.retire_cycles[1].size() >= before + moves; }, 40000, "the victim's moves");
+  int64_t worst = -1;
+  *retired = int(e.retire_cycles[1].size() - before);
+  for (int i = 0; i < *retired && writes + size_t(i) < e.write_log[1].size(); i++)
+    worst = std::max(worst, e.retire_cycles[1][before + size_t(i)] - e.write_log[1][writes + size_t(i)].first);
+  e.drain();
+  e.dump_regs(0x3);
+  e.final_checks();
+  return worst;
+}
+
+// A chained convert group in the last cycle of its bypass window goes first. Once a full-rate chained stream
+// runs one cycle behind, there is such a group in every cycle, and another context's convert must still be
+// selected within the flooding bound.
+void test_convert_bypass_flood(Env& e) {
+  int alone_retired = 0, stream_retired = 0;
+  int64_t alone = move_latency_worst(e, false, &alone_retired);
+  int64_t flooded = move_latency_worst(e, true, &stream_retired);
+  e.measure("context 1's moves, write to retire: worst %lld cycles alone, %lld beside the chained stream; %d and "
+            "%d of 6 retired",
+            (long long)alone, (long long)flooded, alone_retired, stream_retired);
+  if (alone < 0 || flooded < 0 || alone_retired != 6 || stream_retired != 6) {
+    e.error("context 1's moves did not all retire");
+    return;
+  }
+  if (flooded - alone > 8)
+    e.error("a chained stream of another context delayed context 1's move by %lld cycles, more than 8",
+            (long long)(flooded - alone));
+}
+
 const TestRegistrar kReviewTests[] = {
     {"convert_buffer_flood", test_convert_buffer_flood},
+    {"convert_bypass_flood", test_convert_bypass_flood},
 };
 
 }  // namespace
