@@ -1,8 +1,6 @@
 #include <algorithm>
-#include <cstdio>
 #include <vector>
 
-#include "jv_regs.h"
 #include "tb_env.h"
 
 using namespace tb;
@@ -18,9 +16,8 @@ ScriptOp planned(ScriptOp s, int64_t cycle) {
   return s;
 }
 
-// Context 2's loads hold every spare register of bank 0 while context 3 rewrites its own bank-0 registers,
-// which rename then places in bank 1. Once both commit, bank 0 has sixteen spare registers, enough for a
-// move stream that writes bank 0 in every cycle.
+// a move into bank 0 in every cycle needs seven spare registers there, more than remain beside the victim's,
+// so context 3's bank-0 registers are moved to bank 1 while context 2's late loads hold bank 0's spares
 void widen_bank0(Env& e) {
   int64_t hold = e.cycle + 80;
   for (int i = 0; i < 8; i++) {
@@ -32,8 +29,7 @@ void widen_bank0(Env& e) {
   e.drain();
 }
 
-// Context 1 moves a register into bank 0 at the offset from context 2's FMA.VV, whose result also goes to
-// bank 0. With the flood, context 0 moves registers from bank 3 into bank 0, one per cycle.
+// context 1's move and context 2's FMA.VV both write bank 0, and the flood moves bank 3 into bank 0
 int64_t victim_latency(Env& e, int offset, bool flood, int64_t* flood_end) {
   e.reset(10);
   e.rng.seed(mix_hash(e.seed, 0xb0f, uint64_t(offset + 64)));
@@ -64,9 +60,7 @@ int64_t victim_latency(Env& e, int offset, bool flood, int64_t* flood_end) {
   return latency;
 }
 
-// A convert result parked in a write buffer drains only in a cycle with no FMA writeback and no direct convert
-// write on its bank half. Another context's move stream into that bank must not hold it there, and with it
-// the parked context's commits, longer than the flooding bound.
+// a convert result parked behind an FMA writeback, and with it every commit of its context
 void test_convert_buffer_flood(Env& e) {
   int64_t worst = 0;
   int worst_offset = 0;
@@ -94,9 +88,8 @@ void test_convert_buffer_flood(Env& e) {
             (long long)worst);
 }
 
-// Context 0 streams FMAW.VF/CVT.N pairs at the full lane rate, with its accumulators in banks 2 and 3, its
-// multiplicands in bank 0 and its narrowed results in bank 0. Context 1's moves read and write bank 1, which the
-// stream never touches, so only the convert select stands between them and the convert unit.
+// the chained stream never touches bank 1, where context 1's moves read and write, so they meet only in the
+// convert select
 int64_t move_latency_worst(Env& e, bool stream, int* retired) {
   static const unsigned acc[8] = {2, 6, 10, 14, 18, 22, 26, 30};
   static const unsigned dst[4] = {0, 4, 8, 12};
@@ -135,9 +128,8 @@ int64_t move_latency_worst(Env& e, bool stream, int* retired) {
   return worst;
 }
 
-// A chained convert group in the last cycle of its bypass window goes first. Once a full-rate chained stream
-// runs one cycle behind, there is such a group in every cycle, and another context's convert must still be
-// selected within the flooding bound.
+// a chained group in the last cycle of its bypass window goes first, which a full-rate stream one cycle behind
+// has in every cycle
 void test_convert_bypass_flood(Env& e) {
   int alone_retired = 0, stream_retired = 0;
   int64_t alone = move_latency_worst(e, false, &alone_retired);
