@@ -141,12 +141,13 @@ module jv_fma #(
     out_result_reg <= lane_result;
   end
 
-  // a flush or a reset in the writeback cycle still squashes the group on its way out
+  // a flush or a reset in the writeback cycle still squashes the group and its flags on
+  // their way out
   assign out_valid    = rst_n & out_valid_reg & ~flush[out_tag_reg[`JV_XTAG_CTX]];
   assign out_tag      = out_tag_reg;
   assign out_result   = out_result_reg;
-  assign out_flags    = out_flags_reg;
-  assign out_ovf      = out_ovf_reg;
-  assign out_ovf_lane = out_ovf_lane_reg;
+  assign out_flags    = {FLAG_W{out_valid}} & out_flags_reg;
+  assign out_ovf      = out_valid & out_ovf_reg;
+  assign out_ovf_lane = {LANE_W{out_valid}} & out_ovf_lane_reg;
 
 endmodule

@@ -197,6 +197,7 @@ module jv_sched (
   // convert side
   wire [PORT_N*ROW_W-1:0] cvt_rd_row_next;
   wire [    2*PORT_N-1:0] buffer_count;
+  wire [      PORT_N-1:0] buffer_aged;
   wire                    arrive_valid;
   wire [             1:0] arrive_halves;
   wire [             1:0] arrive_direct;
@@ -223,6 +224,7 @@ module jv_sched (
       .resv_ahead_valid(resv_valid[RESV_AHEAD]),
       .resv_ahead_bank (resv_bank[RESV_AHEAD*BANK_W+:BANK_W]),
       .buffer_count    (buffer_count),
+      .buffer_aged     (buffer_aged),
       .wb_valid        (wb_valid),
       .wb_pd           (wb_pd),
       .wb_ctx          (wb_ctx),
@@ -297,6 +299,7 @@ module jv_sched (
       .count(buffer_count),
       .entry_valid(buffer_valid),
       .entry_ctx(buffer_ctx),
+      .aged(buffer_aged),
       .cvt_pending(cvt_pending)
   );
 

@@ -17,6 +17,7 @@ module jv_sched_wbuf (
     output wire [          2*`JV_PORT_N-1:0] count,
     output wire [          2*`JV_PORT_N-1:0] entry_valid,
     output wire [2*`JV_PORT_N*`JV_CTX_W-1:0] entry_ctx,
+    output wire [            `JV_PORT_N-1:0] aged,
     output wire [             `JV_CTX_N-1:0] cvt_pending
 );
 
@@ -25,6 +26,8 @@ module jv_sched_wbuf (
   localparam PORT_N = `JV_PORT_N;
   localparam ROW_W = `JV_ROW_W;
   localparam HALF_W = `JV_HALF_W;
+  localparam WAIT_W = 4;
+  localparam [WAIT_W-1:0] AGED_WAIT = 8;
 
   // results still owed after each port's next cycle
   wire [PORT_N*CTX_N-1:0] owed_next;
@@ -45,6 +48,8 @@ module jv_sched_wbuf (
       reg     [2*HALF_W-1:0] data_next;
       reg                    drain_slot_reg;
       reg                    drain_slot_next;
+      reg     [  WAIT_W-1:0] wait_reg;
+      reg     [  WAIT_W-1:0] wait_next;
       reg     [   CTX_N-1:0] owed;
 
       wire                   drain_now = drain_slot_reg & valid_reg[0] & ~flush[ctx_reg[0+:CTX_W]];
@@ -85,6 +90,15 @@ module jv_sched_wbuf (
         drain_slot_next = valid_next[0] & ~fma_next_bank[gport>>1] & ~direct_next[gport] &
                           ~block_port[gport];
 
+        // cycles the older entry has waited, counted again for each new older entry
+        if (!keep_old) begin
+          wait_next = {WAIT_W{1'b0}};
+        end else if (wait_reg != AGED_WAIT) begin
+          wait_next = wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
+        end else begin
+          wait_next = wait_reg;
+        end
+
         for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
           owed[ctx] = (valid_next[0] & ~drain_slot_next & (ctx_next[0+:CTX_W] == ctx[CTX_W-1:0])) |
                       (valid_next[1] & (ctx_next[CTX_W+:CTX_W] == ctx[CTX_W-1:0]));
@@ -96,10 +110,12 @@ module jv_sched_wbuf (
           valid_reg      <= 2'b00;
           ctx_reg        <= {(2 * CTX_W) {1'b0}};
           drain_slot_reg <= 1'b0;
+          wait_reg       <= {WAIT_W{1'b0}};
         end else begin
           valid_reg      <= valid_next;
           ctx_reg        <= ctx_next;
           drain_slot_reg <= drain_slot_next;
+          wait_reg       <= wait_next;
         end
       end
 
@@ -110,6 +126,7 @@ module jv_sched_wbuf (
 
       assign owed_next[gport*CTX_N+:CTX_N]     = owed;
       assign drain[gport]                      = drain_now;
+      assign aged[gport]                       = wait_reg == AGED_WAIT;
       assign drain_row[gport*ROW_W+:ROW_W]     = row_reg[0+:ROW_W];
       assign drain_data[gport*HALF_W+:HALF_W]  = data_reg[0+:HALF_W];
       assign count[gport*2+:2]                 = {valid_reg[1], valid_reg[0] ^ valid_reg[1]};

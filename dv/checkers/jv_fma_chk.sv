@@ -117,6 +117,8 @@ module jv_fma_chk #(
   )));
 
   // result and flag rules
+  a_quiet_flags :
+  assert property (@(posedge clk) !out_valid |-> out_flags == '0 && !out_ovf && out_ovf_lane == '0);
   a_no_dz :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !out_flags[`JV_FLAG_DZ]);
   a_ovf_is_of :

@@ -75,6 +75,7 @@ module jv_sched_chk (
   localparam CNT_W = $clog2(`JV_UQ_DEPTH) + 1;
   localparam AGED_BOUND = 16;
   localparam KEEP_BOUND = 32;
+  localparam PARK_LIMIT = 64;
   localparam CLAIM_LIMIT = 2;
 
   default clocking cb @(posedge clk);
@@ -197,6 +198,17 @@ module jv_sched_chk (
           drain[port] || flush[old_ctx] || flush[young_ctx]);
       a_drain_not_flushed :
       assert property (disable iff (!rst_n) drain[port] |-> !flush[old_ctx]);
+
+      // results of one bank half are written in order, and a parked one within its bound
+      a_cvt_no_pass :
+      assert property (disable iff (!rst_n) cvt_write[port] |-> !buffer_valid[2*port]);
+      logic [6:0] park_wait;
+      always_ff @(posedge clk) begin
+        if (!rst_n || !buffer_valid[2*port] || drain[port] || flush[old_ctx]) park_wait <= '0;
+        else park_wait <= park_wait + 7'd1;
+      end
+      a_park_bound :
+      assert property (disable iff (!rst_n) park_wait < PARK_LIMIT);
     end
   endgenerate
 
