@@ -301,6 +301,7 @@ void Env::reset_agents() {
     last_drop_cycle_[c] = -100;
     drop_seen_[c] = false;
     ldproto_seen_[c] = false;
+    ldproto_unknown_[c] = false;
     ctx_quiet_prev_[c] = true;
     ctx_quiet_change_[c] = cycle;
     write_log[c].clear();
@@ -340,8 +341,10 @@ void Env::step() {
   top_->clk = 0;
   top_->eval();
   drive();
+  if (on_drive) on_drive();
   top_->eval();
   sample();
+  if (on_sample) on_sample();
   state_seen_ = false;
   top_->clk = 1;
   top_->eval();
@@ -1596,7 +1599,7 @@ bool Env::expected_reg(uint32_t addr, uint32_t* value, bool* slverr, std::string
       *value = model.accrued_flags(c);
       return true;
     case JV_REG_ERROR:
-      if (cycle - last_drop_cycle_[c] < 4 || cycle - last_ldproto_cycle[c] < 16) return false;
+      if (cycle - last_drop_cycle_[c] < 4 || cycle - last_ldproto_cycle[c] < 16 || ldproto_unknown_[c]) return false;
       *value = (drop_seen_[c] ? JV_ERROR_OVERFLOW : 0) | (ldproto_seen_[c] ? JV_ERROR_LDPROTO : 0);
       return true;
     case JV_REG_TRAP_INFO:
@@ -1652,7 +1655,12 @@ void Env::apply_apb_write(const ApbTxn& t) {
     if (mask == JV_FLAGS_MASK) accrued_unknown_[c] = false;
   } else if (offset == JV_REG_ERROR && (t.strb & 1)) {
     if (t.wdata & JV_ERROR_OVERFLOW) drop_seen_[c] = false;
-    if (t.wdata & JV_ERROR_LDPROTO) ldproto_seen_[c] = false;
+    // a beat with TLAST on the wrong beat may raise its error after a clear that follows it closely, so the bit
+    // stays unknown until a clear with no such beat in the 16 cycles before it
+    if (t.wdata & JV_ERROR_LDPROTO) {
+      ldproto_seen_[c] = false;
+      ldproto_unknown_[c] = cycle - last_ldproto_cycle[c] < 16;
+    }
   }
 }
 

@@ -216,6 +216,12 @@ class Env {
   bool apb_idle() const { return apb_queue_.empty() && apb_phase_ == 0; }
   bool apb_start_in_reset = false;
 
+  // test hooks: after the agents drive the inputs, and after the outputs are sampled, in every cycle reset included
+  std::function<void()> on_drive;
+  std::function<void()> on_sample;
+  Vjv_top* dut() const { return top_; }
+  bool apb_setup_in_reset() const { return apb_setup_now_; }
+
   // reporting
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
   void measure(const char* format, ...) __attribute__((format(printf, 2, 3)));
@@ -475,6 +481,7 @@ class Env {
   int64_t last_drop_cycle_[kCtx];
   bool drop_seen_[kCtx] = {};
   bool ldproto_seen_[kCtx] = {};
+  bool ldproto_unknown_[kCtx] = {};
   bool apb_setup_now_ = false;
   int sim_errors_ = 0;
   std::deque<int64_t> beat_times_[kCtx];
