@@ -201,7 +201,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - reset after a load beat, between the beats of a load, with a load beat refused, with a store beat stalled or mid-packet, around a pending or acknowledged trap record and during an APB transfer, each followed by an op on every issue port, an acknowledge, an APB transfer in the first cycle after reset and a load beat in the second, then checked random traffic; port values checked in every reset cycle
      - 8
    * - ``stress_reset_random``, ``stress_reset_short``
-     - 1 to 8, 1
+     - 1 to 8, 12, 35; 1
      - the same first-cycle accesses after resets at random cycles of random traffic, of three to five cycles and of one or two cycles
      - 8
    * - ``stress_reset_store_cut``
@@ -209,15 +209,15 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - resets with a store packet cut after its first beat or with the block idle, then stores whose second beat stalls
      - 8
    * - ``stress_backpressure``
-     - 1 to 40
+     - 1 to 40, 146, 194, 218
      - random traffic in all four contexts with bursty store TREADY, bursty load TVALID, held load contexts, a move and load burst that fills a landing area, load faults, wrong TLAST, traps with replaying handlers and all rounding modes
      -
    * - ``stress_apb``
-     - 1 to 8
+     - 1 to 8, 24
      - CTRL writes of weight, trap enable and rounding mode at random times under traffic, counter reads against the testbench's counts, writes to read-only registers and accesses to unmapped and unaligned addresses
      -
    * - ``stress_contract``
-     - 1 to 8
+     - 1 to 8, 9, 31
      - cores that write three ops after almost-full rises, at once or with pauses, while both streams stall the block; no op is dropped and the issue-overflow bit stays clear
      - 4
 

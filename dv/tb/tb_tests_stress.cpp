@@ -794,7 +794,9 @@ void test_stress_backpressure(Env& e) {
   static const unsigned weights[4][4] = {{1, 1, 1, 1}, {4, 2, 1, 1}, {1, 3, 7, 15}, {2, 2, 2, 2}};
   const unsigned* w = weights[e.seed % 4];
   for (int c = 0; c < kCtx; c++) e.set_ctrl(c, w[c], c != 0 || e.seed % 3 != 0, r.below(5));
+  // every register is loaded before the traffic, so that the model knows each source of the burst below
   for (int c = 0; c < kCtx; c++) init_regs(e, r, c);
+  e.drain();
   for (int c = 0; c < kCtx; c++)
     for (int i = 0; i < 700; i++) e.push(c, stress_op(r, kStressMix));
 
@@ -852,6 +854,7 @@ void test_stress_apb(Env& e) {
   b.apb.rate = 0.5;
   random_cores(e, r);
   for (int c = 0; c < kCtx; c++) init_regs(e, r, c);
+  e.drain();
   for (int c = 0; c < kCtx; c++)
     for (int i = 0; i < 600; i++) e.push(c, stress_op(r, kStressMix));
   bool finished = run_with(e, r, b.streams, [&b] { b.apb.tick(); }, [&e] { return e.quiet(); }, 60000);
