@@ -652,8 +652,10 @@ module jv_vmem_store_twin (
     end
   endgenerate
 
+  // ideal_reg falls a cycle after the stall, so a stall in the beat's own cycle counts too
   a_beat_drained :
-  assert property (disable iff (!rst_n) ideal_reg && read_fire |-> ##BEAT_BOUND beat || !ideal_reg);
+  assert property (disable iff (!rst_n) ideal_reg && read_fire |->
+      ##BEAT_BOUND (beat || !ideal_reg || !m_axis_store_tready));
 
 endmodule
 
