@@ -216,6 +216,7 @@ module jv_sched_cvt (
   integer                    cand;
   integer                    pick;
   integer                    row_port;
+  integer                    aged_port;
 
   // results owed to each write buffer: held entries and buffered groups in flight
   reg     [      PORT_N-1:0] buffer_full;
@@ -310,9 +311,9 @@ module jv_sched_cvt (
     end
 
     // so does a result that has waited in a write buffer
-    for (port = 0; port < PORT_N; port = port + 1) begin
-      if (buffer_aged[port]) begin
-        block_wr_bank = block_wr_bank | bank_bit(port[BANK_W:1]);
+    for (aged_port = 0; aged_port < PORT_N; aged_port = aged_port + 1) begin
+      if (buffer_aged[aged_port]) begin
+        block_wr_bank = block_wr_bank | bank_bit(aged_port[BANK_W:1]);
       end
     end
   end
