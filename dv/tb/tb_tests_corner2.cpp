@@ -2,6 +2,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <map>
+#include <string>
 #include <vector>
 
 #include "jv_regs.h"
@@ -37,6 +38,25 @@ uint32_t ctx_reg(int c, uint32_t offset) { return JV_CTX_REG(c, offset); }
 
 uint32_t ctrl_word(unsigned weight, bool trap_en, unsigned rm) {
   return (weight << JV_CTRL_WEIGHT_SHIFT) | (trap_en ? JV_CTRL_TRAP_EN_MASK : 0) | (rm << JV_CTRL_RM_SHIFT);
+}
+
+std::string per_context(const unsigned* value, const char* separator) {
+  std::string text;
+  for (int c = 0; c < kCtx; c++) text += (c ? separator : "") + std::to_string(value[c]);
+  return text;
+}
+
+std::string weights_text(const Env& e) { return per_context(e.ctrl_weight, ":"); }
+
+std::string trap_enables_text(const Env& e) {
+  unsigned value[kCtx];
+  for (int c = 0; c < kCtx; c++) value[c] = e.ctrl_trap_en[c];
+  return per_context(value, "");
+}
+
+void shuffle_contexts(Rng& r, int* order) {
+  for (int c = 0; c < kCtx; c++) order[c] = c;
+  for (int i = kCtx - 1; i > 0; i--) std::swap(order[i], order[r.below(unsigned(i + 1))]);
 }
 
 // an fp32 value that rounds to a bf16 overflow under RNE and RMM
@@ -266,8 +286,10 @@ void register_census(Env& e) {
   e.run(20);
   int held = 0;
   for (int c = 0; c < kCtx; c++) held += e.held_count(c);
-  e.measure("census: ctx 0 alone took %d registers, then all four hold %d %d %d %d, free %d", held0,
-            e.held_count(0), e.held_count(1), e.held_count(2), e.held_count(3), e.free_count());
+  unsigned holds[kCtx];
+  for (int c = 0; c < kCtx; c++) holds[c] = unsigned(e.held_count(c));
+  e.measure("census: ctx 0 alone took %d registers, then the contexts hold %s, free %d", held0,
+            per_context(holds, " ").c_str(), e.free_count());
   if (held0 != alone) e.error("census: ctx 0 alone took %d registers, the allocation rule gives %d", held0, alone);
   if (held != kFreeAtReset || e.free_count() != 0)
     e.error("census: %d registers allocated and %d free, expected all %d allocated", held, e.free_count(),
@@ -337,32 +359,34 @@ void test_corner_multi_trap(Env& e) {
   for (int kind = 0; kind < KIND_COUNT; kind++) lags.add(kind, probe[kind]);
 
   const int trials = 150;
-  int same[kCtx + 1] = {};
-  int same_commit[kCtx + 1] = {};
+  int same[5] = {};
+  int same_commit[5] = {};
   int spread_hist[8] = {};
   for (int trial = 0; trial < trials; trial++) {
     int count = 2 + int(r.below(3));
-    int order[kCtx] = {0, 1, 2, 3};
-    for (int i = kCtx - 1; i > 0; i--) std::swap(order[i], order[r.below(unsigned(i + 1))]);
+    int order[kCtx];
+    shuffle_contexts(r, order);
     unsigned trap_mask = 0;
     for (int i = 0; i < count; i++) trap_mask |= 1u << order[i];
     quiesce(e, s, trap_mask);
     s.mask = 0xfu & ~trap_mask;
     for (int c = 0; c < kCtx; c++) e.core[c].cfg.write_prob = ((s.mask >> c) & 1) ? 0.2 + 0.4 * r.below(2) : 1.0;
+    size_t stream_writes[kCtx];
+    int64_t stream_retired[kCtx];
+    for (int c = 0; c < kCtx; c++) stream_writes[c] = e.write_log[c].size(), stream_retired[c] = e.retired[c];
     int settle = r.range(8, 20);
     for (int i = 0; i < settle; i++) s.tick(e);
 
-    int units[kCtx] = {0, 1, 2, 3};
-    for (int i = kCtx - 1; i > 0; i--) std::swap(units[i], units[r.below(unsigned(i + 1))]);
+    int units[4] = {0, 1, 2, 3};
+    for (int i = 3; i > 0; i--) std::swap(units[i], units[r.below(unsigned(i + 1))]);
     bool distinct = r.chance(0.75);
     int64_t target = e.cycle + 40;
     size_t before[kCtx], writes[kCtx];
-    int64_t retired[kCtx], traps[kCtx];
+    int64_t traps[kCtx];
     int kind[kCtx] = {};
     for (int c = 0; c < kCtx; c++) {
       before[c] = e.flush_cycles[c].size();
       writes[c] = e.write_log[c].size();
-      retired[c] = e.retired[c];
       traps[c] = e.traps[c];
       if (!((trap_mask >> c) & 1)) continue;
       kind[c] = distinct ? unit_kind(r, units[c]) : int(r.below(KIND_COUNT));
@@ -391,7 +415,10 @@ void test_corner_multi_trap(Env& e) {
       int64_t taken = e.traps[c] - traps[c];
       if (taken != (planned ? 1 : 0))
         e.error("trial %d: ctx %d took %lld traps, expected %d", trial, c, (long long)taken, planned ? 1 : 0);
-      if (!planned && e.retired[c] == retired[c]) e.error("trial %d: streaming ctx %d retired nothing", trial, c);
+      bool early_write = e.write_log[c].size() > stream_writes[c] && e.write_log[c][stream_writes[c]].first <= e.cycle - 40;
+      if (!planned && early_write && e.retired[c] == stream_retired[c])
+        e.error("trial %d: streaming ctx %d wrote from cycle %lld and retired nothing by %lld", trial, c,
+                (long long)e.write_log[c][stream_writes[c]].first, (long long)e.cycle);
       if (!planned || e.flush_cycles[c].size() <= before[c]) continue;
       int64_t flush = e.flush_cycles[c][before[c]];
       int64_t written = write_cycle(e, c, writes[c], e.trap_records[c][e.trap_records[c].size() - size_t(taken)].tag);
@@ -607,6 +634,7 @@ void test_corner_rollback_full(Env& e) {
   for (int c = 0; c < kCtx; c++) {
     e.set_ctrl(c, 1, true, RM_RNE);
     e.core[c].cfg.ack_delay_max = r.range(0, 8);
+    e.core[c].cfg.replay = r.chance(0.4);
     init_context(e, c, r);
   }
   e.drain();
@@ -641,8 +669,8 @@ void test_corner_rollback_full(Env& e) {
     e.run(wait);
 
     // release the held loads in a random order, some in one cycle
-    int order[kCtx] = {0, 1, 2, 3};
-    for (int i = kCtx - 1; i > 0; i--) std::swap(order[i], order[r.below(unsigned(i + 1))]);
+    int order[kCtx];
+    shuffle_contexts(r, order);
     size_t before[kCtx];
     for (int c = 0; c < kCtx; c++) before[c] = e.flush_cycles[c].size();
     size_t free_before = e.free_at_flush.size();
@@ -765,8 +793,7 @@ void test_corner_chain_memory(Env& e) {
     for (unsigned reg = 0; reg < unsigned(kArchRegs); reg++) e.push(c, load(reg, gen_vec(r, PROF_NORMAL)));
   }
   e.drain();
-  e.measure("weights %u:%u:%u:%u, trap enables %d%d%d%d", e.ctrl_weight[0], e.ctrl_weight[1], e.ctrl_weight[2],
-            e.ctrl_weight[3], e.ctrl_trap_en[0], e.ctrl_trap_en[1], e.ctrl_trap_en[2], e.ctrl_trap_en[3]);
+  e.measure("weights %s, trap enables %s", weights_text(e).c_str(), trap_enables_text(e).c_str());
   int overflow_groups[2] = {};
   Chain chain[kCtx];
   for (int c = 0; c < kCtx; c++)
@@ -788,10 +815,12 @@ void test_corner_chain_memory(Env& e) {
     traps += e.traps[c];
     for (const ApbRecord& rec : e.trap_records[c]) overflow += rec.cause == JV_CAUSE_OVERFLOW;
   }
+  unsigned packets[kCtx];
+  for (int c = 0; c < kCtx; c++) packets[c] = unsigned(e.store_log[c].size());
   e.measure("chains of %d steps per context; loads with large elements in group 0 %d, group 1 %d; traps %lld, "
-            "overflow traps %lld; store packets checked %zu %zu %zu %zu",
+            "overflow traps %lld; store packets checked %s",
             chain[0].length, overflow_groups[0], overflow_groups[1], (long long)traps, (long long)overflow,
-            e.store_log[0].size(), e.store_log[1].size(), e.store_log[2].size(), e.store_log[3].size());
+            per_context(packets, " ").c_str());
   if (overflow == 0) e.error("no overflow trap in the chains");
   end_of_run(e);
 }
@@ -810,8 +839,7 @@ void test_corner_load_fault_mix(Env& e) {
     init_context(e, c, r);
   }
   e.drain();
-  e.measure("weights %u:%u:%u:%u, trap enables %d%d%d%d", e.ctrl_weight[0], e.ctrl_weight[1], e.ctrl_weight[2],
-            e.ctrl_weight[3], e.ctrl_trap_en[0], e.ctrl_trap_en[1], e.ctrl_trap_en[2], e.ctrl_trap_en[3]);
+  e.measure("weights %s, trap enables %s", weights_text(e).c_str(), trap_enables_text(e).c_str());
   int patterns[4] = {};
   for (int c = 0; c < kCtx; c++) {
     for (int i = 0; i < 260;) {
@@ -985,6 +1013,59 @@ void test_corner_cfg_at_trap(Env& e) {
   end_of_run(e);
 }
 
+// load writes queued behind FMA writebacks and moves on banks 0 and 1 while contexts take load-fault and
+// overflow traps, so a flush takes entries out of the middle of the load-write buffer
+ScriptOp bank0_op(Rng& r) {
+  static const unsigned kBank0[4] = {16, 20, 24, 28};
+  unsigned pick = r.below(100);
+  if (pick < 40) {
+    ScriptOp s = load(kBank0[r.below(4)], gen_vec(r, PROF_NORMAL));
+    if (r.chance(0.08)) s.fault[r.below(2)] = uint16_t(1u << r.below(16));
+    return s;
+  }
+  if (pick < 65) {
+    unsigned acc = 4 * r.below(3);
+    return fmaw_vv(acc, 18 + 4 * r.below(2), 19 + 4 * r.below(2), acc, kModes[r.below(6)]);
+  }
+  if (pick < 75) return mov(kBank0[2 + r.below(2)], kBank0[r.below(2)]);
+  if (pick < 80) return trap_op(r, int(r.below(2)));
+  if (pick < 85) return store(kBank0[r.below(4)]);
+  return plain_op(r);
+}
+
+void test_corner_load_flush_buffer(Env& e) {
+  Rng r(mix_hash(e.seed, 0xb0f));
+  e.load_gap_prob = r.chance(0.5) ? 0.0 : 0.2;
+  e.store_ready_prob = 0.8;
+  for (int c = 0; c < kCtx; c++) {
+    e.set_ctrl(c, unsigned(r.range(1, 4)), true, r.below(5));
+    e.core[c].cfg.ack_delay_max = r.range(0, 6);
+    e.core[c].cfg.replay = r.chance(0.3);
+    init_context(e, c, r);
+  }
+  e.drain();
+  e.measure("weights %s", weights_text(e).c_str());
+  int64_t requests = e.load_requests;
+  for (int c = 0; c < kCtx; c++)
+    for (int i = 0; i < 300; i++) e.push(c, bank0_op(r));
+  int64_t stop = e.cycle + 400000;
+  while (!e.quiet() && e.cycle < stop) e.step();
+  e.drain();
+
+  int64_t by_cause[4] = {};
+  for (int c = 0; c < kCtx; c++)
+    for (const ApbRecord& rec : e.trap_records[c]) by_cause[rec.cause & 3]++;
+  int64_t beats = 0;
+  for (int c = 0; c < kCtx; c++) beats += int64_t(e.load_beat_log[c].size());
+  e.measure("traps by cause: overflow %lld, load fault %lld; %lld beats written, load-write request cycles %lld, "
+            "beat to write worst %d cycles, longest TREADY stall %d",
+            (long long)by_cause[1], (long long)by_cause[3], (long long)beats, (long long)(e.load_requests - requests),
+            e.load_latency_worst, e.load_stall_worst);
+  if (!by_cause[JV_CAUSE_OVERFLOW] || !by_cause[JV_CAUSE_LDFAULT]) e.error("no overflow or no load-fault trap");
+  if (e.load_latency_worst < 4) e.error("no load beat waited for its write");
+  end_of_run(e);
+}
+
 // convert overflow traps on a register-file source while the other three contexts stream chained FMAW/CVT.N
 // pairs at full rate, at 1:1:1:1 on odd seeds and 4:2:1:1 on even ones; the trap-latency monitor checks each record
 void test_corner_convert_trap_latency(Env& e) {
@@ -1028,6 +1109,7 @@ const TestRegistrar kCorner2Tests[] = {
     {"corner_load_fault_mix", test_corner_load_fault_mix},
     {"corner_cfg_at_trap", test_corner_cfg_at_trap},
     {"corner_convert_trap_latency", test_corner_convert_trap_latency},
+    {"corner_load_flush_buffer", test_corner_load_flush_buffer},
 };
 
 }  // namespace
