@@ -1066,6 +1066,63 @@ void test_corner_load_flush_buffer(Env& e) {
   end_of_run(e);
 }
 
+// a core that ignores almost-full while its loads are held, so writes, loads among them, are dropped at a full
+// queue while load-fault and overflow traps come in it and in the other contexts
+void test_corner_contract_drop_trap(Env& e) {
+  Rng r(mix_hash(e.seed, 0xd40b));
+  const int breaker = 1;
+  e.load_gap_prob = 0.1;
+  e.store_ready_prob = 0.8;
+  for (int c = 0; c < kCtx; c++) {
+    e.set_ctrl(c, unsigned(r.range(1, 4)), true, r.below(5));
+    e.core[c].cfg.ack_delay_max = r.range(0, 8);
+    e.core[c].cfg.see_delay = r.range(0, 1);
+    init_context(e, c, r);
+  }
+  e.drain();
+  e.measure("weights %s", weights_text(e).c_str());
+  e.core[breaker].cfg.break_contract = true;
+  e.contract_break_ok[breaker] = true;
+  for (int c = 0; c < kCtx; c++) {
+    for (int i = 0; i < 240; i++) {
+      unsigned pick = r.below(100);
+      if (c == breaker && pick < 45) {
+        ScriptOp s = load(16 + r.below(16), gen_vec(r, PROF_NORMAL));
+        if (r.chance(0.06)) s.fault[r.below(2)] = uint16_t(1u << r.below(16));
+        e.push(c, s);
+      } else if (pick < 5) {
+        e.push(c, trap_op(r, int(r.below(KIND_COUNT))));
+      } else {
+        e.push(c, plain_op(r));
+      }
+    }
+  }
+
+  // hold the breaking core's beats now and then, so its reorder window and queue fill
+  int64_t hold_until = 0;
+  int64_t stop = e.cycle + 400000;
+  while (!e.quiet() && e.cycle < stop) {
+    if (e.cycle >= hold_until + 20 && r.chance(0.03)) hold_until = e.cycle + r.range(10, 80);
+    e.load_hold[breaker] = e.cycle < hold_until;
+    e.step();
+  }
+  e.load_hold[breaker] = false;
+  e.drain();
+  e.core[breaker].cfg.break_contract = false;
+  uint32_t error = e.apb_read_wait(ctx_reg(breaker, JV_REG_ERROR));
+  e.apb_write_wait(ctx_reg(breaker, JV_REG_ERROR), JV_ERROR_OVERFLOW);
+
+  int64_t traps = 0;
+  for (int c = 0; c < kCtx; c++) traps += e.traps[c];
+  e.measure("ctx %d: %lld writes dropped, %lld discarded during traps, %lld traps; all contexts %lld traps; ERROR "
+            "%08x; contract assertion reports %d",
+            breaker, (long long)e.dropped[breaker], (long long)e.discarded[breaker], (long long)e.traps[breaker],
+            (long long)traps, error, e.contract_hits[breaker]);
+  if (e.dropped[breaker] == 0 || e.traps[breaker] == 0) e.error("ctx %d lost no write or took no trap", breaker);
+  if (!(error & JV_ERROR_OVERFLOW)) e.error("ctx %d dropped writes but ERROR %08x lacks the overflow bit", breaker, error);
+  end_of_run(e);
+}
+
 // convert overflow traps on a register-file source while the other three contexts stream chained FMAW/CVT.N
 // pairs at full rate, at 1:1:1:1 on odd seeds and 4:2:1:1 on even ones; the trap-latency monitor checks each record
 void test_corner_convert_trap_latency(Env& e) {
@@ -1110,6 +1167,7 @@ const TestRegistrar kCorner2Tests[] = {
     {"corner_cfg_at_trap", test_corner_cfg_at_trap},
     {"corner_convert_trap_latency", test_corner_convert_trap_latency},
     {"corner_load_flush_buffer", test_corner_load_flush_buffer},
+    {"corner_contract_drop_trap", test_corner_contract_drop_trap, "+jv_contract_off=2"},
 };
 
 }  // namespace
