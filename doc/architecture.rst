@@ -147,7 +147,7 @@ A widening FMA issues one element group per cycle. Per cycle it reads 512 bits o
 
 An FMA op wins the slot in its select cycle S and issues its first read cycle there. It holds the slot for its k read cycles, two without bank conflicts and up to six with them, in consecutive cycles unless convert reads hold one back (see below). The last read cycle of a group, issued in cycle L, reads the register file in L+1. The group is presented on ``fma_in`` in L+2, sits in the lanes' first-stage registers in L+3, where its overflow mark reaches the scheduler, and is written back with its done report in L+7. The reorder entry is done from the cycle after the writeback of its last group. In that cycle it commits or, as the oldest entry, traps, and the retire pulse, or the flush and the trap record, follow one cycle later. For an op whose last read cycle is S+k-1 the last writeback is in S+k+6, the commit or trap in S+k+7 and the trap record in S+k+8, which is ten cycles after the select of a conflict-free op.
 
-Each FMA group books its writeback in a per-bank reservation table in its last read cycle L, for cycle L+7, with its context, destination register and the op's trap enable. A read cycle that convert reads hold back books nothing until it issues. A convert group is selected without regard to its write slot. Its result enters a two-entry write buffer per bank half and is written in the first cycle that no FMA writeback holds that bank half, and that write sets its ready bits. A result skips the buffer only when its write slot is free and nothing is owed to that buffer, so the results of one bank half are written in order and a newer convert never passes a parked result. A result that has waited eight cycles in a buffer holds new FMA selects that would write its bank off, except an urgent op, until it is written. The scheduler checker fails a result that waits 64 cycles. The convert stalls only when a buffer it needs could be full. A chained convert reads its source from a bypass of the recent FMA results, so it needs no register-file read port. A convert that misses the bypass reads the register file ahead of the FMA, because a late convert would break the two-cycle chaining bound, and an FMA read cycle held up this way waits at most two cycles before converts keep off its ports. This holds for the read cycles of the op in the slot and for the first read cycle of the op at the head of each context's FMA queue. A head op counts the cycles in which the FMA arbitration would have selected it but for a convert read of one of its first ports, and the count is cleared only when the op is selected or its context is flushed. At two the op is due. A due op that no aged load, store or convert blocks is selected as soon as the slot is free, ahead of the arbitration and of an op that has waited eight cycles as the oldest entry, and its first ports are held against the convert in that cycle. When several ops are due, the lowest-numbered context goes first. Load beats and store reads take the slots left over, except that a load write or store read that has waited eight cycles blocks new FMA selects and convert writes that would use its bank half until it is served, so neither can be starved. A convert group stuck at the head of its queue for eight cycles likewise blocks new FMA selects that would write its bank.
+Each FMA group books its writeback in a per-bank reservation table in its last read cycle L, for cycle L+7, with its context, destination register and the op's trap enable. A read cycle that convert reads hold back books nothing until it issues. A convert group is selected without regard to its write slot. Its result enters a two-entry write buffer per bank half and is written in the first cycle that no FMA writeback holds that bank half, and that write sets its ready bits. A result that has waited three cycles in a buffer sends every convert result selected after that for its bank half into the buffer too, and holds new FMA selects that would write its bank off, except an urgent op, until it is written, so a newer convert result can pass a parked one only while it is young. The scheduler checker fails a result that waits 64 cycles. The convert stalls only when a buffer it needs could be full. A chained convert reads its source from a bypass of the recent FMA results, so it needs no register-file read port. A convert that misses the bypass reads the register file ahead of the FMA, because a late convert would break the two-cycle chaining bound, and an FMA read cycle held up this way waits at most two cycles before converts keep off its ports. This holds for the read cycles of the op in the slot and for the first read cycle of the op at the head of each context's FMA queue. A head op counts the cycles in which the FMA arbitration would have selected it but for a convert read of one of its first ports, and the count is cleared only when the op is selected or its context is flushed. At two the op is due. A due op that no aged load, store or convert blocks is selected as soon as the slot is free, ahead of the arbitration and of an op that has waited eight cycles as the oldest entry, and its first ports are held against the convert in that cycle. When several ops are due, the lowest-numbered context goes first. Load beats and store reads take the slots left over, except that a load write or store read that has waited eight cycles blocks new FMA selects and convert writes that would use its bank half until it is served, so neither can be starved. A convert group stuck at the head of its queue for eight cycles likewise blocks new FMA selects that would write its bank.
 
 For one context streaming FMAW/CVT.N pairs, an FMAW renamed in cycle R selects its groups at R+1 and R+2 and writes them at R+8 and R+9. Its convert selects at R+9 and R+10, writes at R+13 and R+14 and commits at R+15. Every op holds its reorder entry for about 15 cycles, so about 15 of the 16 reorder entries and about 22 registers are in use at full rate. Any added cycle needs a new budget.
 

@@ -177,3 +177,23 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - Restated as a property of the rate tier: a context above its rate never passes one within its rate.
      - Top-level tests ``target_trap_isolation_equal`` and ``flooding``.
+   * - 30
+     - A convert result that an FMA writeback sends to its write buffer waits while newer convert results of another context are written straight into the same bank half. A move flood of context 0 into bank 0 kept context 1's parked move for 567 cycles, and ``cvt_pending`` held every commit of context 1 with it.
+     - high
+     - A result that has waited three cycles in a buffer sends every convert result selected after that for its bank half into the buffer behind it, and holds new FMA selects that would write its bank off, except an urgent op's, until it is written.
+     - Top-level test ``convert_buffer_flood`` (the victim's move against the flooding bound of 8 cycles at eleven offsets), scheduler checker assertions ``a_park_bound`` (64 cycles) and ``a_cvt_no_pass_aged``.
+   * - 31
+     - The first form of that fix let no result skip a buffer that held or was owed a result. One parked result then slowed its bank half to two results in six cycles for good: 72.2% lane utilization and convert selects 8 cycles late with every convert destination of the utilization stream in bank 0, and +38 cycles for a second context converting into the same bank.
+     - high
+     - A newer result may pass a parked one while the parked one is young, as above.
+     - Top-level tests ``utilization_convert_one_bank`` and ``convert_one_bank_two_contexts``.
+   * - 32
+     - The age counted only the older buffer entry, from the cycle it became the older one, so a flush of the older entry's context restarted the count of the younger entry of another context, about 7 cycles later with whole-bank FMA writebacks in every cycle.
+     - low
+     - Each entry counts from the cycle it entered its buffer, and the checker counts the same way.
+     - Scheduler checker assertion ``a_park_bound``. The case was worked through by hand and is not a test of its own.
+   * - 33
+     - The interface's outcome row for an FMA writeback meeting a convert or load write on one bank half pointed to a section that does not exist and left out the outcomes of aged convert results and aged load writes.
+     - low
+     - The row gives the outcomes and points to Pipeline and budgets.
+     - Top-level tests ``convert_buffer_flood`` and ``load_write_starvation``.

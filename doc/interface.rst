@@ -345,6 +345,6 @@ Requests that meet
    * - traps in several contexts and commits in others
      - all take place; each context's rollback touches only that context
    * - an FMA writeback and a convert write or load beat on one bank half
-     - the FMA writes; the other waits in its buffer (see the architecture document, section Register file)
+     - the FMA writes; the other waits in its buffer (see the architecture document, section Pipeline and budgets). A convert result that has waited three cycles holds new FMA selects that would write its bank off, except an urgent op's, and sends every convert result selected after that for its half into the buffer behind it. A load write that has waited eight cycles goes before a buffered convert result, and a younger one after it.
    * - a counter read and its increment
      - the read returns the value before the increment

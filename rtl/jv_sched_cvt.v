@@ -220,7 +220,6 @@ module jv_sched_cvt (
 
   // results owed to each write buffer: held entries and buffered groups in flight
   reg     [      PORT_N-1:0] buffer_full;
-  reg     [      PORT_N-1:0] buffer_owed;
   reg     [             2:0] owed;
 
   always @* begin
@@ -235,7 +234,6 @@ module jv_sched_cvt (
       owed = owed + {2'b00, out_valid_reg & (out_bank_reg == port[BANK_W:1]) &
                             out_halves_reg[port[0]] & ~out_direct_reg[port[0]]};
       buffer_full[port] = owed >= 3'd2;
-      buffer_owed[port] = |owed;
 
       direct_next[port] = lane_valid_reg & (lane_bank_reg == port[BANK_W:1]) &
                           lane_halves_reg[port[0]] & lane_direct_reg[port[0]];
@@ -321,13 +319,13 @@ module jv_sched_cvt (
   always @* begin
     for (cand = 0; cand < CTX_N; cand = cand + 1) begin
       // a write slot taken by an fma writeback or an aged load sends the half to its buffer,
-      // and so does a result owed to that buffer, so that no result passes a parked one
+      // and so does a result that has waited long in that buffer, so that it drains
       dest_bank = cand_pd[cand*PREG_W+:BANK_W];
       fma_ahead = resv_ahead_valid & (resv_ahead_bank == dest_bank);
       for (half = 0; half < 2; half = half + 1) begin
         cand_direct[cand*2+half] = cand_halves[cand*2+half] & ~fma_ahead &
                                   ~block_wr_port[{dest_bank, half[0]}] &
-                                  ~buffer_owed[{dest_bank, half[0]}];
+                                  ~buffer_aged[{dest_bank, half[0]}];
         buffered[half] = cand_halves[cand*2+half] & ~cand_direct[cand*2+half] &
                          buffer_full[{dest_bank, half[0]}];
       end

@@ -27,7 +27,7 @@ module jv_sched_wbuf (
   localparam ROW_W = `JV_ROW_W;
   localparam HALF_W = `JV_HALF_W;
   localparam WAIT_W = 4;
-  localparam [WAIT_W-1:0] AGED_WAIT = 8;
+  localparam [WAIT_W-1:0] AGED_WAIT = 3;
 
   // results still owed after each port's next cycle
   wire [PORT_N*CTX_N-1:0] owed_next;
@@ -50,6 +50,8 @@ module jv_sched_wbuf (
       reg                    drain_slot_next;
       reg     [  WAIT_W-1:0] wait_reg;
       reg     [  WAIT_W-1:0] wait_next;
+      reg     [  WAIT_W-1:0] young_wait_reg;
+      reg     [  WAIT_W-1:0] young_wait_next;
       reg     [   CTX_N-1:0] owed;
 
       wire                   drain_now = drain_slot_reg & valid_reg[0] & ~flush[ctx_reg[0+:CTX_W]];
@@ -90,13 +92,20 @@ module jv_sched_wbuf (
         drain_slot_next = valid_next[0] & ~fma_next_bank[gport>>1] & ~direct_next[gport] &
                           ~block_port[gport];
 
-        // cycles the older entry has waited, counted again for each new older entry
-        if (!keep_old) begin
-          wait_next = {WAIT_W{1'b0}};
-        end else if (wait_reg != AGED_WAIT) begin
-          wait_next = wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
+        // cycles each entry has waited since it entered, up to the aged count
+        if (keep_old) begin
+          wait_next = (wait_reg == AGED_WAIT) ? wait_reg : wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
+        end else if (young_moves) begin
+          wait_next = (young_wait_reg == AGED_WAIT) ? young_wait_reg :
+                                                      young_wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
         end else begin
-          wait_next = wait_reg;
+          wait_next = {WAIT_W{1'b0}};
+        end
+        if (keep_old && keep_young) begin
+          young_wait_next = (young_wait_reg == AGED_WAIT) ? young_wait_reg :
+                                                            young_wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
+        end else begin
+          young_wait_next = {WAIT_W{1'b0}};
         end
 
         for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
@@ -111,11 +120,13 @@ module jv_sched_wbuf (
           ctx_reg        <= {(2 * CTX_W) {1'b0}};
           drain_slot_reg <= 1'b0;
           wait_reg       <= {WAIT_W{1'b0}};
+          young_wait_reg <= {WAIT_W{1'b0}};
         end else begin
           valid_reg      <= valid_next;
           ctx_reg        <= ctx_next;
           drain_slot_reg <= drain_slot_next;
           wait_reg       <= wait_next;
+          young_wait_reg <= young_wait_next;
         end
       end
 

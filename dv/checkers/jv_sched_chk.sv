@@ -76,6 +76,7 @@ module jv_sched_chk (
   localparam AGED_BOUND = 16;
   localparam KEEP_BOUND = 32;
   localparam PARK_LIMIT = 64;
+  localparam PARK_AGED = 3;
   localparam CLAIM_LIMIT = 2;
 
   default clocking cb @(posedge clk);
@@ -199,16 +200,27 @@ module jv_sched_chk (
       a_drain_not_flushed :
       assert property (disable iff (!rst_n) drain[port] |-> !flush[old_ctx]);
 
-      // results of one bank half are written in order, and a parked one within its bound
-      a_cvt_no_pass :
-      assert property (disable iff (!rst_n) cvt_write[port] |-> !buffer_valid[2*port]);
+      // a parked result is written within its bound, counted from the cycle it entered, and
+      // once the older one has waited three cycles no convert result selected after that
+      // passes it (those in the four-stage pipe may)
       logic [6:0] park_wait;
+      logic [6:0] young_park_wait;
+      wire keep_old = buffer_valid[2*port] && !drain[port] && !flush[old_ctx];
+      wire keep_young = buffer_valid[2*port+1] && !flush[young_ctx];
       always_ff @(posedge clk) begin
-        if (!rst_n || !buffer_valid[2*port] || drain[port] || flush[old_ctx]) park_wait <= '0;
-        else park_wait <= park_wait + 7'd1;
+        if (!rst_n) begin
+          park_wait <= '0;
+          young_park_wait <= '0;
+        end else begin
+          park_wait <= keep_old ? park_wait + 7'd1 : keep_young ? young_park_wait + 7'd1 : '0;
+          young_park_wait <= keep_old && keep_young ? young_park_wait + 7'd1 : '0;
+        end
       end
       a_park_bound :
       assert property (disable iff (!rst_n) park_wait < PARK_LIMIT);
+      a_cvt_no_pass_aged :
+      assert property (disable iff (!rst_n) cvt_write[port] && buffer_valid[2*port] |->
+          park_wait < PARK_AGED + 4);
     end
   endgenerate
 

@@ -774,6 +774,74 @@ void run_utilization(Env& e, bool colliding) {
 }
 
 void test_target_utilization(Env& e) { run_utilization(e, false); }
+
+// context 0 paces pairs with its converts into bank 0, and context 1 may stream the same
+// pairs unpaced into bank 0 beside it
+int64_t one_bank_run(Env& e, bool flood, int64_t* late) {
+  e.reset(10);
+  init_regs(e, 0, PROF_NORMAL);
+  init_regs(e, 1, PROF_NORMAL);
+  e.drain();
+  e.convert_strict = false;
+  size_t base = e.write_log[0].size();
+  size_t rbase = e.retire_log[0].size();
+  int64_t start = e.cycle + 10;
+  for (int i = 0; i < 200; i++) {
+    PairOps p = bank_rule_pair(i);
+    p.dst = 24u + 4u * unsigned(i % 2);
+    e.push(0, at(fmaw_vv(p.acc, p.va, p.vb, p.acc), start + 6 * i));
+    e.push(0, at(cvt_n(p.dst, p.acc), start + 6 * i + 1));
+  }
+  if (flood)
+    for (int i = 0; i < 400; i++) {
+      PairOps p = bank_rule_pair(i + 3);
+      p.dst = 24u + 4u * unsigned(i % 2);
+      e.push(1, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+      e.push(1, cvt_n(p.dst, p.acc));
+    }
+  e.drain();
+  int64_t worst = 0;
+  for (size_t i = base, j = rbase; i < e.write_log[0].size() && j < e.retire_log[0].size(); i++, j++)
+    worst = std::max(worst, e.retire_log[0][j].first - e.write_log[0][i].first);
+  *late = e.cvt_worst;
+  e.final_checks();
+  return worst;
+}
+
+void test_convert_one_bank_two_contexts(Env& e) {
+  int64_t late_idle = 0, late_flood = 0;
+  int64_t idle = one_bank_run(e, false, &late_idle);
+  int64_t flood = one_bank_run(e, true, &late_flood);
+  e.measure("victim write to retire worst %lld alone, %lld beside the other stream, excess %+lld, bound +8; convert latency worst %lld / %lld",
+            (long long)idle, (long long)flood, (long long)(flood - idle), (long long)late_idle, (long long)late_flood);
+  if (flood - idle > 8) e.error("victim op latency excess %lld above 8", (long long)(flood - idle));
+}
+
+// bank-rule accumulators with every convert destination in bank 0 (v24, v28)
+void test_utilization_convert_one_bank(Env& e) {
+  init_regs(e, 0, PROF_NORMAL);
+  e.drain();
+  e.convert_strict = false;
+  int64_t fma_before = e.fma_in_count;
+  e.fma_in_first = -1;
+  for (int i = 0; i < 1000; i++) {
+    PairOps p = bank_rule_pair(i);
+    p.dst = 24u + 4u * unsigned(i % 2);
+    e.push(0, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+    e.push(0, cvt_n(p.dst, p.acc));
+  }
+  for (int c = 0; c < kCtx; c++) e.rob_peak[c] = e.regs_peak[c] = 0;
+  e.drain();
+  int64_t busy = e.fma_in_count - fma_before;
+  int64_t span = e.fma_in_last - e.fma_in_first + 1;
+  double percent = 100.0 * double(busy) / double(span);
+  e.measure("one-bank converts: FMA lanes busy %lld of %lld cycles = %.1f%%; peak reorder %d; convert latency worst %d",
+            (long long)busy, (long long)span, percent, e.rob_peak[0], e.cvt_worst);
+  if (percent < 90.0) e.error("FMA lane utilization %.1f%% is below 90%%", percent);
+  if (e.cvt_worst > 2) e.error("convert selected %d cycles after its source's writeback, the bound is 2", e.cvt_worst);
+  e.final_checks();
+}
+
 void test_target_utilization_collide(Env& e) { run_utilization(e, true); }
 
 // the same stream with the overflow trap enabled, on normal data (no group marked) or on data whose every
@@ -1358,6 +1426,8 @@ const TestEntry kTests[] = {
     {"target_trap_isolation_backlog", test_target_trap_isolation_backlog},
     {"target_trap_latency", test_target_trap_latency},
     {"reset_mid_traffic", test_reset_mid_traffic},
+    {"utilization_convert_one_bank", test_utilization_convert_one_bank},
+    {"convert_one_bank_two_contexts", test_convert_one_bank_two_contexts},
     {"load_errors", test_load_errors},
     {"share_load_stall", test_share_load_stall},
     {"load_write_starvation", test_load_write_starvation},
