@@ -50,7 +50,8 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | the same with the overflow trap enabled, normal data | at least 90% | 100.0% (`target_utilization_trap_enabled`) |
 | the same with every group carrying the early overflow mark, trap enabled | two conflict-free ops every eleven cycles (36.4%, specification, Early overflow mark) | 36.4% (`target_utilization_marked`) |
 | the same with colliding bank placement | reported | 50.0%: every group needs a second read cycle (`target_utilization_collide`) |
-| convert select after its producing group's writeback, every convert group | at most 2 cycles | worst 1 in the utilization runs, where every group is checked (`target_utilization*`); in the other tests a group that waits for an older convert of its context, a busy unit or port or a full write buffer is counted but not failed, up to 34 cycles in the random mixes (`random_mix/2`): missed |
+| the same with every convert destination in bank 0 | at least 90%, convert within 2 cycles | 100.0%, convert worst 1 (`utilization_convert_one_bank`) |
+| convert select after its producing group's writeback, every convert group | at most 2 cycles | worst 1 in the utilization runs, where every group is checked (`target_utilization*`); in the other tests a group that waits for an older convert of its context, a busy unit or port or a full write buffer is counted but not failed, up to 34 cycles in the random mixes (`random_mix/2`); strict failures of 10 cycles (`random_mix/913`) and 5 cycles (`stress_reset_random/12`): missed |
 | FMA share, 1:1:1:1, every 1,024-cycle window | 25% plus or minus 2 | 25.00% for each context (`target_share_equal`) |
 | FMA share, 4:2:1:1 | 50/25/12.5/12.5 plus or minus 2 | 49.82-50.18 / 24.82-25.09 / 12.29-12.55 / 12.29-12.55% (`target_share_4211`) |
 | weight change 1:1:1:1 to 4:2:1:1 under full load | new shares plus or minus 2 | 49.80-50.30 / 24.77-25.20 / 12.30-12.67 / 12.29-12.65% (`weight_change`) |
@@ -61,8 +62,8 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | trap isolation, all four backlogged, acknowledge at once | at most 4 cycles | 0 at 1:1:1:1; 0 to +10 at 4:2:1:1: missed (`target_trap_isolation_backlog`) |
 | trap isolation, all four backlogged, acknowledge after 2, 16 and 64 cycles, four seeds each | at most 4 cycles | 0 to +4 at 1:1:1:1 with 2 cycles and in two runs with 16; the other 18 runs from -347 to +28: missed (`trap_isolation_*_backlog_*`) |
 | trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
-| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 20 with bank conflicts, 16 at 4:2:1:1, 20 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 11-20 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 23 with conflicts in every context, seed 16: missed (`target_trap_latency/16`); 25 and 48 in two random mixes: missed (`random_mix/197`, `random_mix/254`) |
-| flooding bound (specification, Arbitration and isolation) | at most 8 cycles added | worst +7 (`flooding`); +7 for contexts 0 to 2 while context 3 floods early-beat loads and traps (`share_early_beats`); under a move flood on shared banks 17 cycles write to retire against 12 alone (`cov_convert_flood`) |
+| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 20 with bank conflicts, 16 at 4:2:1:1, 20 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 11-20 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 23 with conflicts in every context, seed 16: missed (`target_trap_latency/16`); 25, 28 and 48 in three random mixes: missed (`random_mix/197`, `random_mix/581`, `random_mix/254`); 22 to 24 for a CVT.N overflow on a register-file source behind three streaming contexts at 1:1:1:1 and 22 to 27 with traps in several contexts at once: missed (`corner_convert_trap_latency`, `corner_multi_trap`, `corner_trap_ack`, `corner_chain_memory/10`) |
+| flooding bound (specification, Arbitration and isolation) | at most 8 cycles added | worst +7 (`flooding`); +7 for contexts 0 to 2 while context 3 floods early-beat loads and traps (`share_early_beats`); under a move flood on shared banks 17 cycles write to retire against 12 alone (`cov_convert_flood`); a move parked in its write buffer while another context floods moves into its bank half +7 (`convert_buffer_flood`), and a paced convert stream beside an unpaced one into the same bank +1 (`convert_one_bank_two_contexts`) |
 | load beats of one context while another traps with load writes queued | no change against the trap-free run | no change in 26 run pairs per seed (`trap_load_latency`) |
 | load stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_load`) |
 | store stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_store`) |
@@ -134,10 +135,13 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). With conflicts in every context an op can also wait behind urgent ops of two other contexts: 23 cycles with seed 16 (`target_trap_latency/16`).
 - The trap-latency bound is also missed in two random mixes: 25 cycles at 2:2:2:2 (`random_mix/197`) and 48 at 4:2:1:1 (`random_mix/254`). The urgent grant of an op that has been oldest for eight cycles is withheld while its context leads by a whole op, and that lead also counts the context's squashed ops, kept turns and grants won by the rate tier. An urgent op whose first ports a convert read claims is passed over in that cycle. Widening the urgent grant brought both mixes to 25 and 26 cycles but broke the 4:2:1:1 share with early load beats (`share_early_beats`), so it was not kept.
-- The convert-latency bound of two cycles is checked strictly in the utilization runs only. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles.
+- The trap-latency bound is also missed at 1:1:1:1. A CVT.N whose source is in the register file, behind three contexts that stream chained FMAW/CVT.N pairs, has its group 1 selected behind the streams' chained groups and is recorded 22 to 24 cycles after it became oldest (`corner_convert_trap_latency` seeds 1, 3, 5 and 7, `corner_multi_trap/7` and `/12`, `corner_trap_ack/6` and `/13`). With overflow traps in several contexts at once, FMAW traps are recorded 22 to 27 cycles after (`corner_multi_trap/15`, `corner_chain_memory/10`), and a general mix at 2:2:2:2 reaches 28 (`random_mix/581`).
+- The ten-cycle wait of a conflict-free oldest FMA op (specification, Trap latency), which the scheduler's wait checker asserts, is broken in ten runs: `random_mix/572`, `/704` and `/885`, `corner_load_fault_mix/60`, `corner_chain_memory/239`, `stress_backpressure/194` and `/218`, `stress_apb/24`, `stress_contract/31` and `stress_reset_random/35`. In `random_mix/572` the free slot is withheld for a context whose op enters its empty queue, and in the next cycle that op's five read cycles raise the waiting op's overrun but not yet its registered urgent flag, so a convert read claims the waiting op's first ports and the other op goes first; the waiting op is selected after 11 cycles. The other runs are not analysed apart from it. No data is lost or wrong in any of them.
+- The convert-latency bound of two cycles is checked strictly in the utilization runs only. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles. Two strict failures remain: in `random_mix/913` a CVT.N group past its bypass window is kept off its bank by the first ports and slot holds of urgent ops in two contexts and is selected 10 cycles after its source's writeback, where the specification allows the wait for one urgent op only, and in `stress_reset_random/12` group 1 of a CVT.W chained on an FMAW is selected 5 cycles after the writeback, after its group 0 took the last bypass cycle.
 - The layout is incomplete, so this is not yet a release. `jv_vrf` missed in two attempts: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints failing (worst -167 ps). It needs a macro placement that leaves routing channels at the pin edges. `jv_sched` in the layout build misses setup by 192 ps at global route in its first attempt. Every failing path starts at an input port, the worst at `fma_mark` into the arbiter's lead registers, because the one SDC gives every unit input 900 ps of input delay, while in the block `fma_mark` is the AND of two registers of the FMA's first stage. Its register-to-register paths have +294 ps. The constraints now give `flush` and `fma_mark` 400 ps of input delay instead, because both leave registers in their driving units, but the layout of `jv_sched` has not been run again with them. The detailed routes of `jv_sched` and `jv_vmem` had not finished when these figures were taken, so theirs end at global route. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 - The gate-level netlist runs only the `smoke` test, and only with the testbench's port-level checks.
 - The rename ownership proof is bounded at depth 7, the load-beat proof at depth 12 and the FMA arbiter's ten-cycle oldest-op wait at depth 15, which covers an op that becomes oldest within about four cycles of reset. The progress of an FMA op that is not its context's oldest entry is not proved: bounded model checking stalled at waits of 16 cycles and PDR did not converge. The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Three of the 30 mutants survive the tests: one is proved equivalent by a SymbiYosys miter (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons.
 - A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.
+- The legal ranges of the primary counts (specification, Configuration) are not checked at elaboration. A depth that is not a power of two, a bank or landing RAM of more than 64 rows, or fewer than four lanes builds without a warning and does not work.
