@@ -549,7 +549,7 @@ module jv_vmem_store_twin (
   ));
   a_done :
   assert property (disable iff (!rst_n) st_done_valid == $past(
-      read_fire && st_rd_half
+      rst_n && read_fire && st_rd_half
   ) && (!st_done_valid || (st_done[`JV_DONE_CTX] == $past(
       req_ctx
   ) && st_done[`JV_DONE_ROB] == $past(
@@ -652,10 +652,11 @@ module jv_vmem_store_twin (
     end
   endgenerate
 
-  // ideal_reg falls a cycle after the stall, so a stall in the beat's own cycle counts too
+  // ideal_reg falls a cycle after a stall, so a stall in the beat's own cycle needs only the beat
+  // offered
   a_beat_drained :
   assert property (disable iff (!rst_n) ideal_reg && read_fire |->
-      ##BEAT_BOUND (beat || !ideal_reg || !m_axis_store_tready));
+      ##BEAT_BOUND (m_axis_store_tvalid || !ideal_reg));
 
 endmodule
 
@@ -864,12 +865,13 @@ module jv_sched_fma_arb_twin (
       wire soon_lost = soon_reg && !op_ready[g] && !flush[g];
       wire later_lost = later_wait_reg && !op_ready[g] && !flush[g];
 
+      // a reset clears the head op, so a reset cycle leaves no kept op and no notice
       always_ff @(posedge clk) begin
         slots_reg      <= slots;
-        kept_reg       <= op_ready[g] && !grant[g] && !op_soon[g] && !flush[g];
-        soon_reg       <= op_soon[g] && !op_ready[g];
-        later_reg      <= op_later[g];
-        later_wait_reg <= later_reg && !op_ready[g] && !flush[g];
+        kept_reg       <= rst_n && op_ready[g] && !grant[g] && !op_soon[g] && !flush[g];
+        soon_reg       <= rst_n && op_soon[g] && !op_ready[g];
+        later_reg      <= rst_n && op_later[g];
+        later_wait_reg <= rst_n && later_reg && !op_ready[g] && !flush[g];
         if (!rst_n || flush[g] || op_taken) begin
           push_token_reg <= 1'b1;
           hold_token_reg <= 1'b1;

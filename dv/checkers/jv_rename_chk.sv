@@ -212,8 +212,8 @@ module jv_rename_chk (
       logic [ROB_W:0] shadow_count;
       logic [TAG_W-1:0] expected_tag;
 
-      // last cycle's values; kept by hand because $past inside this generate loop sampled
-      // another context's signal in Verilator
+      // last cycle's values, with no event in a reset cycle; kept by hand because $past inside
+      // this generate loop sampled another context's signal in Verilator
       logic [ROB_W-1:0] last_head;
       logic last_commit;
       logic last_trap_now;
@@ -223,8 +223,8 @@ module jv_rename_chk (
 
       always_ff @(posedge clk) begin
         last_head <= head;
-        last_commit <= commit_now[c];
-        last_trap_now <= trap_now[c];
+        last_commit <= rst_n && commit_now[c];
+        last_trap_now <= rst_n && trap_now[c];
         last_hold <= rst_n && trap_valid[c] && !trap_ack[c];
         last_release <= rst_n && trap_valid[c] && trap_ack[c];
         last_record <= record;

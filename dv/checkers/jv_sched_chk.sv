@@ -114,8 +114,15 @@ module jv_sched_chk (
   assert property (disable iff (!rst_n) fma_grant != '0 |-> !fma_slot_busy || flush[fma_slot_ctx]);
   a_done_at_write :
   assert property (disable iff (!rst_n) fma_done_valid |-> fma_write != '0);
+  // bits that may be set: those set or written in the cycle before, and every bit after a
+  // reset cycle, because reset sets them all
+  logic [2*`JV_PREG_N-1:0] settable_reg;
+  always_ff @(posedge clk) begin
+    settable_reg <= rst_n ? ready_reg | write_mask : '1;
+  end
+
   a_ready_set_by_write :
-  assert property (disable iff (!rst_n) (ready_reg & ~$past(ready_reg) & ~$past(write_mask)) == '0);
+  assert property (disable iff (!rst_n) (ready_reg & ~settable_reg) == '0);
   a_capture_of_written :
   assert property (disable iff (!rst_n)
     disp_valid && disp_opc != `JV_UOPC_ST |-> (write_mask[{disp_bus[`JV_DISP_PD0], 1'b0}+:2]) == '0);

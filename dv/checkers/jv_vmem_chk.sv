@@ -191,7 +191,7 @@ module jv_vmem_chk (
   assert property (@(posedge clk) disable iff (!rst_n) st_rd_aged |-> st_rd_req);
   a_stdone_read :
   assert property (@(posedge clk) disable iff (!rst_n) st_done_valid == $past(
-      st_rd_req && st_rd_gnt && st_rd_half
+      rst_n && st_rd_req && st_rd_gnt && st_rd_half
   ));
   a_stdone_bundle :
   assert property (@(posedge clk) disable iff (!rst_n)
