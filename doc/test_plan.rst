@@ -64,6 +64,42 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 1
      - every illegal opcode, rounding mode and odd pair base
      -
+   * - ``corner_multi_trap``
+     - 1 to 16
+     - traps of two, three or four contexts aimed at one cycle, over 150 trials in which the other contexts stream FMAW/CVT.N pairs. In most trials each trapping context finishes in a different unit (FMA or convert overflow, load fault or illegal op), and the write cycles come from the write-to-record latency of each kind, measured first in context 0 beside three streaming contexts and then taken from recent trials. Each planned context must take exactly one trap and no other context any, and the streaming contexts must keep retiring. The run fails unless some trial has traps of several contexts in one cycle with a commit of another and some trial has three or four in one cycle. Seeds 7 and 12 (the CVT.N latency probe recorded after 24 and 22 cycles, as in ``corner_convert_trap_latency``) and seed 15 (an FMAW.VV trap recorded after 22 cycles, not yet analysed) fail the trap-latency bound and are expected failures.
+     -
+   * - ``corner_trap_ack``
+     - 1 to 16
+     - trap acknowledges over 40 trials with other contexts streaming, after the same latency probe. The core acknowledges in the cycle the record rises, with writes around it, or 1 to 4, 8 to 24 or 60 to 120 cycles later, with up to two writes while the record is pending, a write in the acknowledge cycle, stray acknowledges one or two cycles before the record and a trapping or plain op written in the cycle after the acknowledge. ``trap_valid`` must stay high until the acknowledge and be low the cycle after, the ops written from the record to the acknowledge must all be discarded and counted, the op written after it must be taken, and a trapping op there must take the next trap. The run fails if a write in the acknowledge cycle, a stray acknowledge in the trap cycle, an acknowledge 60 cycles or more after the record or a second trap never occurs. Seeds 6 and 13 fail the trap-latency bound with the CVT.N probe (22 cycles), as in ``corner_convert_trap_latency``, and are expected failures.
+     - 2
+   * - ``corner_rollback_full``
+     - 1 to 16
+     - rollbacks with the free list empty over 24 trials, at 1:1:1:1 and at uneven weights in turn. Each context fills its share of the registers behind a held load, at least one held load faults, and the loads are released in random order, some in one cycle. Every faulting load must trap, and the run fails unless some rollback comes with the free list empty and all four reorder windows full.
+     -
+   * - ``corner_chain_memory``
+     - 1 to 16, 239
+     - 160 chain steps per context, each an FMA op, a CVT.N of its accumulator, a store of the result and a load back into the same register, with zero, subnormal, infinite, NaN and large load data, overflow of the FMAW or of the convert in either group, random weights and trap enables, load gaps, store backpressure and CTRL writes of rounding mode and trap enable under traffic. Every retire, trap and store packet is checked against the model, and the run fails without an overflow trap. With seed 10 three overflow traps are recorded 23 to 27 cycles after their op became oldest, with the FMA slot empty in some of the waiting cycles (not yet analysed), and with seed 239 the scheduler checker's ten-cycle oldest-op wait (``a_oldest_granted``) fires for context 0 at 1:3:3:3 before any trap. Both are expected failures.
+     -
+   * - ``corner_load_fault_mix``
+     - 1 to 16, 60
+     - load element faults mixed with overflow traps in 260 ops per context, in four patterns (a faulting load ahead of an overflowing FMA op that finishes first, an overflowing op ahead of a faulting load, an FMA op that reads the faulting load's register, and clean loads), with the loads of one context or of all held for 4 to 120 cycles, load gaps and store backpressure at random weights. Every retire and trap record is checked against the model, and the run fails unless some context takes both load-fault and overflow traps. With seed 60 the ten-cycle oldest-op wait (``a_oldest_granted``) fires at 1:3:4:1 for context 3's first op after its load-fault trap, while no FMA read cycle issues for 14 cycles after traps in contexts 0 to 2, and is an expected failure.
+     -
+   * - ``corner_cfg_at_trap``
+     - 1 to 16
+     - a CTRL write completing between four cycles before a trap record and three cycles after it, over 60 trials with the other contexts streaming. The write changes the trapping context's weight, trap enable or rounding mode, all three by a whole-word write, or another context's weight, and the traps are of every kind with overflowing and DYN ops among the younger ops. The model takes each op's rounding mode and trap enable from CTRL in its write cycle, CTRL is read back after each trial, and the run fails unless some write completes in the trap cycle.
+     - 9
+   * - ``corner_load_flush_buffer``
+     - 1 to 16
+     - 300 ops per context on banks 0 and 1 (loads into bank 0, FMAW ops with their accumulators there, moves within bank 0 and stores) with load faults and FMA overflow traps at random weights, so that load writes queue behind FMA writebacks and moves and a flush takes entries from the middle of the load-write buffer. The run fails without an overflow trap and a load-fault trap, or without a beat that waited four cycles or more for its write.
+     -
+   * - ``corner_convert_trap_latency``
+     - 1 to 8
+     - 24 CVT.N overflow traps in one context, 20 to 60 cycles apart, on a source read from the register file, while the other three contexts stream chained FMAW/CVT.N pairs at full rate. Odd seeds run at 1:1:1:1 and even seeds at 4:2:1:1, and the seed picks the trapping context. The context must take all 24 traps, and the trap-latency monitor checks each record. Every run at 1:1:1:1 (seeds 1, 3, 5 and 7) records 4 to 7 of its traps 22 to 24 cycles after the op became oldest and is an expected failure. With seed 1, group 1 of the convert was seen to enter the unit many cycles after group 0 while the streams' chained groups went first.
+     -
+   * - ``corner_contract_drop_trap``
+     - 1 to 4
+     - a core (context 1) that ignores almost-full while its load beats are held for 10 to 80 cycles now and then, so that its writes, LDs among them, are dropped at a full queue, with load-fault and overflow traps in it and in the other contexts. The contract assertion is off for context 1. Context 1 must drop writes and take traps, its ERROR must show the issue-overflow bit, and every retire, trap, register and store is checked against the model. All four seeds are expected failures, because the load path's twin checker (``a_write_data``) fires although every beat is written with its own LD's data and every committed register and store matches the model.
+     - 4, 17
    * - ``contract_blocked``
      - 1
      - cores writing until the contract stops them while rename is blocked; no write is dropped
@@ -96,6 +132,14 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 1
      - the same stream with the overflow trap enabled, on normal data (no group marked, lanes busy at least 90% of cycles) and on data that marks every group through accumulators with exponent field 254 and never overflows (two conflict-free ops every eleven cycles, 4/11 of the cycles busy to within one point); no trap, every result against the model
      - 22
+   * - ``utilization_convert_one_bank``
+     - 1
+     - the ``target_utilization`` stream with every convert destination in bank 0 (v24 and v28). The lanes must be busy at least 90% of cycles, and every chained convert group must be selected within two cycles of its source's writeback with no allowance.
+     - 31
+   * - ``convert_one_bank_two_contexts``
+     - 1
+     - context 0 writes 200 FMAW.VV/CVT.N pairs, one every six cycles, with its converts into bank 0, alone and while context 1 streams 400 such pairs into bank 0 at full rate. Context 0's worst write-to-retire latency beside the stream may exceed the latency alone by at most 8 cycles.
+     - 31
    * - ``target_share_equal``, ``target_share_4211``
      - 1
      - FMA share in every sliding 1,024-cycle window at 1:1:1:1 and 4:2:1:1
@@ -128,6 +172,14 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 1, 2
      - per-op latency of a context at its share while another writes as fast as the contract allows and keeps trapping
      - 29
+   * - ``convert_buffer_flood``
+     - 1
+     - a move of context 1 into bank 0 that an FMA.VV writeback of context 2 can send to the write buffer, written at eleven offsets from the FMA.VV, alone and while context 0 floods moves from bank 3 into bank 0. The move's write-to-retire latency under the flood may exceed the latency alone by at most 8 cycles (the flooding bound).
+     - 30, 33
+   * - ``convert_bypass_flood``
+     - 1
+     - six moves of context 1 within bank 1, alone and beside a full-rate chained FMAW.VF/CVT.N stream of context 0 that never uses bank 1, so that they meet only in the convert select, where a group in the last cycle of its bypass window goes first. All six moves must retire, and their worst write-to-retire latency beside the stream may exceed the latency alone by at most 8 cycles.
+     -
    * - ``share_load_stall``, ``load_stall_300``
      - 1
      - a context's load held 300 cycles at equal weights; shares after the release
@@ -235,9 +287,9 @@ The three invariants of the specification are checked in every top-level test, a
    * - committed state equals the reference model's in-order prefix
      - Every retire pulse and trap record is compared with the model's next op of that context in program order, every committed destination register with the model's value at its retire, and every store packet and register dump with the model's registers.
    * - accrued flags are the OR over committed ops only
-     - The model merges an op's flags only at its retire, and FLAGS of every context is read and compared with it at the end of every test and by the background APB reads of ``random_mix``. The comparison is skipped while a merged flag depends on a register value that the model treats as unknown. ``cfg_flags_w1c`` clears FLAGS in each cycle around a flag-merging retire.
+     - The model merges an op's flags only at its retire, and FLAGS of every context is read and compared with it at the end of every test and by the background APB reads of ``random_mix``. The comparison is skipped while a merged flag depends on a register value that the model treats as unknown. ``cfg_flags_w1c`` clears FLAGS in each cycle around a flag-merging retire. The nine families from ``corner_multi_trap`` to ``corner_contract_drop_trap`` write every register before use, so their final comparison is never skipped, and they also require STATUS to show every context idle at that point. They report the contexts whose only OF came from trapping ops.
    * - every physical register is exactly one of free, mapped or pending release
-     - Assertion ``a_partition`` of the rename checker in every test, and the formal task ``jv_rename/own``, bounded at depth 7.
+     - Assertion ``a_partition`` of the rename checker in every test, and the formal task ``jv_rename/own``, bounded at depth 7. The same nine ``corner_*`` families end with a register census at rest. The testbench's rename mirror must count 32 free registers and no held register or reorder entry. Context 0 alone must then take its reserve and the 24 shared registers, and the other contexts their reserves, so that all 32 are allocated. A lost register stops the fill short, and a register handed out twice is rejected by the mirror.
 
 .. list-table::
    :header-rows: 1
@@ -256,10 +308,10 @@ The three invariants of the specification are checked in every top-level test, a
      - ``corner_bf16_boundary``
      - ``cp_bf16_boundary``
    * - traps in two contexts in one cycle while a third commits
-     - ``corner_two_traps``
+     - ``corner_two_traps``, ``corner_multi_trap``
      - ``cp_two_traps_commit``
    * - rollback with the free list empty
-     - ``corner_rollback_empty``
+     - ``corner_rollback_empty``, ``corner_rollback_full``
      - ``cp_rollback_free_empty``
    * - a weight change under full load
      - ``weight_change``
