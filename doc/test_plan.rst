@@ -250,19 +250,19 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 2
    * - ``stress_reset_points``
      - 1 to 4
-     - reset after a load beat, between the beats of a load, with a load beat refused, with a store beat stalled or mid-packet, around a pending or acknowledged trap record and during an APB transfer, each followed by an op on every issue port, an acknowledge, an APB transfer in the first cycle after reset and a load beat in the second, then checked random traffic; port values checked in every reset cycle. Seeds 1 and 4 are expected failures, because the store path's assertion ``a_beat_drained`` fires once when a store packet's second beat is stalled after a reset, while no port, register or store check fails.
+     - reset after a load beat, between the beats of a load, with a load beat refused, with a store beat stalled or mid-packet, around a pending or acknowledged trap record and during an APB transfer, each followed by an op on every issue port, an acknowledge, an APB transfer in the first cycle after reset and a load beat in the second, then checked random traffic; port values checked in every reset cycle.
      - 8
    * - ``stress_reset_random``, ``stress_reset_short``
      - 1 to 8, 12, 35; 1
-     - the same first-cycle accesses after resets at random cycles of random traffic, of three to five cycles and of one or two cycles. Expected failures are ``stress_reset_random`` with seeds 7 and 8 (``a_beat_drained``), seed 35 (``a_oldest_granted``) and seed 12 (group 1 of a chained CVT.W selected 5 cycles after its source's writeback, in a wait the testbench cannot excuse), and ``stress_reset_short``, where four bound checkers fire in the first cycle after a reset of one or two cycles while the port, register and store checks pass.
+     - the same first-cycle accesses after resets at random cycles of random traffic, of three to five cycles and of one or two cycles. Expected failures are ``stress_reset_random`` with seed 35 (``a_oldest_granted``) and seed 12 (group 1 of a chained CVT.W selected 5 cycles after its source's writeback, in a wait the testbench cannot excuse).
      - 8
    * - ``stress_reset_store_cut``
      - 1
-     - resets with a store packet cut after its first beat or with the block idle, then stores whose second beat stalls. It is an expected failure, because ``a_beat_drained`` fires when a second beat meets TREADY low right after the first beat was taken, though every packet keeps its data, order, adjacency and TLAST.
+     - resets with a store packet cut after its first beat or with the block idle, then stores whose second beat stalls, with every packet checked for its data, order, adjacency and TLAST.
      - 8
    * - ``stress_backpressure``
      - 1 to 40, 146, 194, 218
-     - random traffic in all four contexts with bursty store TREADY, bursty load TVALID, held load contexts, a move and load burst that fills a landing area, load faults, wrong TLAST, traps with replaying handlers and all rounding modes. Seed 146 (``a_beat_drained``) and seeds 194 and 218 (``a_oldest_granted`` at 1:3:7:15) are expected failures, with every data check passing.
+     - random traffic in all four contexts with bursty store TREADY, bursty load TVALID, held load contexts, a move and load burst that fills a landing area, load faults, wrong TLAST, traps with replaying handlers and all rounding modes. Seeds 194 and 218 (``a_oldest_granted`` at 1:3:7:15) are expected failures, with every data check passing.
      -
    * - ``stress_apb``
      - 1 to 8, 24
@@ -270,7 +270,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``stress_contract``
      - 1 to 8, 9, 31
-     - cores that write three ops after almost-full rises, at once or with pauses, while both streams stall the block; no op is dropped and the issue-overflow bit stays clear. Seeds 9 (``a_beat_drained``) and 31 (``a_oldest_granted``) are expected failures.
+     - cores that write three ops after almost-full rises, at once or with pauses, while both streams stall the block; no op is dropped and the issue-overflow bit stays clear. Seed 31 (``a_oldest_granted``) is an expected failure.
      - 4
 
 Invariants and corner cases
