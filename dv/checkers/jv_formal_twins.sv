@@ -253,24 +253,34 @@ module jv_vmem_load_twin (
   localparam SEQ_N = 1 << SEQ_W;
   localparam INDEX_W = SEQ_W + 1;
   localparam INDEX_N = 1 << INDEX_W;
+  localparam [INDEX_W-1:0] OWED_MAX = 2 * (SEQ_N - 2);
 
   wire beat_fire = s_axis_load_tvalid && s_axis_load_tready;
   wire [CTX_W-1:0] disp_ctx = disp_bus[`JV_DISP_CTX];
   wire disp_load = disp_valid && (disp_bus[`JV_DISP_OPC] == `JV_UOPC_LD);
   wire [CTX_W-1:0] write_ctx = ld_done[`JV_DONE_CTX];
 
-  // reference per context: live loads by number, dispatches and writes by live index
-  reg [SEQ_W-1:0] index_seq_reg[0:CTX_N-1][0:INDEX_N-1];
+  // reference per context: numbers to live indices, then beats, dispatches and writes by live index
+  // a number comes round again after 32 loads, and a core that overruns its queue can write them all,
+  // dropped at a full queue, while the beats of the number's last live load still wait to be written,
+  // so beats are kept by live index, not by number
+  reg table_live_reg[0:CTX_N-1][0:SEQ_N-1];
+  reg [INDEX_W-1:0] table_index_reg[0:CTX_N-1][0:SEQ_N-1];
   reg [PREG_W-1:0] index_pd_reg[0:CTX_N-1][0:INDEX_N-1];
   reg [ROB_W-1:0] index_rob_reg[0:CTX_N-1][0:INDEX_N-1];
-  reg [1:0] arrived_reg[0:CTX_N-1][0:SEQ_N-1];
-  reg [HALF_W-1:0] beat_data_reg[0:CTX_N-1][0:SEQ_N-1][0:1];
-  reg [LANE_N-1:0] beat_user_reg[0:CTX_N-1][0:SEQ_N-1][0:1];
+  reg [1:0] arrived_reg[0:CTX_N-1][0:INDEX_N-1];
+  reg [HALF_W-1:0] beat_data_reg[0:CTX_N-1][0:INDEX_N-1][0:1];
+  reg [LANE_N-1:0] beat_user_reg[0:CTX_N-1][0:INDEX_N-1][0:1];
   reg [INDEX_W-1:0] arrive_reg[0:CTX_N-1];
   reg [INDEX_W-1:0] live_seen_reg[0:CTX_N-1];
   reg [INDEX_W-1:0] dispatched_reg[0:CTX_N-1];
   reg [INDEX_W-1:0] write_index_reg[0:CTX_N-1];
   reg [CTX_N-1:0] write_half_reg;
+
+  wire [SEQ_W-1:0] arrive_seq = arrive_reg[s_axis_load_tid][INDEX_W-1:1];
+  wire arrive_half = arrive_reg[s_axis_load_tid][0];
+  wire arrive_live = table_live_reg[s_axis_load_tid][arrive_seq];
+  wire [INDEX_W-1:0] arrive_index = table_index_reg[s_axis_load_tid][arrive_seq];
 
   integer c;
 
@@ -284,17 +294,20 @@ module jv_vmem_load_twin (
         write_half_reg[c]  <= 1'b0;
       end else begin
         if (ld_note_valid[c]) begin
-          arrived_reg[c][ld_note_seq[c*SEQ_W+:SEQ_W]] <= 2'b00;
+          table_live_reg[c][ld_note_seq[c*SEQ_W+:SEQ_W]]  <= ld_note_live[c];
+          table_index_reg[c][ld_note_seq[c*SEQ_W+:SEQ_W]] <= live_seen_reg[c];
           if (ld_note_live[c]) begin
-            index_seq_reg[c][live_seen_reg[c]] <= ld_note_seq[c*SEQ_W+:SEQ_W];
+            arrived_reg[c][live_seen_reg[c]] <= 2'b00;
             live_seen_reg[c] <= live_seen_reg[c] + 1'b1;
           end
         end
         if (beat_fire && s_axis_load_tid == c[CTX_W-1:0]) begin
           arrive_reg[c] <= arrive_reg[c] + 1'b1;
-          arrived_reg[c][arrive_reg[c][INDEX_W-1:1]][arrive_reg[c][0]] <= 1'b1;
-          beat_data_reg[c][arrive_reg[c][INDEX_W-1:1]][arrive_reg[c][0]] <= s_axis_load_tdata;
-          beat_user_reg[c][arrive_reg[c][INDEX_W-1:1]][arrive_reg[c][0]] <= s_axis_load_tuser;
+          if (arrive_live) begin
+            arrived_reg[c][arrive_index][arrive_half]   <= 1'b1;
+            beat_data_reg[c][arrive_index][arrive_half] <= s_axis_load_tdata;
+            beat_user_reg[c][arrive_index][arrive_half] <= s_axis_load_tuser;
+          end
         end
 
         // a flush squashes every load that has not written both beats
@@ -320,8 +333,7 @@ module jv_vmem_load_twin (
   // the expected beat of the next write of the writing context
   wire    [INDEX_W-1:0] expect_index = write_index_reg[write_ctx];
   wire                  expect_half = write_half_reg[write_ctx];
-  wire    [  SEQ_W-1:0] expect_seq = index_seq_reg[write_ctx][expect_index];
-  wire    [ LANE_N-1:0] expect_user = beat_user_reg[write_ctx][expect_seq][expect_half];
+  wire    [ LANE_N-1:0] expect_user = beat_user_reg[write_ctx][expect_index][expect_half];
   reg     [ LANE_W-1:0] expect_lane;
 
   integer               slot;
@@ -332,6 +344,17 @@ module jv_vmem_load_twin (
       if (expect_user[slot]) expect_lane = slot[LANE_W-1:0];
     end
   end
+
+  // at most 31 loads owed, so a number comes round again only after the beats of its last load arrived
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin : g_owed
+      wire [INDEX_W-1:0] owed = {ld_note_seq[ctx*SEQ_W+:SEQ_W], 1'b0} - arrive_reg[ctx];
+
+      a_env_owed :
+      assert property (@(posedge clk) disable iff (!rst_n) ld_note_valid[ctx] |-> owed <= OWED_MAX);
+    end
+  endgenerate
 
   a_env_note_flush :
   assert property (@(posedge clk) disable iff (!rst_n) (ld_note_live & flush) == '0);
@@ -346,8 +369,8 @@ module jv_vmem_load_twin (
       ld_done[`JV_DONE_ROB] == index_rob_reg[write_ctx][expect_index]);
   a_write_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ld_done_valid |-> arrived_reg[write_ctx][expect_seq][expect_half] &&
-      ld_wr_data == beat_data_reg[write_ctx][expect_seq][expect_half]);
+      ld_done_valid |-> arrived_reg[write_ctx][expect_index][expect_half] &&
+      ld_wr_data == beat_data_reg[write_ctx][expect_index][expect_half]);
   a_write_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
       ld_done_valid |-> ld_done[`JV_DONE_EXC] == (expect_user != '0) &&
