@@ -738,6 +738,12 @@ void Env::resolve_writes() {
       take = false;
       discarded[c]++;
       if (p.ev_accept) error("ctx %d: op tag %02x written while trap_valid was high was accepted", c, p.op.op.tag);
+    } else if (flushed && core[c].cfg.break_contract && !p.ev_accept) {
+      // a write of the trap cycle that finds the queue full is dropped, not accepted and squashed
+      take = false;
+      dropped[c]++;
+      last_drop_cycle_[c] = cycle;
+      drop_seen_[c] = true;
     } else if (flushed) {
       take = false;
       ambiguous[c]++;
