@@ -26,9 +26,12 @@ set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock clk -max [jv_setting INPUT_DELAY_MAX 900] {*}$reference $data_inputs
 set_input_delay -clock clk -min [jv_setting INPUT_DELAY_MIN 50] {*}$reference $data_inputs
 
-# flush leaves a reorder-buffer register and fma_mark the and of two FMA
-# stage-1 registers, so only their wire and buffers across the block count
-set registered_inputs [get_ports -quiet -filter "direction==input" {flush fma_mark}]
+# these leave a register of the driving unit through at most a few gates (the
+# and of two FMA stage-1 registers for fma_mark, the valid and flush gate of the
+# FMA and convert outputs, the flush gate and age compare of the memory
+# requests), so only their wire and buffers across the block count
+set registered_inputs [get_ports -quiet -filter "direction==input" \
+  {flush fma_mark csr_weight rob_head rob_head_valid fma_out_* cvt_out_* ld_wr_* st_rd_*}]
 if {[llength $registered_inputs] > 0} {
   set_input_delay -clock clk -max [jv_setting REGISTERED_INPUT_DELAY_MAX 400] {*}$reference $registered_inputs
 }
