@@ -658,30 +658,33 @@ module jv_vmem_store_twin (
 endmodule
 
 module jv_sched_fma_arb_twin (
-    input wire                              clk,
-    input wire                              rst_n,
-    input wire [             `JV_CTX_N-1:0] flush,
-    input wire [`JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight,
-    input wire                              slot_free,
-    input wire [             `JV_CTX_N-1:0] op_ready,
-    input wire [             `JV_CTX_N-1:0] op_eligible,
-    input wire [             `JV_CTX_N-1:0] op_oldest,
-    input wire [           3*`JV_CTX_N-1:0] op_slots,
-    input wire [             `JV_CTX_N-1:0] op_soon,
-    input wire [             `JV_CTX_N-1:0] op_later,
-    input wire [             `JV_CTX_N-1:0] op_free,
-    input wire [             `JV_CTX_N-1:0] op_due,
-    input wire [             `JV_CTX_N-1:0] op_near,
-    input wire [             `JV_CTX_N-1:0] grant,
-    input wire [             `JV_CTX_N-1:0] free_grant,
-    input wire [             `JV_CTX_N-1:0] held,
-    input wire [             `JV_CTX_N-1:0] empty_turn,
-    input wire                              slot_stall,
-    input wire                              slot_busy,
-    input wire [             `JV_CTX_W-1:0] slot_ctx,
-    input wire [             `JV_ROB_W-1:0] slot_rob,
-    input wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
-    input wire [             `JV_CTX_N-1:0] rob_head_valid
+    input wire                                     clk,
+    input wire                                     rst_n,
+    input wire        [             `JV_CTX_N-1:0] flush,
+    input wire        [`JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight,
+    input wire                                     slot_free,
+    input wire        [             `JV_CTX_N-1:0] op_ready,
+    input wire        [             `JV_CTX_N-1:0] op_eligible,
+    input wire        [             `JV_CTX_N-1:0] op_oldest,
+    input wire        [           3*`JV_CTX_N-1:0] op_slots,
+    input wire        [             `JV_CTX_N-1:0] op_soon,
+    input wire        [             `JV_CTX_N-1:0] op_later,
+    input wire        [             `JV_CTX_N-1:0] op_free,
+    input wire        [             `JV_CTX_N-1:0] op_due,
+    input wire        [             `JV_CTX_N-1:0] op_near,
+    input wire        [             `JV_CTX_N-1:0] grant,
+    input wire        [             `JV_CTX_N-1:0] free_grant,
+    input wire        [             `JV_CTX_N-1:0] held,
+    input wire        [             `JV_CTX_N-1:0] empty_turn,
+    input wire                                     slot_stall,
+    input wire                                     slot_busy,
+    input wire        [             `JV_CTX_W-1:0] slot_ctx,
+    input wire        [             `JV_ROB_W-1:0] slot_rob,
+    input wire        [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
+    input wire        [             `JV_CTX_N-1:0] rob_head_valid,
+    input wire        [                      11:0] arb_lead      [`JV_CTX_N],
+    input wire signed [`JV_WEIGHT_W+`JV_CTX_W+4:0] arb_allow     [`JV_CTX_N],
+    input wire        [                       3:0] arb_wait      [`JV_CTX_N]
 );
 
   localparam CTX_N = `JV_CTX_N;
@@ -720,12 +723,12 @@ module jv_sched_fma_arb_twin (
   // the slot: an op holds it for the read cycles after the grant cycle, each up to three
   // cycles long, and a flush of its owner frees it; an empty turn holds it for exactly its
   // read cycles, through a flush, unless it was kept for a hold that ends without a flush
-  logic             busy_reg;
-  int               busy_ctx_reg;
-  int               busy_slots_reg;
-  int               busy_cycles_reg;
-  logic             busy_empty_reg;
-  logic             busy_cut_reg;
+  logic busy_reg;
+  int   busy_ctx_reg;
+  int   busy_slots_reg;
+  int   busy_cycles_reg;
+  logic busy_empty_reg;
+  logic busy_cut_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -766,6 +769,8 @@ module jv_sched_fma_arb_twin (
       slot_free == (busy_cycles_reg >= busy_slots_reg - 1 || busy_cut));
   a_env_slot_free :
   assert property (disable iff (!rst_n) !busy_reg |-> slot_free);
+  a_env_slot_young :
+  assert property (disable iff (!rst_n) busy_reg && !busy_empty_reg |-> !op_oldest[busy_ctx_reg]);
 
   // convert reads hold a read cycle of the slot only while its op is not its context's
   // oldest entry and no other context's oldest op is near urgent, and an op once oldest stays so
@@ -927,6 +932,100 @@ module jv_sched_fma_arb_twin (
     end
   endgenerate
 
+  // allowance as the specification states it, for the rate tier
+  localparam ALLOW_W = WEIGHT_W + `JV_CTX_W + 5;
+  logic signed [ALLOW_W-1:0] allow_ref_reg[CTX_N];
+  logic        [  CTX_N-1:0] rate_ref;
+  int                        weight_total;
+
+  always_comb begin
+    weight_total = 0;
+    for (int c = 0; c < CTX_N; c++) begin
+      weight_total += int'(csr_weight[c*WEIGHT_W+:WEIGHT_W]);
+      rate_ref[c] = allow_ref_reg[c] > 0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CTX_N; c++) begin
+      int sum;
+      sum = int'(allow_ref_reg[c]) + int'(csr_weight[c*WEIGHT_W+:WEIGHT_W]) -
+          (grant[c] ? 2 * weight_total : 0);
+      if (!rst_n) allow_ref_reg[c] <= '0;
+      else if (sum > 2 * weight_total) allow_ref_reg[c] <= ALLOW_W'(2 * weight_total);
+      else if (sum < -8 * weight_total) allow_ref_reg[c] <= ALLOW_W'(-8 * weight_total);
+      else allow_ref_reg[c] <= ALLOW_W'(sum);
+    end
+  end
+
+  // leads, allowances and oldest-entry waits follow the documented rules
+  generate
+    for (g = 0; g < CTX_N; g = g + 1) begin : g_rules
+      a_lead_rule :
+      assert property (disable iff (!rst_n) arb_lead[g] == lead_ref_reg[g]);
+      a_allow_rule :
+      assert property (disable iff (!rst_n) arb_allow[g] == allow_ref_reg[g]);
+      a_wait_rule :
+      assert property (disable iff (!rst_n) int'(arb_wait[g]) == waited_reg[g]);
+    end
+  endgenerate
+
+  // a continuously eligible op is granted within the bound of its context, plus 12 cycles for
+  // every cycle, with its context within its rate, in which the slot is free and a context
+  // that goes first gives a notice that withholds it
+  localparam GRANT_COST = 24;
+  localparam ENTRY_COST = 63;
+  localparam WITHHELD_COST = 12;
+  wire weights_one = csr_weight == {CTX_N{4'd1}};
+
+  function automatic int progress_bound(input int track);
+    int weight;
+    weight = int'(csr_weight[track*WEIGHT_W+:WEIGHT_W]);
+    progress_bound = (8 * weight_total + weight) / weight + ENTRY_COST;
+    for (int c = 0; c < CTX_N; c++) begin
+      if (c != track)
+        progress_bound += GRANT_COST * ((int'(step_ref[c]) + 4095 + int'(step_ref[c]) - 1) /
+                                        int'(step_ref[c]) + 1);
+    end
+  endfunction
+
+  generate
+    for (g = 0; g < CTX_N; g = g + 1) begin : g_progress
+      logic withheld;
+      always_comb begin
+        withheld = 1'b0;
+        for (int c = 0; c < CTX_N; c++) begin
+          if (c != g && ((rate_ref[c] && !rate_ref[g]) ||
+                         (rate_ref[c] == rate_ref[g] && lead_ref_reg[c] < lead_ref_reg[g])) &&
+              (op_soon[c] || (op_later[c] && op_slots[g*SLOTS_W+:SLOTS_W] > 3'd2)))
+            withheld = 1'b1;
+        end
+      end
+
+      // the bound is stated at weights 1:1:1:1 and 4:2:1:1, so a wait counts only under one of them
+      wire waiting = op_eligible[g] && !flush[g] && (weights_one || weights_4211);
+      int wait_cycles;
+      int withheld_cycles;
+      logic [CTX_N*WEIGHT_W-1:0] weight_reg;
+      always_ff @(posedge clk) begin
+        weight_reg <= csr_weight;
+        if (!rst_n || !waiting || grant[g] || csr_weight != weight_reg) begin
+          wait_cycles     <= 0;
+          withheld_cycles <= 0;
+        end else begin
+          wait_cycles <= wait_cycles + 1;
+          if (slot_free && withheld && rate_ref[g]) withheld_cycles <= withheld_cycles + 1;
+        end
+      end
+
+      int limit;
+      always_comb limit = progress_bound(g) + WITHHELD_COST * withheld_cycles;
+
+      a_progress :
+      assert property (disable iff (!rst_n) waiting |-> wait_cycles <= limit);
+    end
+  endgenerate
+
 endmodule
 
 bind jv_issue jv_issue_twin u_issue_twin (
@@ -1058,5 +1157,8 @@ bind jv_sched_fma jv_sched_fma_arb_twin u_sched_fma_arb_twin (
     .slot_ctx      (slot_ctx),
     .slot_rob      (slot_rob),
     .rob_head      (rob_head),
-    .rob_head_valid(rob_head_valid)
+    .rob_head_valid(rob_head_valid),
+    .arb_lead      (u_arb.lead_reg),
+    .arb_allow     (u_arb.allow_reg),
+    .arb_wait      (u_arb.wait_reg)
 );

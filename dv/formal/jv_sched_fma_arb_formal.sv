@@ -162,6 +162,10 @@ module jv_sched_fma_arb_formal (
     assume ((op_free & ~op_ready) == {CTX_N{1'b0}});
     assume ((op_due & (op_due - 1'b1)) == {CTX_N{1'b0}});
     if (op_due != {CTX_N{1'b0}}) assume (slot_free);
+
+    // an op in the slot is older than its context's head op, so that head op is not the oldest
+    // entry until the op in the slot has left it and committed
+    if (!init_reg && busy_reg && !busy_empty_reg) assume (!op_oldest[busy_ctx_reg]);
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       assume (csr_weight[ctx*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
       assume (op_slots[ctx*SLOTS_W+:SLOTS_W] >= SLOTS_MIN &&
@@ -226,24 +230,16 @@ module jv_sched_fma_arb_formal (
   a_grant_eligible :
   assert property (@(posedge clk) init_reg || !rst_n || (grant & ~(op_eligible | op_due)) == '0);
 
-  // progress of the tracked context
-  reg [WAIT_W-1:0] wait_reg;
-  wire track_eligible = op_eligible[track_ctx_reg];
   wire track_grant = grant[track_ctx_reg];
-
-  always @(posedge clk) begin
-    if (!rst_n || !track_eligible || track_grant) begin
-      wait_reg <= {WAIT_W{1'b0}};
-    end else if (wait_reg != {WAIT_W{1'b1}}) begin
-      wait_reg <= wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
-    end
-  end
 
 `ifdef W4211
   always @* assume (csr_weight == 16'h1124);
 `endif
 `ifdef WEQUAL
   always @* assume (csr_weight == {CTX_N{csr_weight[WEIGHT_W-1:0]}});
+`endif
+`ifdef WONE
+  always @* assume (csr_weight == 16'h1111);
 `endif
 
   // the trap-latency wait: a conflict-free op that is its context's oldest entry, with
@@ -298,6 +294,7 @@ module jv_sched_fma_arb_formal (
   reg     [SLOTS_W-1:0] overrun;
   reg     [   LEAD_W:0] raised      [0:CTX_N-1];
   integer               other;
+  integer               third;
 
   always @* begin
     advance = {LEAD_W{1'b1}};
@@ -342,6 +339,84 @@ module jv_sched_fma_arb_formal (
     end
   end
 
+  // allowance as the specification states it: the weight every cycle, less two weight sums
+  // per grant, between four ops owed and one op in hand
+  localparam ALLOW_W = 11;
+  localparam SUM_W = 7;
+
+  reg signed [ALLOW_W-1:0] allow_ref_reg[0:CTX_N-1];
+  reg signed [ALLOW_W-1:0] allow_sum    [0:CTX_N-1];
+  reg signed [ALLOW_W-1:0] price_ref;
+  reg        [  SUM_W-1:0] weight_total;
+  reg        [  CTX_N-1:0] rate_ref;
+
+  always @* begin
+    weight_total = {SUM_W{1'b0}};
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      weight_total = weight_total + {{(SUM_W - WEIGHT_W) {1'b0}}, csr_weight[ctx*WEIGHT_W+:WEIGHT_W]};
+    end
+    price_ref = $signed({{(ALLOW_W - SUM_W - 1) {1'b0}}, weight_total, 1'b0});
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      rate_ref[ctx] = allow_ref_reg[ctx] > 0;
+      allow_sum[ctx] = allow_ref_reg[ctx] +
+          $signed({{(ALLOW_W - WEIGHT_W) {1'b0}}, csr_weight[ctx*WEIGHT_W+:WEIGHT_W]}) -
+          (grant[ctx] ? price_ref : {ALLOW_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (!rst_n) begin
+        allow_ref_reg[ctx] <= {ALLOW_W{1'b0}};
+      end else if (allow_sum[ctx] > price_ref) begin
+        allow_ref_reg[ctx] <= price_ref;
+      end else if (allow_sum[ctx] < -(price_ref <<< 2)) begin
+        allow_ref_reg[ctx] <= -(price_ref <<< 2);
+      end else begin
+        allow_ref_reg[ctx] <= allow_sum[ctx];
+      end
+    end
+  end
+
+  // the arbiter's own state against the reference and the harness, which induction needs:
+  // leads, allowances and waits as documented, the slot within its read cycles, and the
+  // ready order of the waiting contexts a strict total order. The reference task proves these,
+  // and the oldest-entry tasks take them as given, because their base case stalls when it also
+  // has to show two differently built lead updates equal.
+`ifdef REFERENCE_HELD
+  `define JV_STATE assume
+`else
+  `define JV_STATE assert
+`endif
+  always @* begin
+    if (!init_reg) begin
+      for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+        `JV_STATE(lead_ref_reg[ctx] == u_arb.lead_reg[ctx]);
+        `JV_STATE(allow_ref_reg[ctx] == u_arb.allow_reg[ctx]);
+        `JV_STATE(allow_ref_reg[ctx] <= price_ref && allow_ref_reg[ctx] >= -(price_ref <<< 2));
+        `JV_STATE(waited_reg[ctx] == u_arb.wait_reg[ctx] && waited_reg[ctx] <= URGENT_WAIT);
+        `JV_STATE(blocked_reg[2*ctx+:2] != 2'd3);
+      end
+      if (busy_reg)
+        `JV_STATE(
+            busy_left_reg >= 3'd1 && busy_left_reg <= SLOTS_MAX - 1 &&
+                   busy_stall_reg <= STALL_LIMIT && (!busy_empty_reg || busy_stall_reg == 2'd0));
+      for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+        for (other = 0; other < CTX_N; other = other + 1) begin
+          if (ctx != other && u_arb.waiting_reg[ctx] && u_arb.waiting_reg[other])
+            `JV_STATE(u_arb.ahead_reg[ctx*CTX_N+other] != u_arb.ahead_reg[other*CTX_N+ctx]);
+          for (third = 0; third < CTX_N; third = third + 1) begin
+            if (ctx != other && other != third && ctx != third && u_arb.waiting_reg[ctx] &&
+                u_arb.waiting_reg[other] && u_arb.waiting_reg[third] &&
+                u_arb.ahead_reg[ctx*CTX_N+other] && u_arb.ahead_reg[other*CTX_N+third])
+              `JV_STATE(u_arb.ahead_reg[ctx*CTX_N+third]);
+          end
+        end
+      end
+    end
+  end
+  `undef JV_STATE
+
 `ifdef OLDEST
   // the conditions under which the specification gives the wait: from the cycle it becomes
   // oldest until its select, the op is conflict-free and eligible, its context is less than
@@ -372,5 +447,145 @@ module jv_sched_fma_arb_formal (
                   busy_ctx_reg != track_ctx_reg);
 `endif
 
+`ifdef PROGRESS
+  // a context that goes first by rate or lead withholds the tracked op with a notice, one for
+  // two cycles ahead only an op of more than two read cycles
+  wire [CTX_W-1:0] track = track_ctx_reg;
+  wire [SLOTS_W-1:0] track_slots = op_slots[track*SLOTS_W+:SLOTS_W];
+  reg [CTX_N-1:0] goes_first;
+  reg withheld_ref;
+
+  always @* begin
+    withheld_ref = 1'b0;
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      goes_first[ctx] = ctx[CTX_W-1:0] != track &&
+          ((rate_ref[ctx] && !rate_ref[track]) ||
+           (rate_ref[ctx] == rate_ref[track] && lead_ref_reg[ctx] < lead_ref_reg[track]));
+      if (goes_first[ctx] && (op_soon[ctx] || (op_later[ctx] && track_slots > SLOTS_MIN)))
+        withheld_ref = 1'b1;
+    end
+  end
+
+  // the bound: cycles for the allowance to climb from the floor above zero, a grant in flight
+  // and the due counts of the others when it does, and per other context 24 cycles for each
+  // grant it may take while it is less than a step ahead of the tracked context in lead
+  localparam BUDGET_W = 16;
+  localparam [BUDGET_W-1:0] GRANT_COST = 24;
+  localparam [BUDGET_W-1:0] DUE_COST = 8;
+  localparam [BUDGET_W-1:0] ENTRY_COST = 63;
+  localparam [BUDGET_W-1:0] WITHHELD_COST = 12;
+  localparam [BUDGET_W-1:0] BUDGET_MAX = 16'h3fff;
+
+  function automatic [BUDGET_W-1:0] grants_most;
+    input [LEAD_W-1:0] step;
+    begin
+      case (step)
+        12'd256: grants_most = 17;
+        12'd512: grants_most = 9;
+        default: grants_most = 5;
+      endcase
+    end
+  endfunction
+
+  function automatic [3:0] step_shift;
+    input [LEAD_W-1:0] step;
+    begin
+      case (step)
+        12'd256: step_shift = 8;
+        12'd512: step_shift = 9;
+        default: step_shift = 10;
+      endcase
+    end
+  endfunction
+
+  reg [BUDGET_W-1:0] bound;
+  reg [BUDGET_W-1:0] cost_left;
+  reg [BUDGET_W-1:0] climb;
+  reg [BUDGET_W-1:0] grants_left;
+  reg [BUDGET_W-1:0] dues_left;
+  reg [BUDGET_W-1:0] slot_left;
+  reg signed [LEAD_W+2:0] gap;
+  reg [LEAD_W+1:0] short;
+  reg [ALLOW_W:0] owed;
+  wire [WEIGHT_W-1:0] track_weight = csr_weight[track*WEIGHT_W+:WEIGHT_W];
+
+  always @* begin
+    owed = {1'b0, $signed({{(ALLOW_W - WEIGHT_W) {1'b0}}, track_weight}) - allow_ref_reg[track]};
+    climb = {
+      {(BUDGET_W - ALLOW_W - 1) {1'b0}},
+      owed >> (track_weight == 4'd4 ? 2 : track_weight == 4'd2 ? 1 : 0)
+    };
+    bound = {{(BUDGET_W - ALLOW_W - 1) {1'b0}},
+             ({1'b0, weight_total, 3'b000} + {{(ALLOW_W - WEIGHT_W + 1) {1'b0}}, track_weight}) >>
+             (track_weight == 4'd4 ? 2 : track_weight == 4'd2 ? 1 : 0)} + ENTRY_COST;
+    grants_left = {BUDGET_W{1'b0}};
+    dues_left = {BUDGET_W{1'b0}};
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (ctx[CTX_W-1:0] != track) begin
+        bound = bound + GRANT_COST * (grants_most(step_ref[ctx]) + 1'b1);
+        gap   = $signed({3'b000, lead_ref_reg[ctx]}) - $signed({3'b000, lead_ref_reg[track]});
+        if (gap < $signed({3'b000, step_ref[ctx]})) begin
+          short = $unsigned($signed({3'b000, step_ref[ctx]}) - gap) + {2'b00, step_ref[ctx]} - 1'b1;
+          grants_left = grants_left +
+              ({{(BUDGET_W - LEAD_W - 2) {1'b0}}, short} >> step_shift(step_ref[ctx]));
+        end
+        dues_left = dues_left + {{(BUDGET_W - 2) {1'b0}}, blocked_reg[2*ctx+:2]};
+
+        // a grant at equal leads that saturates the lead leaves the gap short of a step, but
+        // puts the tracked op first in the ready order
+        if (u_arb.ahead[ctx*CTX_N+track]) grants_left = grants_left + 1'b1;
+      end
+    end
+    if (!busy_reg) slot_left = {BUDGET_W{1'b0}};
+    else if (busy_empty_reg) slot_left = {{(BUDGET_W - SLOTS_W) {1'b0}}, busy_left_reg};
+    else
+      slot_left = 3 * {{(BUDGET_W - SLOTS_W) {1'b0}}, busy_left_reg} -
+          {{(BUDGET_W - 2) {1'b0}}, busy_stall_reg};
+    if (rate_ref[track]) cost_left = slot_left + GRANT_COST * grants_left + DUE_COST * dues_left;
+    else cost_left = climb + ENTRY_COST + GRANT_COST * grants_left;
+  end
+
+  // the tracked op waits while it stays eligible and its context is not flushed; each cycle
+  // spends one of the budget, and each cycle withheld with the slot free, once the tracked
+  // context is within its rate, adds back its cost
+  wire track_on = !init_reg && rst_n && op_eligible[track] && !flush[track];
+  reg signed [BUDGET_W:0] budget_reg;
+  reg [BUDGET_W-1:0] track_wait_reg;
+  reg climb_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !track_on || track_grant) begin
+      budget_reg   <= $signed({1'b0, bound});
+      track_wait_reg   <= {BUDGET_W{1'b0}};
+      climb_reg    <= !rate_ref[track];
+    end else begin
+      if (slot_free && withheld_ref && rate_ref[track]) begin
+        budget_reg <= budget_reg - 1 + $signed({1'b0, WITHHELD_COST}) > $signed({1'b0, BUDGET_MAX})
+            ? $signed({1'b0, BUDGET_MAX}) : budget_reg - 1 + $signed({1'b0, WITHHELD_COST});
+      end else begin
+        budget_reg <= budget_reg - 1;
+      end
+      track_wait_reg <= track_wait_reg + (track_wait_reg != BUDGET_MAX);
+    end
+  end
+
+  a_progress :
+  assert property (@(posedge clk) !track_on || budget_reg >= 0);
+
+  // the argument: the cycles still owed never exceed the budget left
+  always @* begin
+    if (track_on) assert ($signed({1'b0, cost_left}) <= budget_reg);
+  end
+
+  // reachability: a grant after a long wait, a withheld cycle with the slot free, and a grant
+  // that waited out the allowance
+  c_progress_long :
+  cover property (@(posedge clk) track_on && track_grant && track_wait_reg >= 12);
+  c_progress_withheld :
+  cover property (@(posedge clk) track_on && slot_free && withheld_ref && rate_ref[track] &&
+                  !track_grant);
+  c_progress_climb :
+  cover property (@(posedge clk) track_on && track_grant && track_wait_reg >= 2 && climb_reg);
+`endif
 
 endmodule
