@@ -853,7 +853,7 @@ module jv_sched_fma_arb_twin (
   generate
     for (g = 0; g < CTX_N; g = g + 1) begin : g_ctx
       wire [SLOTS_W-1:0] slots = op_slots[g*SLOTS_W+:SLOTS_W];
-      wire op_taken = grant[g] && !held[g];
+      wire op_taken = grant[g] && !empty_turn[g];
       logic push_token_reg;
       logic hold_token_reg;
       logic hold_open_reg;
@@ -865,6 +865,8 @@ module jv_sched_fma_arb_twin (
       logic later_wait_reg;
 
       wire soon_lost = soon_reg && !op_ready[g] && !flush[g];
+      wire noticing = op_soon[g] || op_later[g];
+      wire noticed_ready = noticing && op_ready[g];
       wire later_lost = later_wait_reg && !op_ready[g] && !flush[g];
 
       always_ff @(posedge clk) begin
@@ -884,7 +886,7 @@ module jv_sched_fma_arb_twin (
               ((soon_lost || later_lost) && !push_token_reg));
           if ((soon_lost || later_lost) && held[g] && push_token_reg) push_token_reg <= 1'b0;
           else if ((soon_lost || later_lost) && held[g]) hold_token_reg <= 1'b0;
-          else if (soon_lost) push_token_reg <= 1'b0;
+          else if (soon_lost || noticed_ready) push_token_reg <= 1'b0;
           if (free_grant[g] && op_free[g] && !op_eligible[g] && blocked_reg != 2'd2)
             blocked_reg <= blocked_reg + 2'd1;
         end
@@ -903,7 +905,47 @@ module jv_sched_fma_arb_twin (
           push_token_reg || hold_token_reg || hold_open_reg);
       a_env_due_blocked :
       assert property (disable iff (!rst_n) op_due[g] |->
-          op_free[g] && !flush[g] && !held[g] && blocked_reg == 2'd2);
+          op_free[g] && !flush[g] && !held[g] && blocked_reg == 2'd2 && !empty_turn[g]);
+
+      // a notice comes only while the op is not ready, except for a dispatch into the empty
+      // queue during a turn kept from the flush cycle on, and a ready op stays ready until its
+      // grant, its flush or a hold, or until that kept turn ends
+      logic live_reg;
+      logic ready_reg;
+      logic keep_open_reg;
+      logic noticed_ready_reg;
+      logic op_taken_reg;
+      logic flush_reg;
+      logic held_reg;
+      int   notices;
+      always_ff @(posedge clk) begin
+        live_reg          <= rst_n;
+        ready_reg         <= op_ready[g];
+        noticed_ready_reg <= noticed_ready;
+        op_taken_reg      <= op_taken;
+        flush_reg         <= flush[g];
+        held_reg          <= held[g];
+        if (!rst_n) keep_open_reg <= 1'b0;
+        else if (flush[g]) keep_open_reg <= op_ready[g];
+        else if (noticed_ready || (ready_reg && !op_ready[g]) || op_taken) keep_open_reg <= 1'b0;
+        if (!rst_n) notices <= 0;
+        else if (flush[g] || op_taken || (held[g] && !held_reg)) notices <= int'(noticing);
+        else notices <= notices + int'(noticing);
+      end
+
+      a_env_notice_flush :
+      assert property (disable iff (!rst_n) flush[g] |-> !noticing);
+      a_env_notice_ready :
+      assert property (disable iff (!rst_n) noticed_ready |->
+          keep_open_reg && push_token_reg && !op_taken);
+      a_env_ready_kept :
+      assert property (disable iff (!rst_n) live_reg && ready_reg && !op_ready[g] |->
+          op_taken_reg || flush_reg || flush[g] || held[g] || held_reg || keep_open_reg ||
+          noticed_ready_reg);
+
+      // at most three notices between two grants of an op, flushes or hold starts
+      a_notice_most :
+      assert property (disable iff (!rst_n) notices <= 3);
 
       // a conflict-free op that is its context's oldest entry, with nothing holding it off,
       // is granted within the wait that the trap-latency bound leaves after the pipeline
@@ -978,6 +1020,26 @@ module jv_sched_fma_arb_twin (
   localparam WITHHELD_COST = 12;
   wire weights_one = csr_weight == {CTX_N{4'd1}};
 
+  // the same bound without credit for withheld cycles, with the notices of the others charged
+  // to their grants, plus 36 cycles for every flush or hold start of another context while
+  // the waiting context is within its rate
+  localparam QUIET_GRANT_COST = 60;
+  localparam QUIET_ENTRY_COST = 171;
+  localparam RENEW_COST = 36;
+  logic [CTX_N-1:0] held_prev_reg;
+  always_ff @(posedge clk) held_prev_reg <= held;
+
+  function automatic int quiet_bound(input int track);
+    int weight;
+    weight = int'(csr_weight[track*WEIGHT_W+:WEIGHT_W]);
+    quiet_bound = (8 * weight_total + weight) / weight + QUIET_ENTRY_COST;
+    for (int c = 0; c < CTX_N; c++) begin
+      if (c != track)
+        quiet_bound += QUIET_GRANT_COST *
+            ((int'(step_ref[c]) + 4095 + int'(step_ref[c]) - 1) / int'(step_ref[c]) + 1);
+    end
+  endfunction
+
   function automatic int progress_bound(input int track);
     int weight;
     weight = int'(csr_weight[track*WEIGHT_W+:WEIGHT_W]);
@@ -1023,6 +1085,19 @@ module jv_sched_fma_arb_twin (
 
       a_progress :
       assert property (disable iff (!rst_n) waiting |-> wait_cycles <= limit);
+
+      int renewals;
+      always_ff @(posedge clk) begin
+        if (!rst_n || !waiting || grant[g] || csr_weight != weight_reg) renewals <= 0;
+        else if (rate_ref[g])
+          renewals <= renewals + $countones((flush | (held & ~held_prev_reg)) & ~(CTX_N'(1) << g));
+      end
+
+      int quiet_limit;
+      always_comb quiet_limit = quiet_bound(g) + RENEW_COST * renewals;
+
+      a_progress_quiet :
+      assert property (disable iff (!rst_n) waiting |-> wait_cycles <= quiet_limit);
     end
   endgenerate
 

@@ -126,21 +126,27 @@ module jv_sched_fma_arb_formal (
   end
 
   // the head ops as the scheduler presents them
-  reg [CTX_N-1:0] ready_reg;
-  reg [CTX_N-1:0] soon_reg;
-  reg [CTX_N-1:0] later_reg;
-  reg [CTX_N-1:0] later_prev_reg;
-  reg [CTX_N-1:0] grant_reg;
-  reg [CTX_N-1:0] flush_reg;
-  reg [CTX_N-1:0] push_token_reg;
-  reg [CTX_N-1:0] hold_token_reg;
-  reg [CTX_N-1:0] hold_open_reg;
-  reg [CTX_N-1:0] soon_lost;
-  reg [CTX_N-1:0] later_lost;
+  reg [        CTX_N-1:0] ready_reg;
+  reg [        CTX_N-1:0] soon_reg;
+  reg [        CTX_N-1:0] later_reg;
+  reg [        CTX_N-1:0] later_prev_reg;
+  reg [        CTX_N-1:0] grant_reg;
+  reg [        CTX_N-1:0] flush_reg;
+  reg [        CTX_N-1:0] push_token_reg;
+  reg [        CTX_N-1:0] hold_token_reg;
+  reg [        CTX_N-1:0] hold_open_reg;
+  reg [        CTX_N-1:0] soon_lost;
+  reg [        CTX_N-1:0] later_lost;
   reg [SLOTS_W*CTX_N-1:0] slots_reg;
-  reg [2*CTX_N-1:0] blocked_reg;
+  reg [      2*CTX_N-1:0] blocked_reg;
 
-  reg [CTX_N-1:0] notice_reg;
+  reg [        CTX_N-1:0] notice_reg;
+  reg                     live_reg;
+  reg [        CTX_N-1:0] held_reg;
+  reg [        CTX_N-1:0] keep_open_reg;
+  reg [        CTX_N-1:0] noticed_ready_reg;
+  reg [        CTX_N-1:0] noticed_ready;
+  reg [        CTX_N-1:0] op_grant_reg;
 
   always @(posedge clk) begin
     notice_reg     <= op_soon;
@@ -161,7 +167,8 @@ module jv_sched_fma_arb_formal (
     assume ((op_eligible & ~op_free) == {CTX_N{1'b0}});
     assume ((op_free & ~op_ready) == {CTX_N{1'b0}});
     assume ((op_due & (op_due - 1'b1)) == {CTX_N{1'b0}});
-    if (op_due != {CTX_N{1'b0}}) assume (slot_free);
+    // a due op is a head op, so its grant is never an empty turn
+    if (op_due != {CTX_N{1'b0}}) assume (slot_free && !turn_empty);
 
     // an op in the slot is older than its context's head op, so that head op is not the oldest
     // entry until the op in the slot has left it and committed
@@ -179,12 +186,21 @@ module jv_sched_fma_arb_formal (
       // notice of readiness: a writeback of the last source makes the op ready next cycle,
       // one booked for next cycle within two, unless a hold starts; a dispatch into an empty
       // queue gives notice with no promise of readiness. Each exception comes once per op.
-      // A held context gives no notice.
-      if (held[ctx]) assume (!op_soon[ctx] && !op_later[ctx]);
+      // A held or flushed context gives no notice.
+      if (held[ctx] || flush[ctx]) assume (!op_soon[ctx] && !op_later[ctx]);
       if (!init_reg && rst_n && soon_lost[ctx] && !held[ctx]) assume (push_token_reg[ctx]);
       if (!init_reg && rst_n && later_lost[ctx]) assume (held[ctx]);
       if (!init_reg && rst_n && (soon_lost[ctx] || later_lost[ctx]) && held[ctx])
         assume (push_token_reg[ctx] || hold_token_reg[ctx] || hold_open_reg[ctx]);
+
+      // a notice comes only while the op is not ready, and a ready op stays ready until its
+      // grant, its flush or a hold. A turn kept from the flush cycle on stands for the op until
+      // it ends, and a dispatch into the empty queue may give its notice during that turn, once.
+      if (!init_reg && rst_n && noticed_ready[ctx])
+        assume (keep_open_reg[ctx] && push_token_reg[ctx] && !(grant[ctx] && !turn_empty));
+      if (!init_reg && rst_n && live_reg && ready_reg[ctx] && !op_ready[ctx])
+        assume (op_grant_reg[ctx] || flush_reg[ctx] || flush[ctx] || held[ctx] || held_reg[ctx] ||
+                keep_open_reg[ctx] || noticed_ready_reg[ctx]);
 
       // a due op was the free pick and lost its first read cycle to converts twice
       if (op_due[ctx])
@@ -192,9 +208,10 @@ module jv_sched_fma_arb_formal (
     end
   end
 
-  // due history and notice tokens, per context; a turn kept for a hold takes no op
+  // due history and notice tokens, per context; an empty turn takes no op
   always @* begin
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      noticed_ready[ctx] = (op_soon[ctx] || op_later[ctx]) && op_ready[ctx];
       soon_lost[ctx] = soon_reg[ctx] && !op_ready[ctx] && !flush[ctx];
       later_lost[ctx] = later_prev_reg[ctx] && !ready_reg[ctx] && !op_ready[ctx] &&
           !flush[ctx] && !flush_reg[ctx];
@@ -202,8 +219,18 @@ module jv_sched_fma_arb_formal (
   end
 
   always @(posedge clk) begin
+    live_reg          <= rst_n;
+    op_grant_reg      <= grant & ~held & {CTX_N{!turn_empty}};
+    held_reg          <= held;
+    noticed_ready_reg <= noticed_ready;
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
-      if (!rst_n || flush[ctx] || (grant[ctx] && !held[ctx])) begin
+      if (!rst_n) keep_open_reg[ctx] <= 1'b0;
+      else if (flush[ctx]) keep_open_reg[ctx] <= op_ready[ctx];
+      else if (noticed_ready[ctx] || (ready_reg[ctx] && !op_ready[ctx]) ||
+               (grant[ctx] && !turn_empty))
+        keep_open_reg[ctx] <= 1'b0;
+
+      if (!rst_n || flush[ctx] || (grant[ctx] && !held[ctx] && !turn_empty)) begin
         blocked_reg[2*ctx+:2] <= 2'd0;
         push_token_reg[ctx]   <= 1'b1;
         hold_token_reg[ctx]   <= 1'b1;
@@ -217,7 +244,7 @@ module jv_sched_fma_arb_formal (
         if ((soon_lost[ctx] || later_lost[ctx]) && held[ctx] && push_token_reg[ctx])
           push_token_reg[ctx] <= 1'b0;
         else if ((soon_lost[ctx] || later_lost[ctx]) && held[ctx]) hold_token_reg[ctx] <= 1'b0;
-        else if (soon_lost[ctx]) push_token_reg[ctx] <= 1'b0;
+        else if (soon_lost[ctx] || noticed_ready[ctx]) push_token_reg[ctx] <= 1'b0;
       end
     end
   end
@@ -577,13 +604,114 @@ module jv_sched_fma_arb_formal (
     if (track_on) assert ($signed({1'b0, cost_left}) <= budget_reg);
   end
 
-  // reachability: a grant after a long wait, a withheld cycle with the slot free, and a grant
-  // that waited out the allowance
+  // notices since the context's last grant of an op, flush or hold start, the notice of such
+  // a cycle counted in the new run, at most three: a dispatch notice without readiness, then
+  // two more at most before the op is ready, and none while it stays ready
+  localparam [1:0] NOTICE_MOST = 2'd3;
+  localparam [BUDGET_W-1:0] NOTICE_COST = 12;
+  localparam [BUDGET_W-1:0] RENEW_COST = 36;
+  localparam [BUDGET_W-1:0] QUIET_GRANT_COST = 60;
+  localparam [BUDGET_W-1:0] QUIET_ENTRY_COST = 171;
+
+  reg [1:0] notices_reg[0:CTX_N-1];
+  reg [1:0] notices_open[0:CTX_N-1];
+  reg [CTX_N-1:0] renewed;
+  reg [CTX_N-1:0] noticing;
+
+  // the notices a context can still give before its next renewal, from what it did last cycle
+  always @* begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (keep_open_reg[ctx] || held_reg[ctx] || flush_reg[ctx] || op_grant_reg[ctx])
+        notices_open[ctx] = 2'd3;
+      else if (noticed_ready_reg[ctx]) notices_open[ctx] = 2'd2;
+      else if (ready_reg[ctx] || later_prev_reg[ctx]) notices_open[ctx] = 2'd0;
+      else if (later_reg[ctx]) notices_open[ctx] = 2'd1;
+      else if (soon_reg[ctx]) notices_open[ctx] = push_token_reg[ctx] ? 2'd2 : 2'd0;
+      else notices_open[ctx] = push_token_reg[ctx] ? 2'd3 : 2'd2;
+    end
+  end
+
+  always @* begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      renewed[ctx] = flush[ctx] || (grant[ctx] && !held[ctx] && !turn_empty) ||
+          (held[ctx] && !held_reg[ctx]);
+      noticing[ctx] = op_soon[ctx] || op_later[ctx];
+      if (!init_reg && rst_n && live_reg) begin
+        assert ({1'b0, notices_reg[ctx]} + {1'b0, notices_open[ctx]} <= {1'b0, NOTICE_MOST});
+        if (keep_open_reg[ctx]) assert (ready_reg[ctx] && notices_reg[ctx] == 2'd0);
+      end
+      if (!init_reg && rst_n)
+        assert ({1'b0, renewed[ctx] ? 2'd0 : notices_reg[ctx]} + {2'b00, noticing[ctx]} <=
+                {1'b0, NOTICE_MOST});
+    end
+  end
+
+  always @(posedge clk) begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (!rst_n) notices_reg[ctx] <= 2'd0;
+      else if (renewed[ctx]) notices_reg[ctx] <= {1'b0, noticing[ctx]};
+      else notices_reg[ctx] <= notices_reg[ctx] + {1'b0, noticing[ctx]};
+    end
+  end
+
+  // the closed bound: the same terms, each grant also charged the notices its context may give
+  // after it, and the notices the others may still give while a step behind the tracked
+  // context, without credit for withheld cycles; a flush or hold start of another context
+  // renews its notices and adds their cost
+  reg [BUDGET_W-1:0] quiet_bound;
+  reg [BUDGET_W-1:0] quiet_cost_left;
+  reg [BUDGET_W-1:0] notices_left;
+  reg [BUDGET_W-1:0] renew_credit;
+
+  always @* begin
+    quiet_bound  = bound - ENTRY_COST + QUIET_ENTRY_COST;
+    notices_left = {BUDGET_W{1'b0}};
+    renew_credit = {BUDGET_W{1'b0}};
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (ctx[CTX_W-1:0] != track) begin
+        quiet_bound = quiet_bound +
+            (QUIET_GRANT_COST - GRANT_COST) * (grants_most(step_ref[ctx]) + 1'b1);
+        if (lead_ref_reg[ctx] < lead_ref_reg[track])
+          notices_left = notices_left + {{(BUDGET_W - 2) {1'b0}}, NOTICE_MOST - notices_reg[ctx]};
+        if (flush[ctx] || (held[ctx] && !held_reg[ctx])) renew_credit = renew_credit + RENEW_COST;
+      end
+    end
+    if (rate_ref[track])
+      quiet_cost_left = slot_left + QUIET_GRANT_COST * grants_left + DUE_COST * dues_left +
+          NOTICE_COST * notices_left;
+    else quiet_cost_left = climb + QUIET_ENTRY_COST + QUIET_GRANT_COST * grants_left;
+  end
+
+  reg signed [BUDGET_W:0] quiet_budget_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !track_on || track_grant) begin
+      quiet_budget_reg <= $signed({1'b0, quiet_bound});
+    end else if (rate_ref[track]) begin
+      quiet_budget_reg <=
+          quiet_budget_reg - 1 + $signed({1'b0, renew_credit}) > $signed({1'b0, BUDGET_MAX}) ?
+          $signed({1'b0, BUDGET_MAX}) : quiet_budget_reg - 1 + $signed({1'b0, renew_credit});
+    end else begin
+      quiet_budget_reg <= quiet_budget_reg - 1;
+    end
+  end
+
+  a_progress_quiet :
+  assert property (@(posedge clk) !track_on || quiet_budget_reg >= 0);
+
+  always @* begin
+    if (track_on) assert ($signed({1'b0, quiet_cost_left}) <= quiet_budget_reg);
+  end
+
+  // reachability: a grant after a long wait, a withheld cycle with the slot free, a flush or
+  // hold start of another context during a wait, and a grant that waited out the allowance
   c_progress_long :
   cover property (@(posedge clk) track_on && track_grant && track_wait_reg >= 12);
   c_progress_withheld :
   cover property (@(posedge clk) track_on && slot_free && withheld_ref && rate_ref[track] &&
                   !track_grant);
+  c_progress_renewed :
+  cover property (@(posedge clk) track_on && rate_ref[track] && renew_credit != 0 && !track_grant);
   c_progress_climb :
   cover property (@(posedge clk) track_on && track_grant && track_wait_reg >= 2 && climb_reg);
 `endif
