@@ -475,8 +475,8 @@ module jv_sched_fma_arb_formal (
 `endif
 
 `ifdef PROGRESS
-  // a context that goes first by rate or lead withholds the tracked op with a notice, one for
-  // two cycles ahead only an op of more than two read cycles
+  // a notice from a context that goes first by rate or lead withholds the tracked op, and a
+  // notice two cycles ahead does so only when the op has more than two read cycles
   wire [CTX_W-1:0] track = track_ctx_reg;
   wire [SLOTS_W-1:0] track_slots = op_slots[track*SLOTS_W+:SLOTS_W];
   reg [CTX_N-1:0] goes_first;
@@ -582,9 +582,9 @@ module jv_sched_fma_arb_formal (
 
   always @(posedge clk) begin
     if (!rst_n || !track_on || track_grant) begin
-      budget_reg   <= $signed({1'b0, bound});
-      track_wait_reg   <= {BUDGET_W{1'b0}};
-      climb_reg    <= !rate_ref[track];
+      budget_reg     <= $signed({1'b0, bound});
+      track_wait_reg <= {BUDGET_W{1'b0}};
+      climb_reg      <= !rate_ref[track];
     end else begin
       if (slot_free && withheld_ref && rate_ref[track]) begin
         budget_reg <= budget_reg - 1 + $signed({1'b0, WITHHELD_COST}) > $signed({1'b0, BUDGET_MAX})
@@ -655,8 +655,8 @@ module jv_sched_fma_arb_formal (
   end
 
   // the closed bound: the same terms, each grant also charged the notices its context may give
-  // after it, and the notices the others may still give while a step behind the tracked
-  // context, without credit for withheld cycles; a flush or hold start of another context
+  // after it, and the notices still open to the others whose lead is below the tracked
+  // context's, with no credit for withheld cycles; a flush or hold start of another context
   // renews its notices and adds their cost
   reg [BUDGET_W-1:0] quiet_bound;
   reg [BUDGET_W-1:0] quiet_cost_left;
