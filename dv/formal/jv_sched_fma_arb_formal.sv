@@ -126,21 +126,27 @@ module jv_sched_fma_arb_formal (
   end
 
   // the head ops as the scheduler presents them
-  reg [CTX_N-1:0] ready_reg;
-  reg [CTX_N-1:0] soon_reg;
-  reg [CTX_N-1:0] later_reg;
-  reg [CTX_N-1:0] later_prev_reg;
-  reg [CTX_N-1:0] grant_reg;
-  reg [CTX_N-1:0] flush_reg;
-  reg [CTX_N-1:0] push_token_reg;
-  reg [CTX_N-1:0] hold_token_reg;
-  reg [CTX_N-1:0] hold_open_reg;
-  reg [CTX_N-1:0] soon_lost;
-  reg [CTX_N-1:0] later_lost;
+  reg [        CTX_N-1:0] ready_reg;
+  reg [        CTX_N-1:0] soon_reg;
+  reg [        CTX_N-1:0] later_reg;
+  reg [        CTX_N-1:0] later_prev_reg;
+  reg [        CTX_N-1:0] grant_reg;
+  reg [        CTX_N-1:0] flush_reg;
+  reg [        CTX_N-1:0] push_token_reg;
+  reg [        CTX_N-1:0] hold_token_reg;
+  reg [        CTX_N-1:0] hold_open_reg;
+  reg [        CTX_N-1:0] soon_lost;
+  reg [        CTX_N-1:0] later_lost;
   reg [SLOTS_W*CTX_N-1:0] slots_reg;
-  reg [2*CTX_N-1:0] blocked_reg;
+  reg [      2*CTX_N-1:0] blocked_reg;
 
-  reg [CTX_N-1:0] notice_reg;
+  reg [        CTX_N-1:0] notice_reg;
+  reg                     live_reg;
+  reg [        CTX_N-1:0] held_reg;
+  reg [        CTX_N-1:0] keep_open_reg;
+  reg [        CTX_N-1:0] noticed_ready_reg;
+  reg [        CTX_N-1:0] noticed_ready;
+  reg [        CTX_N-1:0] op_grant_reg;
 
   always @(posedge clk) begin
     notice_reg     <= op_soon;
@@ -161,7 +167,12 @@ module jv_sched_fma_arb_formal (
     assume ((op_eligible & ~op_free) == {CTX_N{1'b0}});
     assume ((op_free & ~op_ready) == {CTX_N{1'b0}});
     assume ((op_due & (op_due - 1'b1)) == {CTX_N{1'b0}});
-    if (op_due != {CTX_N{1'b0}}) assume (slot_free);
+    // a due op is a head op, so its grant is never an empty turn
+    if (op_due != {CTX_N{1'b0}}) assume (slot_free && !turn_empty);
+
+    // an op in the slot is older than its context's head op, so that head op is not the oldest
+    // entry until the op in the slot has left it and committed
+    if (!init_reg && busy_reg && !busy_empty_reg) assume (!op_oldest[busy_ctx_reg]);
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       assume (csr_weight[ctx*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
       assume (op_slots[ctx*SLOTS_W+:SLOTS_W] >= SLOTS_MIN &&
@@ -175,12 +186,21 @@ module jv_sched_fma_arb_formal (
       // notice of readiness: a writeback of the last source makes the op ready next cycle,
       // one booked for next cycle within two, unless a hold starts; a dispatch into an empty
       // queue gives notice with no promise of readiness. Each exception comes once per op.
-      // A held context gives no notice.
-      if (held[ctx]) assume (!op_soon[ctx] && !op_later[ctx]);
+      // A held or flushed context gives no notice.
+      if (held[ctx] || flush[ctx]) assume (!op_soon[ctx] && !op_later[ctx]);
       if (!init_reg && rst_n && soon_lost[ctx] && !held[ctx]) assume (push_token_reg[ctx]);
       if (!init_reg && rst_n && later_lost[ctx]) assume (held[ctx]);
       if (!init_reg && rst_n && (soon_lost[ctx] || later_lost[ctx]) && held[ctx])
         assume (push_token_reg[ctx] || hold_token_reg[ctx] || hold_open_reg[ctx]);
+
+      // a notice comes only while the op is not ready, and a ready op stays ready until its
+      // grant, its flush or a hold. A turn kept from the flush cycle on stands for the op until
+      // it ends, and a dispatch into the empty queue may give its notice during that turn, once.
+      if (!init_reg && rst_n && noticed_ready[ctx])
+        assume (keep_open_reg[ctx] && push_token_reg[ctx] && !(grant[ctx] && !turn_empty));
+      if (!init_reg && rst_n && live_reg && ready_reg[ctx] && !op_ready[ctx])
+        assume (op_grant_reg[ctx] || flush_reg[ctx] || flush[ctx] || held[ctx] || held_reg[ctx] ||
+                keep_open_reg[ctx] || noticed_ready_reg[ctx]);
 
       // a due op was the free pick and lost its first read cycle to converts twice
       if (op_due[ctx])
@@ -188,9 +208,10 @@ module jv_sched_fma_arb_formal (
     end
   end
 
-  // due history and notice tokens, per context; a turn kept for a hold takes no op
+  // due history and notice tokens, per context; an empty turn takes no op
   always @* begin
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      noticed_ready[ctx] = (op_soon[ctx] || op_later[ctx]) && op_ready[ctx];
       soon_lost[ctx] = soon_reg[ctx] && !op_ready[ctx] && !flush[ctx];
       later_lost[ctx] = later_prev_reg[ctx] && !ready_reg[ctx] && !op_ready[ctx] &&
           !flush[ctx] && !flush_reg[ctx];
@@ -198,8 +219,18 @@ module jv_sched_fma_arb_formal (
   end
 
   always @(posedge clk) begin
+    live_reg          <= rst_n;
+    op_grant_reg      <= grant & ~held & {CTX_N{!turn_empty}};
+    held_reg          <= held;
+    noticed_ready_reg <= noticed_ready;
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
-      if (!rst_n || flush[ctx] || (grant[ctx] && !held[ctx])) begin
+      if (!rst_n) keep_open_reg[ctx] <= 1'b0;
+      else if (flush[ctx]) keep_open_reg[ctx] <= op_ready[ctx];
+      else if (noticed_ready[ctx] || (ready_reg[ctx] && !op_ready[ctx]) ||
+               (grant[ctx] && !turn_empty))
+        keep_open_reg[ctx] <= 1'b0;
+
+      if (!rst_n || flush[ctx] || (grant[ctx] && !held[ctx] && !turn_empty)) begin
         blocked_reg[2*ctx+:2] <= 2'd0;
         push_token_reg[ctx]   <= 1'b1;
         hold_token_reg[ctx]   <= 1'b1;
@@ -213,7 +244,7 @@ module jv_sched_fma_arb_formal (
         if ((soon_lost[ctx] || later_lost[ctx]) && held[ctx] && push_token_reg[ctx])
           push_token_reg[ctx] <= 1'b0;
         else if ((soon_lost[ctx] || later_lost[ctx]) && held[ctx]) hold_token_reg[ctx] <= 1'b0;
-        else if (soon_lost[ctx]) push_token_reg[ctx] <= 1'b0;
+        else if (soon_lost[ctx] || noticed_ready[ctx]) push_token_reg[ctx] <= 1'b0;
       end
     end
   end
@@ -226,24 +257,16 @@ module jv_sched_fma_arb_formal (
   a_grant_eligible :
   assert property (@(posedge clk) init_reg || !rst_n || (grant & ~(op_eligible | op_due)) == '0);
 
-  // progress of the tracked context
-  reg [WAIT_W-1:0] wait_reg;
-  wire track_eligible = op_eligible[track_ctx_reg];
   wire track_grant = grant[track_ctx_reg];
-
-  always @(posedge clk) begin
-    if (!rst_n || !track_eligible || track_grant) begin
-      wait_reg <= {WAIT_W{1'b0}};
-    end else if (wait_reg != {WAIT_W{1'b1}}) begin
-      wait_reg <= wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
-    end
-  end
 
 `ifdef W4211
   always @* assume (csr_weight == 16'h1124);
 `endif
 `ifdef WEQUAL
   always @* assume (csr_weight == {CTX_N{csr_weight[WEIGHT_W-1:0]}});
+`endif
+`ifdef WONE
+  always @* assume (csr_weight == 16'h1111);
 `endif
 
   // the trap-latency wait: a conflict-free op that is its context's oldest entry, with
@@ -298,6 +321,7 @@ module jv_sched_fma_arb_formal (
   reg     [SLOTS_W-1:0] overrun;
   reg     [   LEAD_W:0] raised      [0:CTX_N-1];
   integer               other;
+  integer               third;
 
   always @* begin
     advance = {LEAD_W{1'b1}};
@@ -342,6 +366,84 @@ module jv_sched_fma_arb_formal (
     end
   end
 
+  // allowance as the specification states it: the weight every cycle, less two weight sums
+  // per grant, between four ops owed and one op in hand
+  localparam ALLOW_W = 11;
+  localparam SUM_W = 7;
+
+  reg signed [ALLOW_W-1:0] allow_ref_reg[0:CTX_N-1];
+  reg signed [ALLOW_W-1:0] allow_sum    [0:CTX_N-1];
+  reg signed [ALLOW_W-1:0] price_ref;
+  reg        [  SUM_W-1:0] weight_total;
+  reg        [  CTX_N-1:0] rate_ref;
+
+  always @* begin
+    weight_total = {SUM_W{1'b0}};
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      weight_total = weight_total + {{(SUM_W - WEIGHT_W) {1'b0}}, csr_weight[ctx*WEIGHT_W+:WEIGHT_W]};
+    end
+    price_ref = $signed({{(ALLOW_W - SUM_W - 1) {1'b0}}, weight_total, 1'b0});
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      rate_ref[ctx] = allow_ref_reg[ctx] > 0;
+      allow_sum[ctx] = allow_ref_reg[ctx] +
+          $signed({{(ALLOW_W - WEIGHT_W) {1'b0}}, csr_weight[ctx*WEIGHT_W+:WEIGHT_W]}) -
+          (grant[ctx] ? price_ref : {ALLOW_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (!rst_n) begin
+        allow_ref_reg[ctx] <= {ALLOW_W{1'b0}};
+      end else if (allow_sum[ctx] > price_ref) begin
+        allow_ref_reg[ctx] <= price_ref;
+      end else if (allow_sum[ctx] < -(price_ref <<< 2)) begin
+        allow_ref_reg[ctx] <= -(price_ref <<< 2);
+      end else begin
+        allow_ref_reg[ctx] <= allow_sum[ctx];
+      end
+    end
+  end
+
+  // the arbiter's own state against the reference and the harness, which induction needs:
+  // leads, allowances and waits as documented, the slot within its read cycles, and the
+  // ready order of the waiting contexts a strict total order. The reference task proves these,
+  // and the oldest-entry tasks take them as given, because their base case stalls when it also
+  // has to show two differently built lead updates equal.
+`ifdef REFERENCE_HELD
+  `define JV_STATE assume
+`else
+  `define JV_STATE assert
+`endif
+  always @* begin
+    if (!init_reg) begin
+      for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+        `JV_STATE(lead_ref_reg[ctx] == u_arb.lead_reg[ctx]);
+        `JV_STATE(allow_ref_reg[ctx] == u_arb.allow_reg[ctx]);
+        `JV_STATE(allow_ref_reg[ctx] <= price_ref && allow_ref_reg[ctx] >= -(price_ref <<< 2));
+        `JV_STATE(waited_reg[ctx] == u_arb.wait_reg[ctx] && waited_reg[ctx] <= URGENT_WAIT);
+        `JV_STATE(blocked_reg[2*ctx+:2] != 2'd3);
+      end
+      if (busy_reg)
+        `JV_STATE(
+            busy_left_reg >= 3'd1 && busy_left_reg <= SLOTS_MAX - 1 &&
+                   busy_stall_reg <= STALL_LIMIT && (!busy_empty_reg || busy_stall_reg == 2'd0));
+      for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+        for (other = 0; other < CTX_N; other = other + 1) begin
+          if (ctx != other && u_arb.waiting_reg[ctx] && u_arb.waiting_reg[other])
+            `JV_STATE(u_arb.ahead_reg[ctx*CTX_N+other] != u_arb.ahead_reg[other*CTX_N+ctx]);
+          for (third = 0; third < CTX_N; third = third + 1) begin
+            if (ctx != other && other != third && ctx != third && u_arb.waiting_reg[ctx] &&
+                u_arb.waiting_reg[other] && u_arb.waiting_reg[third] &&
+                u_arb.ahead_reg[ctx*CTX_N+other] && u_arb.ahead_reg[other*CTX_N+third])
+              `JV_STATE(u_arb.ahead_reg[ctx*CTX_N+third]);
+          end
+        end
+      end
+    end
+  end
+  `undef JV_STATE
+
 `ifdef OLDEST
   // the conditions under which the specification gives the wait: from the cycle it becomes
   // oldest until its select, the op is conflict-free and eligible, its context is less than
@@ -372,5 +474,246 @@ module jv_sched_fma_arb_formal (
                   busy_ctx_reg != track_ctx_reg);
 `endif
 
+`ifdef PROGRESS
+  // a notice from a context that goes first by rate or lead withholds the tracked op, and a
+  // notice two cycles ahead does so only when the op has more than two read cycles
+  wire [CTX_W-1:0] track = track_ctx_reg;
+  wire [SLOTS_W-1:0] track_slots = op_slots[track*SLOTS_W+:SLOTS_W];
+  reg [CTX_N-1:0] goes_first;
+  reg withheld_ref;
+
+  always @* begin
+    withheld_ref = 1'b0;
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      goes_first[ctx] = ctx[CTX_W-1:0] != track &&
+          ((rate_ref[ctx] && !rate_ref[track]) ||
+           (rate_ref[ctx] == rate_ref[track] && lead_ref_reg[ctx] < lead_ref_reg[track]));
+      if (goes_first[ctx] && (op_soon[ctx] || (op_later[ctx] && track_slots > SLOTS_MIN)))
+        withheld_ref = 1'b1;
+    end
+  end
+
+  // the bound: cycles for the allowance to climb from the floor above zero, a grant in flight
+  // and the due counts of the others when it does, and per other context 24 cycles for each
+  // grant it may take while it is less than a step ahead of the tracked context in lead
+  localparam BUDGET_W = 16;
+  localparam [BUDGET_W-1:0] GRANT_COST = 24;
+  localparam [BUDGET_W-1:0] DUE_COST = 8;
+  localparam [BUDGET_W-1:0] ENTRY_COST = 63;
+  localparam [BUDGET_W-1:0] WITHHELD_COST = 12;
+  localparam [BUDGET_W-1:0] BUDGET_MAX = 16'h3fff;
+
+  function automatic [BUDGET_W-1:0] grants_most;
+    input [LEAD_W-1:0] step;
+    begin
+      case (step)
+        12'd256: grants_most = 17;
+        12'd512: grants_most = 9;
+        default: grants_most = 5;
+      endcase
+    end
+  endfunction
+
+  function automatic [3:0] step_shift;
+    input [LEAD_W-1:0] step;
+    begin
+      case (step)
+        12'd256: step_shift = 8;
+        12'd512: step_shift = 9;
+        default: step_shift = 10;
+      endcase
+    end
+  endfunction
+
+  reg [BUDGET_W-1:0] bound;
+  reg [BUDGET_W-1:0] cost_left;
+  reg [BUDGET_W-1:0] climb;
+  reg [BUDGET_W-1:0] grants_left;
+  reg [BUDGET_W-1:0] dues_left;
+  reg [BUDGET_W-1:0] slot_left;
+  reg signed [LEAD_W+2:0] gap;
+  reg [LEAD_W+1:0] short;
+  reg [ALLOW_W:0] owed;
+  wire [WEIGHT_W-1:0] track_weight = csr_weight[track*WEIGHT_W+:WEIGHT_W];
+
+  always @* begin
+    owed = {1'b0, $signed({{(ALLOW_W - WEIGHT_W) {1'b0}}, track_weight}) - allow_ref_reg[track]};
+    climb = {
+      {(BUDGET_W - ALLOW_W - 1) {1'b0}},
+      owed >> (track_weight == 4'd4 ? 2 : track_weight == 4'd2 ? 1 : 0)
+    };
+    bound = {{(BUDGET_W - ALLOW_W - 1) {1'b0}},
+             ({1'b0, weight_total, 3'b000} + {{(ALLOW_W - WEIGHT_W + 1) {1'b0}}, track_weight}) >>
+             (track_weight == 4'd4 ? 2 : track_weight == 4'd2 ? 1 : 0)} + ENTRY_COST;
+    grants_left = {BUDGET_W{1'b0}};
+    dues_left = {BUDGET_W{1'b0}};
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (ctx[CTX_W-1:0] != track) begin
+        bound = bound + GRANT_COST * (grants_most(step_ref[ctx]) + 1'b1);
+        gap   = $signed({3'b000, lead_ref_reg[ctx]}) - $signed({3'b000, lead_ref_reg[track]});
+        if (gap < $signed({3'b000, step_ref[ctx]})) begin
+          short = $unsigned($signed({3'b000, step_ref[ctx]}) - gap) + {2'b00, step_ref[ctx]} - 1'b1;
+          grants_left = grants_left +
+              ({{(BUDGET_W - LEAD_W - 2) {1'b0}}, short} >> step_shift(step_ref[ctx]));
+        end
+        dues_left = dues_left + {{(BUDGET_W - 2) {1'b0}}, blocked_reg[2*ctx+:2]};
+
+        // a grant at equal leads that saturates the lead leaves the gap short of a step, but
+        // puts the tracked op first in the ready order
+        if (u_arb.ahead[ctx*CTX_N+track]) grants_left = grants_left + 1'b1;
+      end
+    end
+    if (!busy_reg) slot_left = {BUDGET_W{1'b0}};
+    else if (busy_empty_reg) slot_left = {{(BUDGET_W - SLOTS_W) {1'b0}}, busy_left_reg};
+    else
+      slot_left = 3 * {{(BUDGET_W - SLOTS_W) {1'b0}}, busy_left_reg} -
+          {{(BUDGET_W - 2) {1'b0}}, busy_stall_reg};
+    if (rate_ref[track]) cost_left = slot_left + GRANT_COST * grants_left + DUE_COST * dues_left;
+    else cost_left = climb + ENTRY_COST + GRANT_COST * grants_left;
+  end
+
+  // the tracked op waits while it stays eligible and its context is not flushed; each cycle
+  // spends one of the budget, and each cycle withheld with the slot free, once the tracked
+  // context is within its rate, adds back its cost
+  wire track_on = !init_reg && rst_n && op_eligible[track] && !flush[track];
+  reg signed [BUDGET_W:0] budget_reg;
+  reg [BUDGET_W-1:0] track_wait_reg;
+  reg climb_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !track_on || track_grant) begin
+      budget_reg     <= $signed({1'b0, bound});
+      track_wait_reg <= {BUDGET_W{1'b0}};
+      climb_reg      <= !rate_ref[track];
+    end else begin
+      if (slot_free && withheld_ref && rate_ref[track]) begin
+        budget_reg <= budget_reg - 1 + $signed({1'b0, WITHHELD_COST}) > $signed({1'b0, BUDGET_MAX})
+            ? $signed({1'b0, BUDGET_MAX}) : budget_reg - 1 + $signed({1'b0, WITHHELD_COST});
+      end else begin
+        budget_reg <= budget_reg - 1;
+      end
+      track_wait_reg <= track_wait_reg + (track_wait_reg != BUDGET_MAX);
+    end
+  end
+
+  a_progress :
+  assert property (@(posedge clk) !track_on || budget_reg >= 0);
+
+  // the argument: the cycles still owed never exceed the budget left
+  always @* begin
+    if (track_on) assert ($signed({1'b0, cost_left}) <= budget_reg);
+  end
+
+  // notices since the context's last grant of an op, flush or hold start, the notice of such
+  // a cycle counted in the new run, at most three: a dispatch notice without readiness, then
+  // two more at most before the op is ready, and none while it stays ready
+  localparam [1:0] NOTICE_MOST = 2'd3;
+  localparam [BUDGET_W-1:0] NOTICE_COST = 12;
+  localparam [BUDGET_W-1:0] RENEW_COST = 36;
+  localparam [BUDGET_W-1:0] QUIET_GRANT_COST = 60;
+  localparam [BUDGET_W-1:0] QUIET_ENTRY_COST = 171;
+
+  reg [1:0] notices_reg[0:CTX_N-1];
+  reg [1:0] notices_open[0:CTX_N-1];
+  reg [CTX_N-1:0] renewed;
+  reg [CTX_N-1:0] noticing;
+
+  // the notices a context can still give before its next renewal, from what it did last cycle
+  always @* begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (keep_open_reg[ctx] || held_reg[ctx] || flush_reg[ctx] || op_grant_reg[ctx])
+        notices_open[ctx] = 2'd3;
+      else if (noticed_ready_reg[ctx]) notices_open[ctx] = 2'd2;
+      else if (ready_reg[ctx] || later_prev_reg[ctx]) notices_open[ctx] = 2'd0;
+      else if (later_reg[ctx]) notices_open[ctx] = 2'd1;
+      else if (soon_reg[ctx]) notices_open[ctx] = push_token_reg[ctx] ? 2'd2 : 2'd0;
+      else notices_open[ctx] = push_token_reg[ctx] ? 2'd3 : 2'd2;
+    end
+  end
+
+  always @* begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      renewed[ctx] = flush[ctx] || (grant[ctx] && !held[ctx] && !turn_empty) ||
+          (held[ctx] && !held_reg[ctx]);
+      noticing[ctx] = op_soon[ctx] || op_later[ctx];
+      if (!init_reg && rst_n && live_reg) begin
+        assert ({1'b0, notices_reg[ctx]} + {1'b0, notices_open[ctx]} <= {1'b0, NOTICE_MOST});
+        if (keep_open_reg[ctx]) assert (ready_reg[ctx] && notices_reg[ctx] == 2'd0);
+      end
+      if (!init_reg && rst_n)
+        assert ({1'b0, renewed[ctx] ? 2'd0 : notices_reg[ctx]} + {2'b00, noticing[ctx]} <=
+                {1'b0, NOTICE_MOST});
+    end
+  end
+
+  always @(posedge clk) begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (!rst_n) notices_reg[ctx] <= 2'd0;
+      else if (renewed[ctx]) notices_reg[ctx] <= {1'b0, noticing[ctx]};
+      else notices_reg[ctx] <= notices_reg[ctx] + {1'b0, noticing[ctx]};
+    end
+  end
+
+  // the closed bound: the same terms, each grant also charged the notices its context may give
+  // after it, and the notices still open to the others whose lead is below the tracked
+  // context's, with no credit for withheld cycles; a flush or hold start of another context
+  // renews its notices and adds their cost
+  reg [BUDGET_W-1:0] quiet_bound;
+  reg [BUDGET_W-1:0] quiet_cost_left;
+  reg [BUDGET_W-1:0] notices_left;
+  reg [BUDGET_W-1:0] renew_credit;
+
+  always @* begin
+    quiet_bound  = bound - ENTRY_COST + QUIET_ENTRY_COST;
+    notices_left = {BUDGET_W{1'b0}};
+    renew_credit = {BUDGET_W{1'b0}};
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (ctx[CTX_W-1:0] != track) begin
+        quiet_bound = quiet_bound +
+            (QUIET_GRANT_COST - GRANT_COST) * (grants_most(step_ref[ctx]) + 1'b1);
+        if (lead_ref_reg[ctx] < lead_ref_reg[track])
+          notices_left = notices_left + {{(BUDGET_W - 2) {1'b0}}, NOTICE_MOST - notices_reg[ctx]};
+        if (flush[ctx] || (held[ctx] && !held_reg[ctx])) renew_credit = renew_credit + RENEW_COST;
+      end
+    end
+    if (rate_ref[track])
+      quiet_cost_left = slot_left + QUIET_GRANT_COST * grants_left + DUE_COST * dues_left +
+          NOTICE_COST * notices_left;
+    else quiet_cost_left = climb + QUIET_ENTRY_COST + QUIET_GRANT_COST * grants_left;
+  end
+
+  reg signed [BUDGET_W:0] quiet_budget_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !track_on || track_grant) begin
+      quiet_budget_reg <= $signed({1'b0, quiet_bound});
+    end else if (rate_ref[track]) begin
+      quiet_budget_reg <=
+          quiet_budget_reg - 1 + $signed({1'b0, renew_credit}) > $signed({1'b0, BUDGET_MAX}) ?
+          $signed({1'b0, BUDGET_MAX}) : quiet_budget_reg - 1 + $signed({1'b0, renew_credit});
+    end else begin
+      quiet_budget_reg <= quiet_budget_reg - 1;
+    end
+  end
+
+  a_progress_quiet :
+  assert property (@(posedge clk) !track_on || quiet_budget_reg >= 0);
+
+  always @* begin
+    if (track_on) assert ($signed({1'b0, quiet_cost_left}) <= quiet_budget_reg);
+  end
+
+  // reachability: a grant after a long wait, a withheld cycle with the slot free, a flush or
+  // hold start of another context during a wait, and a grant that waited out the allowance
+  c_progress_long :
+  cover property (@(posedge clk) track_on && track_grant && track_wait_reg >= 12);
+  c_progress_withheld :
+  cover property (@(posedge clk) track_on && slot_free && withheld_ref && rate_ref[track] &&
+                  !track_grant);
+  c_progress_renewed :
+  cover property (@(posedge clk) track_on && rate_ref[track] && renew_credit != 0 && !track_grant);
+  c_progress_climb :
+  cover property (@(posedge clk) track_on && track_grant && track_wait_reg >= 2 && climb_reg);
+`endif
 
 endmodule
