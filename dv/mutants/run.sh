@@ -38,7 +38,7 @@ lines[n] = lines[n].replace(os.environ["OLD"], os.environ["NEW"], 1)
 open(path, "w").write("\n".join(lines))
 ' "$copy/$file"
 
-  (cd "$copy" && JOBS=2 timeout 1200 bash -c "$test") > "$log" 2>&1
+  (cd "$copy" && JOBS=2 TB_STOP_AT_FAIL=1 timeout 1200 bash -c "$test") > "$log" 2>&1
   local status=$?
   local closing
   closing=$(grep -E '[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)

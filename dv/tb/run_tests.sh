@@ -16,7 +16,7 @@ for define in ${TB_DEFINES:-}; do
   c_defines+=" -D$define"
 done
 mkdir -p "$build/logs"
-rm -f "$build"/logs/*.log "$build"/logs/*.rc
+rm -f "$build"/logs/*.log "$build"/logs/*.rc "$build"/logs/stop
 
 rtl=(rtl/jv_*.v)
 [ -f rtl/jv.f ] && rtl=(-f rtl/jv.f)
@@ -40,12 +40,25 @@ if [ -z "${TB_PREBUILT:-}" ] && ! verilator --cc --exe --build -j "$jobs" --asse
   exit 1
 fi
 
+# TB_STOP_AT_FAIL skips the tests not yet started once one fails that is not a known
+# failure, for runs that need only the first failure (the mutants)
 run_one() {
+  if [ -n "${TB_STOP_AT_FAIL:-}" ] && [ -e "$1/logs/stop" ]; then
+    echo "skipped after a failure" > "$1/logs/$2.$3.log"
+    echo 125 > "$1/logs/$2.$3.rc"
+    return
+  fi
   timeout 900 "$1/obj/Vjv_tb" +test="$2" +seed="$3" +verilator+rand+reset+2 +verilator+seed+"$3" \
     > "$1/logs/$2.$3.log" 2>&1
-  echo $? > "$1/logs/$2.$3.rc"
+  local rc=$?
+  echo $rc > "$1/logs/$2.$3.rc"
+  if [ -n "${TB_STOP_AT_FAIL:-}" ] && [ $rc != 0 ] &&
+    ! awk -v a="$2/$3" -v b="$2" '$1 == a || $1 == b { found = 1 } END { exit !found }' "$known"; then
+    touch "$1/logs/stop"
+  fi
 }
 export -f run_one
+export known
 echo "$tests" | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2"' "$build"
 
 passed=0

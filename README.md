@@ -142,6 +142,6 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The gate-level netlist runs only the `smoke` test, and only with the testbench's port-level checks.
 - The rename ownership proof is bounded at depth 7, the load-beat proof at depth 12 and the FMA arbiter's ten-cycle oldest-op wait at depth 15, which covers an op that becomes oldest within about four cycles of reset. The progress of an FMA op that is not its context's oldest entry is not proved: bounded model checking stalled at waits of 16 cycles and PDR did not converge. The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
-- Three of the 30 mutants survive the tests: one is proved equivalent by a SymbiYosys miter (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons.
+- Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
 - A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.
 - The legal ranges of the primary counts (specification, Configuration) are not checked at elaboration. A depth that is not a power of two, a bank or landing RAM of more than 64 rows, or fewer than four lanes builds without a warning and does not work.
