@@ -411,3 +411,406 @@ bind jv_rename jv_rename_chk u_rename_chk (
     .commit_now       (commit_now),
     .trap_now         (trap_now)
 );
+
+module jv_rename_rob_chk (
+    input wire                                         clk,
+    input wire                                         rst_n,
+    input wire                                         ren_valid,
+    input wire [                        `JV_ROB_W-1:0] head_reg,
+    input wire [                        `JV_ROB_W-1:0] tail_reg,
+    input wire [                          `JV_ROB_W:0] count_reg,
+    input wire [                        `JV_ROB_N-1:0] valid_reg,
+    input wire [                        `JV_ROB_N-1:0] illegal_reg,
+    input wire                                         head_trap_reg,
+    input wire                                         head_ready_reg,
+    // the pad bits above the fields are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                                 63:0] ren_payload,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`JV_TAG_W+`JV_AREG_W+4*`JV_PREG_W-1:0] head_payload
+);
+
+  localparam ROB_N = `JV_ROB_N;
+  localparam ROB_W = `JV_ROB_W;
+  localparam P_USED = `JV_TAG_W + `JV_AREG_W + 4 * `JV_PREG_W;
+
+  // rows as written at rename
+  logic [P_USED-1:0] shadow_row[ROB_N];
+  logic [ ROB_N-1:0] window;
+
+  always_ff @(posedge clk) begin
+    if (ren_valid) shadow_row[tail_reg] <= ren_payload[P_USED-1:0];
+  end
+
+  always_comb begin
+    for (int age = 0; age < ROB_N; age++) begin
+      window[ROB_W'(head_reg+ROB_W'(age))] = age < int'(count_reg);
+    end
+  end
+
+  a_rob_window :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= ROB_N &&
+      tail_reg == head_reg + count_reg[ROB_W-1:0] && valid_reg == window)
+  else
+    $error(
+        "rename rob: head %0d tail %0d count %0d valid %h", head_reg, tail_reg, count_reg, valid_reg
+    );
+
+  a_rob_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (!head_ready_reg || (count_reg != 0 &&
+      !illegal_reg[head_reg] && !head_trap_reg)) && (!head_trap_reg || count_reg != 0))
+  else $error("rename rob: head verdict for entry %0d does not match its state", head_reg);
+
+  a_rob_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg != 0 |->
+      head_payload == shadow_row[head_reg])
+  else $error("rename rob: head payload %h, written %h", head_payload, shadow_row[head_reg]);
+
+endmodule
+
+bind jv_rename_rob jv_rename_rob_chk u_rename_rob_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ren_valid     (ren_valid),
+    .head_reg      (head_reg),
+    .tail_reg      (tail_reg),
+    .count_reg     (count_reg),
+    .valid_reg     (valid_reg),
+    .illegal_reg   (illegal_reg),
+    .head_trap_reg (head_trap_reg),
+    .head_ready_reg(head_ready_reg),
+    .ren_payload   (ren_payload),
+    .head_payload  (head_payload)
+);
+
+module jv_rename_chain_chk (
+    input wire                                       clk,
+    input wire                                       rst_n,
+    input wire [            `JV_CTX_N*`JV_UOP_W-1:0] iq_uop,
+    input wire [                      `JV_CTX_N-1:0] iq_pop,
+    input wire [                     `JV_PREG_W-1:0] pd0,
+    input wire [                     `JV_PREG_W-1:0] pd1,
+    input wire [                     `JV_PREG_W-1:0] old0,
+    input wire [                     `JV_PREG_W-1:0] old1,
+    input wire [            `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
+    input wire [            `JV_CTX_N*`JV_ROB_W-1:0] rob_tail,
+    input wire [        `JV_CTX_N*(`JV_ROB_W+1)-1:0] rob_count,
+    input wire [                      `JV_CTX_N-1:0] commit_now,
+    input wire [                      `JV_CTX_N-1:0] trap_now,
+    input wire [           `JV_CTX_N*`JV_AREG_W-1:0] commit_vd,
+    input wire [                    `JV_CTX_N*2-1:0] commit_need,
+    input wire [           `JV_CTX_N*`JV_PREG_W-1:0] commit_new0,
+    input wire [           `JV_CTX_N*`JV_PREG_W-1:0] commit_new1,
+    input wire [           `JV_CTX_N*`JV_PREG_W-1:0] commit_old0,
+    input wire [           `JV_CTX_N*`JV_PREG_W-1:0] commit_old1,
+    input wire [`JV_CTX_N*`JV_AREG_N*`JV_PREG_W-1:0] spec_map_reg,
+    input wire [`JV_CTX_N*`JV_AREG_N*`JV_PREG_W-1:0] committed_map_reg,
+    input wire [           `JV_CTX_N*`JV_PREG_N-1:0] alloc_mask_reg,
+    input wire [           `JV_CTX_N*`JV_FREE_W-1:0] held_reg,
+    input wire [                     `JV_FREE_W-1:0] free_count,
+    input wire [                    `JV_CTX_N*3-1:0] rule1_reg,
+    input wire [                    `JV_CTX_N*3-1:0] rule2_reg
+);
+
+  localparam CTX_N = `JV_CTX_N;
+  localparam AREG_N = `JV_AREG_N;
+  localparam AREG_W = `JV_AREG_W;
+  localparam PREG_N = `JV_PREG_N;
+  localparam PREG_W = `JV_PREG_W;
+  localparam UOP_W = `JV_UOP_W;
+  localparam ROB_N = `JV_ROB_N;
+  localparam ROB_W = `JV_ROB_W;
+  localparam COUNT_W = `JV_FREE_W;
+  localparam MAP_W = AREG_N * PREG_W;
+  localparam NEED_N = 3;
+  localparam integer RESERVE = `JV_RESERVE;
+  localparam integer SPARE_N = `JV_FREE_N;
+
+  function automatic int op_need(input logic [UOP_W-1:0] uop);
+    if (uop[`JV_UOP_ILLEGAL]) return 0;
+    case (uop[`JV_UOP_OPC])
+      `JV_UOPC_FMAW_VV, `JV_UOPC_FMAW_VF, `JV_UOPC_CVT_W: return 2;
+      `JV_UOPC_ST: return 0;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic logic [AREG_W-1:0] odd_name(input logic [AREG_W-1:0] name);
+    return {name[AREG_W-1:1], 1'b1};
+  endfunction
+
+  // unused reserves and the total held
+  int reserve_left[CTX_N];
+  int reserve_sum;
+  int held_sum;
+
+  always_comb begin
+    reserve_sum = 0;
+    held_sum = 0;
+    for (int ctx = 0; ctx < CTX_N; ctx++) begin
+      reserve_left[ctx] = (int'(held_reg[COUNT_W*ctx+:COUNT_W]) >= RESERVE) ? 0 :
+          RESERVE - int'(held_reg[COUNT_W*ctx+:COUNT_W]);
+      reserve_sum += reserve_left[ctx];
+      held_sum += int'(held_reg[COUNT_W*ctx+:COUNT_W]);
+    end
+  end
+
+  a_total :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) + held_sum == SPARE_N)
+  else
+    $error(
+        "rename: free count %0d and held %0d do not add up to %0d", free_count, held_sum, SPARE_N
+    );
+
+  genvar c;
+  generate
+    for (c = 0; c < CTX_N; c = c + 1) begin : g_ctx
+      wire [ROB_W-1:0] head = rob_head[ROB_W*c+:ROB_W];
+      wire [ROB_W:0] count = rob_count[(ROB_W+1)*c+:ROB_W+1];
+      wire [MAP_W-1:0] spec = spec_map_reg[MAP_W*c+:MAP_W];
+      wire [MAP_W-1:0] committed = committed_map_reg[MAP_W*c+:MAP_W];
+      wire [PREG_N-1:0] mask = alloc_mask_reg[PREG_N*c+:PREG_N];
+      wire [COUNT_W-1:0] held = held_reg[COUNT_W*c+:COUNT_W];
+      wire [NEED_N-1:0] rule1 = rule1_reg[NEED_N*c+:NEED_N];
+      wire [NEED_N-1:0] rule2 = rule2_reg[NEED_N*c+:NEED_N];
+
+      // entries as renamed
+      logic [AREG_W-1:0] entry_vd[ROB_N];
+      logic [PREG_W-1:0] entry_new0[ROB_N];
+      logic [PREG_W-1:0] entry_new1[ROB_N];
+      logic [PREG_W-1:0] entry_old0[ROB_N];
+      logic [PREG_W-1:0] entry_old1[ROB_N];
+      int entry_need[ROB_N];
+
+      always_ff @(posedge clk) begin
+        if (iq_pop[c]) begin
+          entry_vd[rob_tail[ROB_W*c+:ROB_W]]   <= iq_uop[UOP_W*c+`JV_UOP_VD_LSB+:AREG_W];
+          entry_new0[rob_tail[ROB_W*c+:ROB_W]] <= pd0;
+          entry_new1[rob_tail[ROB_W*c+:ROB_W]] <= pd1;
+          entry_old0[rob_tail[ROB_W*c+:ROB_W]] <= old0;
+          entry_old1[rob_tail[ROB_W*c+:ROB_W]] <= old1;
+          entry_need[rob_tail[ROB_W*c+:ROB_W]] <= op_need(iq_uop[UOP_W*c+:UOP_W]);
+        end
+      end
+
+      // entries by slot, with their age behind the head
+      logic [ROB_N-1:0] live;
+      logic [ROB_W-1:0] age[ROB_N];
+      logic [AREG_W-1:0] name[ROB_N][2];
+      logic [PREG_W-1:0] fresh[ROB_N][2];
+      logic [PREG_W-1:0] replaced[ROB_N][2];
+      logic writes[ROB_N][2];
+
+      always_comb begin
+        for (int slot = 0; slot < ROB_N; slot++) begin
+          age[slot] = ROB_W'(slot) - head;
+          live[slot] = {1'b0, age[slot]} < count;
+          name[slot][0] = entry_vd[slot];
+          name[slot][1] = odd_name(entry_vd[slot]);
+          fresh[slot][0] = entry_new0[slot];
+          fresh[slot][1] = entry_new1[slot];
+          replaced[slot][0] = entry_old0[slot];
+          replaced[slot][1] = entry_old1[slot];
+          writes[slot][0] = live[slot] && entry_need[slot] != 0;
+          writes[slot][1] = live[slot] && entry_need[slot] == 2;
+        end
+      end
+
+      // the writers of an architectural register form a chain, followed by recording for each
+      // written half the writer it replaces and for each name its youngest writer
+      logic link_valid[ROB_N][2];
+      logic [ROB_W-1:0] link_slot[ROB_N][2];
+      logic link_half[ROB_N][2];
+      logic last_valid[AREG_N];
+      logic [ROB_W-1:0] last_slot[AREG_N];
+      logic last_half[AREG_N];
+      logic link_kept[ROB_N][2];
+      logic last_kept[AREG_N];
+      logic [AREG_W-1:0] rename_name;
+      logic rename_writes;
+
+      always_comb begin
+        for (int slot = 0; slot < ROB_N; slot++) begin
+          for (int half = 0; half < 2; half++) begin
+            link_kept[slot][half] = link_valid[slot][half] &&
+                !(commit_now[c] && link_slot[slot][half] == head);
+          end
+        end
+        for (int areg = 0; areg < AREG_N; areg++) begin
+          last_kept[areg] = last_valid[areg] && !(commit_now[c] && last_slot[areg] == head);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || trap_now[c]) begin
+          link_valid <= '{default: '{default: 1'b0}};
+          last_valid <= '{default: 1'b0};
+        end else begin
+          link_valid <= link_kept;
+          last_valid <= last_kept;
+          if (iq_pop[c]) begin
+            for (int half = 0; half < 2; half++) begin
+              rename_name = half == 1 ? odd_name(iq_uop[UOP_W*c+`JV_UOP_VD_LSB+:AREG_W]) :
+                  iq_uop[UOP_W*c+`JV_UOP_VD_LSB+:AREG_W];
+              rename_writes = half == 1 ? op_need(iq_uop[UOP_W*c+:UOP_W]) == 2 :
+                  op_need(iq_uop[UOP_W*c+:UOP_W]) != 0;
+              link_valid[rob_tail[ROB_W*c+:ROB_W]][half] <= rename_writes && last_kept[rename_name];
+              link_slot[rob_tail[ROB_W*c+:ROB_W]][half] <= last_slot[rename_name];
+              link_half[rob_tail[ROB_W*c+:ROB_W]][half] <= last_half[rename_name];
+              if (rename_writes) begin
+                last_valid[rename_name] <= 1'b1;
+                last_slot[rename_name]  <= rob_tail[ROB_W*c+:ROB_W];
+                last_half[rename_name]  <= half[0];
+              end
+            end
+          end
+        end
+      end
+
+      // each written half replaces the register of the writer it follows, or the committed
+      // mapping if it is the oldest writer, no writer of the name lies between the two, and
+      // the speculative map holds the register of the youngest writer
+      logic chain_ok;
+      logic spec_ok;
+      logic owed_ok;
+      logic [PREG_N-1:0] owed;
+      int need_sum;
+      logic [ROB_W-1:0] from;
+      logic from_half;
+
+      always_comb begin
+        chain_ok = 1'b1;
+        for (int slot = 0; slot < ROB_N; slot++) begin
+          for (int half = 0; half < 2; half++) begin
+            if (writes[slot][half]) begin
+              from = link_slot[slot][half];
+              from_half = link_half[slot][half];
+              if (link_valid[slot][half]) begin
+                chain_ok &= writes[from][from_half] && name[from][from_half] == name[slot][half] &&
+                    age[from] < age[slot] && replaced[slot][half] == fresh[from][from_half];
+              end else begin
+                chain_ok &= replaced[slot][half] == committed[PREG_W*name[slot][half]+:PREG_W];
+              end
+              for (int other = 0; other < ROB_N; other++) begin
+                for (int other_half = 0; other_half < 2; other_half++) begin
+                  if (writes[other][other_half] && name[other][other_half] == name[slot][half] &&
+                      age[other] < age[slot] && (!link_valid[slot][half] || age[other] > age[from]))
+                    chain_ok = 1'b0;
+                end
+              end
+            end
+          end
+          if (writes[slot][1] && name[slot][0][0]) chain_ok = 1'b0;
+        end
+
+        spec_ok = 1'b1;
+        for (int areg = 0; areg < AREG_N; areg++) begin
+          from = last_slot[areg];
+          from_half = last_half[areg];
+          if (last_valid[areg]) begin
+            spec_ok &= writes[from][from_half] && name[from][from_half] == AREG_W'(areg) &&
+                spec[PREG_W*areg+:PREG_W] == fresh[from][from_half];
+          end else begin
+            spec_ok &= spec[PREG_W*areg+:PREG_W] == committed[PREG_W*areg+:PREG_W];
+          end
+          for (int slot = 0; slot < ROB_N; slot++) begin
+            for (int half = 0; half < 2; half++) begin
+              if (writes[slot][half] && name[slot][half] == AREG_W'(areg) &&
+                  (!last_valid[areg] || age[slot] > age[from]))
+                spec_ok = 1'b0;
+            end
+          end
+        end
+
+        owed_ok = 1'b1;
+        owed = '0;
+        need_sum = 0;
+        for (int slot = 0; slot < ROB_N; slot++) begin
+          if (live[slot]) need_sum += entry_need[slot];
+          for (int half = 0; half < 2; half++) begin
+            if (writes[slot][half]) begin
+              owed_ok &= fresh[slot][half] < PREG_N && !owed[fresh[slot][half]];
+              owed[fresh[slot][half]] = 1'b1;
+            end
+          end
+        end
+      end
+
+      a_chain :
+      assert property (@(posedge clk) disable iff (!rst_n) chain_ok)
+      else $error("rename ctx %0d: a writer does not replace the register it follows", c);
+
+      a_spec_map :
+      assert property (@(posedge clk) disable iff (!rst_n) spec_ok)
+      else $error("rename ctx %0d: speculative map is not the youngest writer's register", c);
+
+      a_alloc_mask :
+      assert property (@(posedge clk) disable iff (!rst_n) mask == owed && int'(held) == need_sum)
+      else $error("rename ctx %0d: allocation mask is not the registers its entries owe", c);
+
+      a_owed_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n) owed_ok)
+      else $error("rename ctx %0d: two entries owe one register", c);
+
+      // the reorder buffer hands commit the fields written at rename
+      a_head_entry :
+      assert property (@(posedge clk) disable iff (!rst_n) count != 0 && entry_need[head] != 0 |->
+          int'(commit_need[2*c+:2]) == entry_need[head] &&
+          commit_vd[AREG_W*c+:AREG_W] == entry_vd[head] &&
+          commit_new0[PREG_W*c+:PREG_W] == entry_new0[head] &&
+          commit_old0[PREG_W*c+:PREG_W] == entry_old0[head] && (entry_need[head] != 2 ||
+          (commit_new1[PREG_W*c+:PREG_W] == entry_new1[head] &&
+          commit_old1[PREG_W*c+:PREG_W] == entry_old1[head])))
+      else $error("rename ctx %0d: head entry %0d differs from its rename", c, head);
+
+      // registered allocation tests against the counts they were computed for
+      logic [NEED_N-1:0] rule1_expected;
+      logic [NEED_N-1:0] rule2_bound;
+
+      always_comb begin
+        for (int n = 0; n < NEED_N; n++) begin
+          rule1_expected[n] = int'(held) + n <= RESERVE;
+          rule2_bound[n] = int'(free_count) >= reserve_sum - reserve_left[c] + n;
+        end
+      end
+
+      a_rule1 :
+      assert property (@(posedge clk) disable iff (!rst_n) rule1 == rule1_expected)
+      else $error("rename ctx %0d: reserve test %b for held %0d", c, rule1, held);
+
+      a_rule2 :
+      assert property (@(posedge clk) disable iff (!rst_n) (rule2 & ~rule2_bound) == '0)
+      else $error("rename ctx %0d: share test %b passes with free count %0d", c, rule2, free_count);
+    end
+  endgenerate
+
+endmodule
+
+bind jv_rename jv_rename_chain_chk u_rename_chain_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .iq_uop           (iq_uop),
+    .iq_pop           (iq_pop),
+    .pd0              (pd0),
+    .pd1              (pd1),
+    .old0             (old0),
+    .old1             (old1),
+    .rob_head         (rob_head),
+    .rob_tail         (rob_tail),
+    .rob_count        (rob_count),
+    .commit_now       (commit_now),
+    .trap_now         (trap_now),
+    .commit_vd        (commit_vd),
+    .commit_need      (commit_need),
+    .commit_new0      (commit_new0),
+    .commit_new1      (commit_new1),
+    .commit_old0      (commit_old0),
+    .commit_old1      (commit_old1),
+    .spec_map_reg     (spec_map_reg),
+    .committed_map_reg(committed_map_reg),
+    .alloc_mask_reg   (alloc_mask_reg),
+    .held_reg         (held_reg),
+    .free_count       (free_count),
+    .rule1_reg        (rule1_reg),
+    .rule2_reg        (rule2_reg)
+);

@@ -16,6 +16,7 @@ A task passes only on a PASS verdict. A BMC task is reported as "BMC at depth N"
 | `jv_vmem_load/beats` | per context, every live beat written once, in dispatch order, half 0 before half 1, with its own data and fault lane, and dead and squashed beats never written | BMC at depth 12 (the reset cycle and 11 more), contexts 0 and 1 | `jv_vmem_load_twin` |
 | `jv_rename/own` | every physical register exactly one of free, committed-mapped or pending | BMC at depth 7 (the reset cycle and 6 more) | `a_partition` in `jv_rename_chk` |
 | `jv_rename/counters` | free count and per-context held counts equal the vectors they count | BMC at depth 6 (the reset cycle and 5 more) | `a_free_count`, `a_held` in `jv_rename_chk` |
+| `jv_rename/chain` | at the reduced size, with the partition and both counts, the invariants that an induction on the partition needs: the reorder window, valid bits and head verdicts, the payload row read for commit, each written half replacing the register of the writer it follows (or the committed mapping for the oldest writer) with no writer of the same name between them, the speculative map at the youngest writer, each allocation mask holding exactly the new registers of its entries, each once, free and held counts adding up to the spare registers, the free count covering the unused reserves, and the registered allocation tests matching the counts | BMC at depth 5 (the reset cycle and 4 more) | `jv_rename_chain_chk`, `jv_rename_rob_chk`, `a_reserve_cover` in `jv_rename_chk` |
 | `jv_rename/hold` | a trap record stays on the port, unchanged, until its acknowledge, and the trapped context renames and retires nothing meanwhile | k-induction at depth 3, unbounded | `a_trap_hold` in `jv_rename_chk`, `jv_rename_trap_twin` |
 | `jv_sched/aged` | an aged load write or store read is granted within 16 cycles, with the real FMA and convert pipelines attached, built with four lanes (`JV_LANE_N=4`), because at sixteen the solver outgrew the machine and the lane width does not enter the port arbitration; run after the other tasks because it needs about 17 GB | k-induction at depth 18, unbounded | `a_ld_aged_served`, `a_st_aged_served` in `jv_sched_chk` |
 | `jv_csr/counters` | every counter register of every context reads back, without an error, as the number of its events since reset modulo 2^32 (a read in an event's cycle returns the value before it), and a write to it completes without an error and changes nothing, so only reset clears it | k-induction at depth 2, unbounded | `jv_csr_count_twin` |
@@ -44,4 +45,4 @@ The oldest-entry tasks are bounded at depth 15, so they cover an op that becomes
 
 The progress of an FMA op that is not its context's oldest entry is not proved. From the rules, a continuously eligible op of context c is passed by contexts within their rate while c is not, for at most 8W/w + 1 cycles after the allowance floor of four ops owed (W the weight sum, w the weight of c), then by contexts within their rate with a smaller lead, each grant of which raises that context's lead over c's by its step, so at most 4095/step + 1 times per context with 12-bit leads, and every grant holds the slot for up to 16 cycles. That gives 273 cycles at 1:1:1:1 and 561 cycles for a weight-1 context at 4:2:1:1. The argument does not bound the grants to contexts behind c in the cycles in which a notice withholds c, nor the kept turns, and no proof closed: a BMC run reaches waits of 16 cycles within 18 cycles of reset and no further in 20 minutes, and PDR did not converge at a bound of 512 cycles in 10 minutes.
 
-The rename and load-beat proofs are bounded. Induction on the rename partition needs the reorder-buffer chain and the free-list counting as invariants, and the load-beat proof needs the position of every beat in flight, and neither was closed. Six cycles after reset cover renames, completions, commits, the reuse of a freed register and traps with rollback in several contexts at once, but not a full reorder buffer or an empty free list. Eleven cycles cover three loads of a context with a dead one between them, interleaving with a second context and a flush, but not a full landing area, which the unbounded pointer task covers instead.
+The rename and load-beat proofs are bounded. For the rename partition the harness records, in two registers per written half and per architectural register, which writer each written half of a reorder entry follows and which writer of each name is the youngest, so the chain invariants compare fixed pairs of entries and never search the buffer. With every invariant of the chain task asserted, the induction step at the reduced size was still undecided after 28 minutes of yices. A 16-minute bitwuzla run with the done bits and the share test cut to free values, and a 20-minute yices run with four-entry reorder buffers, did not decide it either. At full size bitwuzla needed more than 3 GB by the fifth cycle of the chain invariants, so the chain task runs at the reduced size, where five cycles take about three minutes and the sixth took more than five. The load-beat proof needs the position of every beat in flight and was not closed. Six cycles after reset cover renames, completions, commits, the reuse of a freed register and traps with rollback in several contexts at once, but not a full reorder buffer or an empty free list. Eleven cycles cover three loads of a context with a dead one between them, interleaving with a second context and a flush, but not a full landing area, which the unbounded pointer task covers instead.
