@@ -45,4 +45,4 @@ The oldest-entry tasks are bounded at depth 15, so they cover an op that becomes
 
 The progress of an FMA op that is not its context's oldest entry is not proved. From the rules, a continuously eligible op of context c is passed by contexts within their rate while c is not, for at most 8W/w + 1 cycles after the allowance floor of four ops owed (W the weight sum, w the weight of c), then by contexts within their rate with a smaller lead, each grant of which raises that context's lead over c's by its step, so at most 4095/step + 1 times per context with 12-bit leads, and every grant holds the slot for up to 16 cycles. That gives 273 cycles at 1:1:1:1 and 561 cycles for a weight-1 context at 4:2:1:1. The argument does not bound the grants to contexts behind c in the cycles in which a notice withholds c, nor the kept turns, and no proof closed: a BMC run reaches waits of 16 cycles within 18 cycles of reset and no further in 20 minutes, and PDR did not converge at a bound of 512 cycles in 10 minutes.
 
-The rename and load-beat proofs are bounded. For the rename partition the harness records, in two registers per written half and per architectural register, which writer each written half of a reorder entry follows and which writer of each name is the youngest, so the chain invariants compare fixed pairs of entries and never search the buffer. With every invariant of the chain task asserted, the induction step at the reduced size was still undecided after 28 minutes of yices. A 16-minute bitwuzla run with the done bits and the share test cut to free values, and a 20-minute yices run with four-entry reorder buffers, did not decide it either. At full size bitwuzla needed more than 3 GB by the fifth cycle of the chain invariants, so the chain task runs at the reduced size, where five cycles take about three minutes and the sixth took more than five. The load-beat proof needs the position of every beat in flight and was not closed. Six cycles after reset cover renames, completions, commits, the reuse of a freed register and traps with rollback in several contexts at once, but not a full reorder buffer or an empty free list. Eleven cycles cover three loads of a context with a dead one between them, interleaving with a second context and a flush, but not a full landing area, which the unbounded pointer task covers instead.
+The rename and load-beat proofs are bounded. For the rename partition the harness records, in two registers per written half and per architectural register, which writer each written half of a reorder entry follows and which writer of each name is the youngest, so the chain invariants compare fixed pairs of entries and never search the buffer. With every invariant of the chain task asserted, the induction step at the reduced size was still undecided after 28 minutes of yices. A 16-minute bitwuzla run with the done bits and the share test cut to free values, and a 20-minute yices run with four-entry reorder buffers, did not decide it either. The reorder-buffer invariants alone (window, head verdicts, payload row, writer chain and speculative map), which need nothing from the free list, were still undecided after 19 minutes of yices. At full size bitwuzla needed more than 3 GB by the fifth cycle of the chain invariants, so the chain task runs at the reduced size, where five cycles take about three minutes and the sixth took more than five. The load-beat proof needs the position of every beat in flight and was not closed. Six cycles after reset cover renames, completions, commits, the reuse of a freed register and traps with rollback in several contexts at once, but not a full reorder buffer or an empty free list. Eleven cycles cover three loads of a context with a dead one between them, interleaving with a second context and a flush, but not a full landing area, which the unbounded pointer task covers instead.
