@@ -1060,3 +1060,380 @@ bind jv_sched_fma jv_sched_fma_arb_twin u_sched_fma_arb_twin (
     .rob_head      (rob_head),
     .rob_head_valid(rob_head_valid)
 );
+
+module jv_vmem_load_place_twin (
+    input wire                                            clk,
+    input wire                                            rst_n,
+    input wire                                            s_axis_load_tvalid,
+    input wire                                            s_axis_load_tready,
+    input wire [                          `JV_HALF_W-1:0] s_axis_load_tdata,
+    input wire [                           `JV_CTX_W-1:0] s_axis_load_tid,
+    input wire [                          `JV_LANE_N-1:0] s_axis_load_tuser,
+    input wire [                           `JV_CTX_N-1:0] ld_note_valid,
+    input wire [                           `JV_CTX_N-1:0] ld_note_live,
+    input wire                                            disp_valid,
+    // the load queue keeps only the context, reorder index, opcode and pd0
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                          `JV_DISP_W-1:0] disp_bus,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [                           `JV_CTX_N-1:0] flush,
+    input wire                                            ld_done_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                          `JV_DONE_W-1:0] ld_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [           `JV_CTX_N*(`JV_LDSEQ_W+1)-1:0] arrive_count,
+    input wire [          `JV_CTX_N*(1<<`JV_LDSEQ_W)-1:0] live_mask,
+    input wire                                            head_valid,
+    input wire [                           `JV_CTX_W-1:0] head_ctx,
+    input wire [                          `JV_HALF_W-1:0] head_data,
+    input wire [                          `JV_LANE_N-1:0] head_user,
+    input wire                                            skid_valid,
+    input wire [                           `JV_CTX_W-1:0] skid_ctx,
+    input wire [                          `JV_HALF_W-1:0] skid_data,
+    input wire [                          `JV_LANE_N-1:0] skid_user,
+    input wire [`JV_CTX_N*($clog2(`JV_LAND_DEPTH)+1)-1:0] land_wptr,
+    input wire [`JV_CTX_N*($clog2(`JV_LAND_DEPTH)+1)-1:0] land_rptr,
+    input wire [            `JV_CTX_N*`JV_LAND_DEPTH-1:0] land_fault,
+    input wire [ `JV_CTX_N*`JV_LAND_DEPTH*`JV_LANE_W-1:0] land_lane,
+    input wire [                          `JV_HALF_W-1:0] land_rd_data,
+    input wire [  `JV_CTX_N*($clog2(`JV_UQ_DEPTH)+1)-1:0] ldq_wptr,
+    input wire [  `JV_CTX_N*($clog2(`JV_UQ_DEPTH)+1)-1:0] ldq_rptr,
+    input wire [                           `JV_CTX_N-1:0] ldq_half,
+    input wire [   `JV_CTX_N*`JV_UQ_DEPTH*`JV_PREG_W-1:0] ldq_pd,
+    input wire [    `JV_CTX_N*`JV_UQ_DEPTH*`JV_ROB_W-1:0] ldq_rob,
+    input wire                                            inflight_valid,
+    input wire [                           `JV_CTX_W-1:0] inflight_ctx,
+    input wire [                          `JV_PREG_W-1:0] inflight_pd,
+    input wire                                            inflight_half,
+    input wire [                           `JV_ROB_W-1:0] inflight_rob,
+    input wire                                            inflight_fault,
+    input wire [                          `JV_LANE_W-1:0] inflight_lane,
+    input wire [                                     2:0] out_valid,
+    input wire [                         3*`JV_CTX_W-1:0] out_ctx,
+    input wire [                        3*`JV_PREG_W-1:0] out_pd,
+    input wire [                                     2:0] out_half,
+    input wire [                         3*`JV_ROB_W-1:0] out_rob,
+    input wire [                                     2:0] out_fault,
+    input wire [                        3*`JV_LANE_W-1:0] out_lane,
+    input wire [                        3*`JV_HALF_W-1:0] out_data
+);
+
+  localparam CTX_N = `JV_CTX_N;
+  localparam CTX_W = `JV_CTX_W;
+  localparam HALF_W = `JV_HALF_W;
+  localparam LANE_N = `JV_LANE_N;
+  localparam LANE_W = `JV_LANE_W;
+  localparam PREG_W = `JV_PREG_W;
+  localparam ROB_W = `JV_ROB_W;
+  localparam SEQ_W = `JV_LDSEQ_W;
+  localparam SEQ_N = 1 << SEQ_W;
+  localparam OWED_W = SEQ_W + 1;
+  localparam INDEX_W = SEQ_W + 1;
+  localparam INDEX_N = 1 << INDEX_W;
+  localparam POS_W = INDEX_W + 1;
+  localparam POS_N = 1 << POS_W;
+  localparam LAND_DEPTH = `JV_LAND_DEPTH;
+  localparam LAND_IDX_W = $clog2(LAND_DEPTH);
+  localparam LAND_PTR_W = LAND_IDX_W + 1;
+  localparam LDQ_DEPTH = `JV_UQ_DEPTH;
+  localparam LDQ_IDX_W = $clog2(LDQ_DEPTH);
+  localparam LDQ_PTR_W = LDQ_IDX_W + 1;
+
+  function automatic [LANE_W-1:0] lowest_lane(input [LANE_N-1:0] user);
+    integer bit_index;
+    lowest_lane = {LANE_W{1'b0}};
+    for (bit_index = LANE_N - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (user[bit_index]) lowest_lane = bit_index[LANE_W-1:0];
+    end
+  endfunction
+
+  wire beat_fire = s_axis_load_tvalid && s_axis_load_tready;
+  wire [CTX_W-1:0] disp_ctx = disp_bus[`JV_DISP_CTX];
+  wire disp_load = disp_valid && (disp_bus[`JV_DISP_OPC] == `JV_UOPC_LD);
+  wire [CTX_W-1:0] write_ctx = ld_done[`JV_DONE_CTX];
+
+  // reference per context: beats by live position, loads by live index, and the write position
+  reg [HALF_W-1:0] pos_data_reg[0:CTX_N-1][0:POS_N-1];
+  reg [LANE_N-1:0] pos_user_reg[0:CTX_N-1][0:POS_N-1];
+  reg [PREG_W-1:0] index_pd_reg[0:CTX_N-1][0:INDEX_N-1];
+  reg [ROB_W-1:0] index_rob_reg[0:CTX_N-1][0:INDEX_N-1];
+  reg [SEQ_W-1:0] note_count_reg[0:CTX_N-1];
+  reg [OWED_W-1:0] arrive_reg[0:CTX_N-1];
+  reg [SEQ_N-1:0] alive_reg[0:CTX_N-1];
+  reg [POS_W-1:0] next_pos_reg[0:CTX_N-1];
+  reg [INDEX_W-1:0] live_seen_reg[0:CTX_N-1];
+  reg [INDEX_W-1:0] dispatched_reg[0:CTX_N-1];
+  reg [POS_W-1:0] write_pos_reg[0:CTX_N-1];
+
+  integer c;
+
+  always @(posedge clk) begin
+    for (c = 0; c < CTX_N; c = c + 1) begin
+      if (!rst_n) begin
+        note_count_reg[c] <= {SEQ_W{1'b0}};
+        arrive_reg[c]     <= {OWED_W{1'b0}};
+        alive_reg[c]      <= {SEQ_N{1'b0}};
+        next_pos_reg[c]   <= {POS_W{1'b0}};
+        live_seen_reg[c]  <= {INDEX_W{1'b0}};
+        dispatched_reg[c] <= {INDEX_W{1'b0}};
+        write_pos_reg[c]  <= {POS_W{1'b0}};
+      end else begin
+        if (ld_note_valid[c]) begin
+          note_count_reg[c] <= note_count_reg[c] + 1'b1;
+        end
+        if (ld_note_live[c]) begin
+          live_seen_reg[c] <= live_seen_reg[c] + 1'b1;
+        end
+        if (beat_fire && s_axis_load_tid == c[CTX_W-1:0]) begin
+          arrive_reg[c] <= arrive_reg[c] + 1'b1;
+        end
+
+        // a flush squashes every load that has not written both beats
+        if (flush[c]) begin
+          alive_reg[c]      <= {SEQ_N{1'b0}};
+          next_pos_reg[c]   <= {live_seen_reg[c], 1'b0};
+          dispatched_reg[c] <= live_seen_reg[c];
+          write_pos_reg[c]  <= {live_seen_reg[c], 1'b0};
+        end else begin
+          if (ld_note_valid[c]) begin
+            alive_reg[c][note_count_reg[c]] <= ld_note_live[c];
+          end
+          if (beat_fire && s_axis_load_tid == c[CTX_W-1:0] &&
+              alive_reg[c][arrive_reg[c][OWED_W-1:1]]) begin
+            pos_data_reg[c][next_pos_reg[c]] <= s_axis_load_tdata;
+            pos_user_reg[c][next_pos_reg[c]] <= s_axis_load_tuser;
+            next_pos_reg[c] <= next_pos_reg[c] + 1'b1;
+          end
+          if (disp_load && disp_ctx == c[CTX_W-1:0]) begin
+            index_pd_reg[c][dispatched_reg[c]] <= disp_bus[`JV_DISP_PD0];
+            index_rob_reg[c][dispatched_reg[c]] <= disp_bus[`JV_DISP_ROB];
+            dispatched_reg[c] <= dispatched_reg[c] + 1'b1;
+          end
+          if (ld_done_valid && write_ctx == c[CTX_W-1:0]) begin
+            write_pos_reg[c] <= write_pos_reg[c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // positions per context: read from the landing area, landed, and held by the write pipeline
+  reg [POS_W-1:0] read_pos[0:CTX_N-1];
+  reg [POS_W-1:0] land_pos[0:CTX_N-1];
+  reg [1:0] held[0:CTX_N-1];
+  reg [1:0] buffer_before[0:2];
+  reg [1:0] inflight_before;
+  reg [LDQ_PTR_W-1:0] queue_count;
+  reg [LAND_PTR_W-1:0] land_count;
+  integer entry;
+  integer older;
+
+  always @* begin
+    for (c = 0; c < CTX_N; c = c + 1) begin
+      queue_count = ldq_wptr[c*LDQ_PTR_W+:LDQ_PTR_W] - ldq_rptr[c*LDQ_PTR_W+:LDQ_PTR_W];
+      land_count = land_wptr[c*LAND_PTR_W+:LAND_PTR_W] - land_rptr[c*LAND_PTR_W+:LAND_PTR_W];
+      read_pos[c] = {dispatched_reg[c] - INDEX_W'(queue_count), ldq_half[c]};
+      land_pos[c] = read_pos[c] + POS_W'(land_count);
+      held[c] = {1'b0, inflight_valid && inflight_ctx == c[CTX_W-1:0]};
+      for (entry = 0; entry < 3; entry = entry + 1) begin
+        if (out_valid[entry] && out_ctx[entry*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
+          held[c] = held[c] + 1'b1;
+        end
+      end
+    end
+    inflight_before = 2'd0;
+    for (entry = 0; entry < 3; entry = entry + 1) begin
+      buffer_before[entry] = 2'd0;
+      for (older = 0; older < entry; older = older + 1) begin
+        if (out_valid[older] && out_ctx[older*CTX_W+:CTX_W] == out_ctx[entry*CTX_W+:CTX_W]) begin
+          buffer_before[entry] = buffer_before[entry] + 1'b1;
+        end
+      end
+      if (out_valid[entry] && out_ctx[entry*CTX_W+:CTX_W] == inflight_ctx) begin
+        inflight_before = inflight_before + 1'b1;
+      end
+    end
+  end
+
+  a_skid_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> head_valid);
+
+  genvar g;
+  generate
+    for (g = 0; g < CTX_N; g = g + 1) begin : g_ctx
+      localparam [CTX_W-1:0] CTX = g;
+      wire [OWED_W-1:0] count = arrive_count[g*OWED_W+:OWED_W];
+      wire [SEQ_N-1:0] mask = live_mask[g*SEQ_N+:SEQ_N];
+      wire head_here = head_valid && head_ctx == CTX;
+      wire skid_here = skid_valid && skid_ctx == CTX;
+      wire [SEQ_W-1:0] skid_seq = count[OWED_W-1:1] + SEQ_W'(head_here && count[0]);
+      wire here_alive = head_here && mask[count[OWED_W-1:1]];
+      wire there_alive = skid_here && mask[skid_seq];
+      wire [POS_W-1:0] skid_pos = land_pos[g] + POS_W'(here_alive);
+      wire [OWED_W-1:0] owed = {note_count_reg[g], 1'b0} - arrive_reg[g];
+      wire [POS_W-1:0] span = POS_W'(owed) + POS_W'(head_here) + POS_W'(skid_here);
+      wire [LDQ_PTR_W-1:0] ldq_used = ldq_wptr[g*LDQ_PTR_W+:LDQ_PTR_W] -
+          ldq_rptr[g*LDQ_PTR_W+:LDQ_PTR_W];
+      wire [LAND_PTR_W-1:0] land_used = land_wptr[g*LAND_PTR_W+:LAND_PTR_W] -
+          land_rptr[g*LAND_PTR_W+:LAND_PTR_W];
+      reg [SEQ_N-1:0] design_window;
+      reg [POS_W-1:0] owed_alive;
+      reg [SEQ_W-1:0] offset;
+      integer seq;
+
+      always @* begin
+        owed_alive = {POS_W{1'b0}};
+        for (seq = 0; seq < SEQ_N; seq = seq + 1) begin
+          offset = seq[SEQ_W-1:0] - count[OWED_W-1:1];
+          design_window[seq] = {1'b0, offset, 1'b1} - POS_W'(count[0]) < span;
+          offset = seq[SEQ_W-1:0] - arrive_reg[g][OWED_W-1:1];
+          if ({1'b0, offset, 1'b1} - POS_W'(arrive_reg[g][0]) < POS_W'(owed) &&
+              alive_reg[g][seq]) begin
+            owed_alive = owed_alive + POS_W'(2);
+          end
+        end
+        if (alive_reg[g][arrive_reg[g][OWED_W-1:1]] && arrive_reg[g][0]) begin
+          owed_alive = owed_alive - 1'b1;
+        end
+      end
+
+      a_arrival :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          arrive_reg[g] == count + OWED_W'(head_here) + OWED_W'(skid_here));
+      a_live_mask :
+      assert property (@(posedge clk) disable iff (!rst_n) mask == (alive_reg[g] & design_window));
+      a_next_pos :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          next_pos_reg[g] == skid_pos + POS_W'(there_alive));
+      a_owed_alive :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          {live_seen_reg[g], 1'b0} - next_pos_reg[g] == owed_alive);
+      a_ldq_half :
+      assert property (@(posedge clk) disable iff (!rst_n) ldq_half[g] |-> ldq_used != '0);
+      a_dispatch_span :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          {dispatched_reg[g], 1'b0} - read_pos[g] <= {live_seen_reg[g], 1'b0} - read_pos[g]);
+      a_buffer_span :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_pos[g] - write_pos_reg[g] == POS_W'(held[g]));
+      a_head_beat :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          here_alive |-> head_data == pos_data_reg[g][land_pos[g]] &&
+          head_user == pos_user_reg[g][land_pos[g]]);
+      a_skid_beat :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          there_alive |-> skid_data == pos_data_reg[g][skid_pos] &&
+          skid_user == pos_user_reg[g][skid_pos]);
+
+      genvar slot;
+      for (slot = 0; slot < LAND_DEPTH; slot = slot + 1) begin : g_land
+        localparam [LAND_IDX_W-1:0] SLOT = slot;
+        wire [LAND_PTR_W-1:0] land_offset = {1'b0, SLOT - land_rptr[g*LAND_PTR_W+:LAND_IDX_W]};
+        wire [POS_W-1:0] pos = read_pos[g] + POS_W'(land_offset);
+        wire [LANE_N-1:0] user = pos_user_reg[g][pos];
+
+        a_land_entry :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            land_offset < land_used |->
+            land_fault[g*LAND_DEPTH+slot] == (user != '0) &&
+            land_lane[(g*LAND_DEPTH+slot)*LANE_W+:LANE_W] == lowest_lane(
+            user
+        ));
+      end
+
+      for (slot = 0; slot < LDQ_DEPTH; slot = slot + 1) begin : g_queue
+        localparam [LDQ_IDX_W-1:0] SLOT = slot;
+        wire [LDQ_PTR_W-1:0] queue_offset = {1'b0, SLOT - ldq_rptr[g*LDQ_PTR_W+:LDQ_IDX_W]};
+        wire [  INDEX_W-1:0] index = read_pos[g][POS_W-1:1] + INDEX_W'(queue_offset);
+
+        a_queue_entry :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            queue_offset < ldq_used |->
+            ldq_pd[(g*LDQ_DEPTH+slot)*PREG_W+:PREG_W] == index_pd_reg[g][index] &&
+            ldq_rob[(g*LDQ_DEPTH+slot)*ROB_W+:ROB_W] == index_rob_reg[g][index]);
+      end
+    end
+
+    for (g = 0; g < 3; g = g + 1) begin : g_buffer
+      wire [ CTX_W-1:0] ctx = out_ctx[g*CTX_W+:CTX_W];
+      wire [ POS_W-1:0] pos = write_pos_reg[ctx] + POS_W'(buffer_before[g]);
+      wire [LANE_N-1:0] user = pos_user_reg[ctx][pos];
+
+      a_buffer_entry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          out_valid[g] |->
+          out_pd[g*PREG_W+:PREG_W] == index_pd_reg[ctx][pos[POS_W-1:1]] &&
+          out_rob[g*ROB_W+:ROB_W] == index_rob_reg[ctx][pos[POS_W-1:1]] &&
+          out_half[g] == pos[0] && out_data[g*HALF_W+:HALF_W] == pos_data_reg[ctx][pos] &&
+          out_fault[g] == (user != '0) && out_lane[g*LANE_W+:LANE_W] == lowest_lane(
+          user
+      ));
+    end
+  endgenerate
+
+  wire [ POS_W-1:0] inflight_pos = write_pos_reg[inflight_ctx] + POS_W'(inflight_before);
+  wire [LANE_N-1:0] inflight_user = pos_user_reg[inflight_ctx][inflight_pos];
+
+  a_inflight_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inflight_valid |->
+      inflight_pd == index_pd_reg[inflight_ctx][inflight_pos[POS_W-1:1]] &&
+      inflight_rob == index_rob_reg[inflight_ctx][inflight_pos[POS_W-1:1]] &&
+      inflight_half == inflight_pos[0] && land_rd_data == pos_data_reg[inflight_ctx][inflight_pos] &&
+      inflight_fault == (inflight_user != '0) && inflight_lane == lowest_lane(
+      inflight_user
+  ));
+
+endmodule
+
+bind jv_vmem_load jv_vmem_load_place_twin u_vmem_load_place_twin (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axis_load_tvalid(s_axis_load_tvalid),
+    .s_axis_load_tready(s_axis_load_tready),
+    .s_axis_load_tdata (s_axis_load_tdata),
+    .s_axis_load_tid   (s_axis_load_tid),
+    .s_axis_load_tuser (s_axis_load_tuser),
+    .ld_note_valid     (ld_note_valid),
+    .ld_note_live      (ld_note_live),
+    .disp_valid        (disp_valid),
+    .disp_bus          (disp_bus),
+    .flush             (flush),
+    .ld_done_valid     (ld_done_valid),
+    .ld_done           (ld_done),
+    .arrive_count      (arrive_count_reg),
+    .live_mask         (live_mask_reg),
+    .head_valid        (head_valid_reg),
+    .head_ctx          (head_ctx_reg),
+    .head_data         (head_data_reg),
+    .head_user         (head_user_reg),
+    .skid_valid        (skid_valid_reg),
+    .skid_ctx          (skid_ctx_reg),
+    .skid_data         (skid_data_reg),
+    .skid_user         (skid_user_reg),
+    .land_wptr         (land_wptr_reg),
+    .land_rptr         (land_rptr_reg),
+    .land_fault        (land_fault_reg),
+    .land_lane         (land_lane_reg),
+    .land_rd_data      (land_rd_data),
+    .ldq_wptr          (ldq_wptr_reg),
+    .ldq_rptr          (ldq_rptr_reg),
+    .ldq_half          (ldq_half_reg),
+    .ldq_pd            (ldq_pd_reg),
+    .ldq_rob           (ldq_rob_reg),
+    .inflight_valid    (inflight_valid_reg),
+    .inflight_ctx      (inflight_ctx_reg),
+    .inflight_pd       (inflight_pd_reg),
+    .inflight_half     (inflight_half_reg),
+    .inflight_rob      (inflight_rob_reg),
+    .inflight_fault    (inflight_fault_reg),
+    .inflight_lane     (inflight_lane_reg),
+    .out_valid         (out_valid_reg),
+    .out_ctx           (out_ctx_reg),
+    .out_pd            (out_pd_reg),
+    .out_half          (out_half_reg),
+    .out_rob           (out_rob_reg),
+    .out_fault         (out_fault_reg),
+    .out_lane          (out_lane_reg),
+    .out_data          (out_data_reg)
+);
