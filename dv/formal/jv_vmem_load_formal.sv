@@ -132,7 +132,7 @@ module jv_vmem_load_formal (
   wire [     CTX_W-1:0] write_ctx = ld_done[`JV_DONE_CTX];
 
 `ifdef TWO_CONTEXTS
-  // two contexts are enough to interleave, and the bound is the cheaper for it
+  // two contexts are enough to interleave, and the proofs are the cheaper for it
   always @* begin
     assume (!track_ctx[1] && !s_axis_load_tid[1] && ld_note_valid[3:2] == 2'b00);
     if (disp_load) assume (!disp_ctx[1]);

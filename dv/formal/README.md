@@ -46,4 +46,4 @@ The progress of an FMA op that is not its context's oldest entry is not proved. 
 
 The rename proofs are bounded. Induction on the rename partition needs the reorder-buffer chain and the free-list counting as invariants, and it was not closed. Six cycles after reset cover renames, completions, commits, the reuse of a freed register and traps with rollback in several contexts at once, but not a full reorder buffer or an empty free list.
 
-The load-beat proof is closed by invariants that place every live beat by its position among the live beats of its context, two per load. The positions written, read from the landing area, landed and next to arrive follow from the reference counters and the pointers of the load path, and every request-buffer entry, the landing read in flight and every load-queue entry holds the position that follows the older entries of its context. For each owed load the reference keeps its live index and whether a flush has come since its note, and the invariants on them relate neighbouring load numbers only, because with a count over all owed loads the induction step was still undecided after five minutes. Data and fault lanes are checked on the tracked load, whose beats are placed in the skid stage, a landing row, the read in flight or a request-buffer entry, so a pass covers every beat. The harness reads the landing rows through a probe bound into the macro model, because the slang front end cannot name a memory word in another module. Contexts 2 and 3 stay idle, so the round-robin landing read is proved with two contexts competing. The twin checks the same placement on every beat in simulation.
+The load-beat proof is closed by invariants that place every live beat by its position among the live beats of its context, two per load. The positions written, read from the landing area, landed and next to arrive follow from the reference counters and the pointers of the load path, and every request-buffer entry, the landing read in flight and every load-queue entry holds the position that follows the older entries of its context. For each owed load the reference keeps its live index and whether a flush has come since its note, and the invariants on them relate neighbouring load numbers only, because with a count over all owed loads the induction step was still undecided after five minutes. Data and fault lanes are checked on the tracked load, whose beats are placed in the skid stage, a landing row, the read in flight or a request-buffer entry, so a pass covers every beat. The harness reads the landing rows through a probe bound into the macro model, because the slang front end cannot name a memory word in another module. Contexts 2 and 3 stay idle, so the round-robin landing read is proved with two contexts competing. With all four contexts active the induction step was still undecided after 29 minutes. The twin checks the same placement on every beat in simulation.
