@@ -16,7 +16,7 @@ smtbmc bitwuzla
 
 [script]
 pointers: read_slang -I. -DPOINTERS_ONLY jv_ram_1r1w.v fakeregfile_64x64.v jv_vmem_load.v jv_vmem_load_formal.sv --top jv_vmem_load_formal
-beats: read_slang -I. -DTWO_CONTEXTS -DINDUCTION jv_ram_1r1w.v fakeregfile_64x64.v jv_vmem_load.v jv_vmem_load_formal.sv --top jv_vmem_load_formal
+beats: read_slang -I. -DTHREE_CONTEXTS -DINDUCTION jv_ram_1r1w.v fakeregfile_64x64.v jv_vmem_load.v jv_vmem_load_formal.sv --top jv_vmem_load_formal
 reach: read_slang -I. -DTWO_CONTEXTS jv_ram_1r1w.v fakeregfile_64x64.v jv_vmem_load.v jv_vmem_load_formal.sv --top jv_vmem_load_formal
 prep -top jv_vmem_load_formal
 

@@ -139,6 +139,14 @@ module jv_vmem_load_formal (
   end
 `endif
 
+`ifdef THREE_CONTEXTS
+  // context 3 idles, so the landing read chooses among three
+  always @* begin
+    assume (track_ctx != 2'd3 && s_axis_load_tid != 2'd3 && !ld_note_valid[3]);
+    if (disp_load) assume (disp_ctx != 2'd3);
+  end
+`endif
+
   // per-context reference: load numbers, owed beats, live loads, dispatch and write order
   wire [      CTX_N*INDEX_W-1:0] live_seen;
   wire [      CTX_N*INDEX_W-1:0] dispatched;

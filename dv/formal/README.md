@@ -13,7 +13,7 @@ A task passes only on a PASS verdict. A BMC task is reported as "BMC at depth N"
 | `jv_sched_queue/depth8`, `depth4` | unit-queue order, nothing lost or duplicated, count, room and head valid, at depths 8 and 4 with an 8-bit entry | k-induction at depth 4, unbounded | `jv_sched_queue_twin` |
 | `jv_sched_shared_queue/depth8`, `depth4` | the four convert queues in one macro: per-context order, nothing lost or duplicated, count, room and head valid, at depths 8 and 4 with an 8-bit entry | k-induction at depth 4, unbounded | `jv_sched_shared_queue_chk` |
 | `jv_vmem_load/pointers` | landing and load-queue bounds, no landing write when full, no read when empty, request-buffer room and packing, no request-buffer entry or landing read in flight of a context after its flush cycle, `ld_wr_aged` exactly after eight waiting cycles | k-induction at depth 4, unbounded | `jv_vmem_chk`, `jv_vmem_land_twin` |
-| `jv_vmem_load/beats` | per context, every live beat written once, in dispatch order, half 0 before half 1, with its own data and fault lane, and dead and squashed beats never written | k-induction at depth 2, unbounded, contexts 0 and 1 | `jv_vmem_load_twin`, `jv_vmem_load_place_twin` |
+| `jv_vmem_load/beats` | per context, every live beat written once, in dispatch order, half 0 before half 1, with its own data and fault lane, and dead and squashed beats never written | k-induction at depth 2, unbounded, contexts 0 to 2 | `jv_vmem_load_twin`, `jv_vmem_load_place_twin` |
 | `jv_rename/own` | every physical register exactly one of free, committed-mapped or pending | BMC at depth 7 (the reset cycle and 6 more) | `a_partition` in `jv_rename_chk` |
 | `jv_rename/counters` | free count and per-context held counts equal the vectors they count | BMC at depth 6 (the reset cycle and 5 more) | `a_free_count`, `a_held` in `jv_rename_chk` |
 | `jv_rename/hold` | a trap record stays on the port, unchanged, until its acknowledge, and the trapped context renames and retires nothing meanwhile | k-induction at depth 3, unbounded | `a_trap_hold` in `jv_rename_chk`, `jv_rename_trap_twin` |
@@ -46,4 +46,4 @@ The progress of an FMA op that is not its context's oldest entry is not proved. 
 
 The rename proofs are bounded. Induction on the rename partition needs the reorder-buffer chain and the free-list counting as invariants, and it was not closed. Six cycles after reset cover renames, completions, commits, the reuse of a freed register and traps with rollback in several contexts at once, but not a full reorder buffer or an empty free list.
 
-The load-beat proof is closed by invariants that place every live beat by its position among the live beats of its context, two per load. The positions written, read from the landing area, landed and next to arrive follow from the reference counters and the pointers of the load path, and every request-buffer entry, the landing read in flight and every load-queue entry holds the position that follows the older entries of its context. For each owed load the reference keeps its live index and whether a flush has come since its note, and the invariants on them relate neighbouring load numbers only, because with a count over all owed loads the induction step was still undecided after five minutes. Data and fault lanes are checked on the tracked load, whose beats are placed in the skid stage, a landing row, the read in flight or a request-buffer entry, so a pass covers every beat. The harness reads the landing rows through a probe bound into the macro model, because the slang front end cannot name a memory word in another module. Contexts 2 and 3 stay idle, so the round-robin landing read is proved with two contexts competing. With all four contexts active the induction step was still undecided after 29 minutes. The twin checks the same placement on every beat in simulation.
+The load-beat proof is closed by invariants that place every live beat by its position among the live beats of its context, two per load. The positions written, read from the landing area, landed and next to arrive follow from the reference counters and the pointers of the load path, and every request-buffer entry, the landing read in flight and every load-queue entry holds the position that follows the older entries of its context. For each owed load the reference keeps its live index and whether a flush has come since its note, and the invariants on them relate neighbouring load numbers only, because with a count over all owed loads the induction step was still undecided after five minutes. Data and fault lanes are checked on the tracked load, whose beats are placed in the skid stage, a landing row, the read in flight or a request-buffer entry, so a pass covers every beat. The harness reads the landing rows through a probe bound into the macro model, because the slang front end cannot name a memory word in another module. Context 3 stays idle, so the round-robin landing read is proved with three contexts competing, and the task takes about 25 minutes. With all four contexts active the induction step was still undecided after 29 minutes. The twin checks the same placement on every beat in simulation.
