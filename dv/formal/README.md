@@ -13,7 +13,7 @@ A task passes only on a PASS verdict. A BMC task is reported as "BMC at depth N"
 | `jv_sched_queue/depth8`, `depth4` | unit-queue order, nothing lost or duplicated, count, room and head valid, at depths 8 and 4 with an 8-bit entry | k-induction at depth 4, unbounded | `jv_sched_queue_twin` |
 | `jv_sched_shared_queue/depth8`, `depth4` | the four convert queues in one macro: per-context order, nothing lost or duplicated, count, room and head valid, at depths 8 and 4 with an 8-bit entry | k-induction at depth 4, unbounded | `jv_sched_shared_queue_chk` |
 | `jv_vmem_load/pointers` | landing and load-queue bounds, no landing write when full, no read when empty, request-buffer room and packing, no request-buffer entry or landing read in flight of a context after its flush cycle, `ld_wr_aged` exactly after eight waiting cycles | k-induction at depth 4, unbounded | `jv_vmem_chk`, `jv_vmem_land_twin` |
-| `jv_vmem_load/beats` | per context, every live beat written once, in dispatch order, half 0 before half 1, with its own data and fault lane, and dead and squashed beats never written | BMC at depth 12 (the reset cycle and 11 more), contexts 0 and 1 | `jv_vmem_load_twin` |
+| `jv_vmem_load/beats` | per context, every live beat written once, in dispatch order, half 0 before half 1, with its own data and fault lane, and dead and squashed beats never written | k-induction at depth 2, unbounded, contexts 0 to 2 | `jv_vmem_load_twin`, `jv_vmem_load_place_twin` |
 | `jv_rename/own` | every physical register exactly one of free, committed-mapped or pending | BMC at depth 7 (the reset cycle and 6 more) | `a_partition` in `jv_rename_chk` |
 | `jv_rename/counters` | free count and per-context held counts equal the vectors they count | BMC at depth 6 (the reset cycle and 5 more) | `a_free_count`, `a_held` in `jv_rename_chk` |
 | `jv_rename/chain` | at the reduced size, with the partition and both counts, the invariants that an induction on the partition needs: the reorder window, valid bits and head verdicts, the payload row read for commit, each written half replacing the register of the writer it follows (or the committed mapping for the oldest writer) with no writer of the same name between them, the speculative map at the youngest writer, each allocation mask holding exactly the new registers of its entries, each once, free and held counts adding up to the spare registers, the free count covering the unused reserves, and the registered allocation tests matching the counts | BMC at depth 5 (the reset cycle and 4 more) | `jv_rename_chain_chk`, `jv_rename_rob_chk`, `a_reserve_cover` in `jv_rename_chk` |
@@ -60,4 +60,6 @@ The oldest-entry tasks need induction at depth 12, because a path has to reach b
 
 The closed progress bound still grows with every flush and hold start of another context, because each lets that context give new notices, and no proof limits how often the other contexts trap or are held. Both bounds are loose, since each grant is charged its longest slot time and a due count, and they are stated at 1:1:1:1 and 4:2:1:1 only, because the steps and the allowance range change with the weights. The twin checks them only while one of these weightings holds.
 
-The rename and load-beat proofs are bounded. For the rename partition the harness records, in two registers per written half and per architectural register, which writer each written half of a reorder entry follows and which writer of each name is the youngest, so the chain invariants compare fixed pairs of entries and never search the buffer. With every invariant of the chain task asserted, the induction step at the reduced size was still undecided after 28 minutes of yices. A 16-minute bitwuzla run with the done bits and the share test cut to free values, and a 20-minute yices run with four-entry reorder buffers, did not decide it either. The reorder-buffer invariants alone (window, head verdicts, payload row, writer chain and speculative map), which need nothing from the free list, were still undecided after 19 minutes of yices. At full size bitwuzla needed more than 3 GB by the fifth cycle of the chain invariants, so the chain task runs at the reduced size, where five cycles take about three minutes and the sixth took more than five. The load-beat proof needs the position of every beat in flight and was not closed. Six cycles after reset cover renames, completions, commits, the reuse of a freed register and traps with rollback in several contexts at once, but not a full reorder buffer or an empty free list. Eleven cycles cover three loads of a context with a dead one between them, interleaving with a second context and a flush, but not a full landing area, which the unbounded pointer task covers instead.
+The rename proofs are bounded. For the rename partition the harness records, in two registers per written half and per architectural register, which writer each written half of a reorder entry follows and which writer of each name is the youngest, so the chain invariants compare fixed pairs of entries and never search the buffer. With every invariant of the chain task asserted, the induction step at the reduced size was still undecided after 28 minutes of yices. A 16-minute bitwuzla run with the done bits and the share test cut to free values, and a 20-minute yices run with four-entry reorder buffers, did not decide it either. The reorder-buffer invariants alone (window, head verdicts, payload row, writer chain and speculative map), which need nothing from the free list, were still undecided after 19 minutes of yices. At full size bitwuzla needed more than 3 GB by the fifth cycle of the chain invariants, so the chain task runs at the reduced size, where five cycles take about three minutes and the sixth took more than five. Six cycles after reset cover renames, completions, commits, the reuse of a freed register and traps with rollback in several contexts at once, but not a full reorder buffer or an empty free list.
+
+The load-beat proof is closed by invariants that place every live beat by its position among the live beats of its context, two per load. The positions written, read from the landing area, landed and next to arrive follow from the reference counters and the pointers of the load path, and every request-buffer entry, the landing read in flight and every load-queue entry holds the position that follows the older entries of its context. For each owed load the reference keeps its live index and whether a flush has come since its note, and the invariants on them relate neighbouring load numbers only, because with a count over all owed loads the induction step was still undecided after five minutes. Data and fault lanes are checked on the tracked load, whose beats are placed in the skid stage, a landing row, the read in flight or a request-buffer entry, so a pass covers every beat. The harness reads the landing rows through a probe bound into the macro model, because the slang front end cannot name a memory word in another module. Context 3 stays idle, so the round-robin landing read is proved with three contexts competing, and the task takes about 25 minutes. With all four contexts active the induction step was still undecided after 29 minutes. The twin checks the same placement on every beat in simulation.
