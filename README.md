@@ -142,7 +142,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The convert-latency bound of two cycles is checked strictly in the utilization runs only. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles. Two strict failures remain: in `random_mix/913` a CVT.N group past its bypass window is kept off its bank by the first ports and slot holds of urgent ops in two contexts and is selected 10 cycles after its source's writeback, where the specification allows the wait for one urgent op only, and in `stress_reset_random/12` group 1 of a CVT.W chained on an FMAW is selected 5 cycles after the writeback, after its group 0 took the last bypass cycle.
 - `make pnr` does not pass for two units, each after two attempts. `jv_vrf` missed: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints failing (worst -167 ps). It needs a macro placement that leaves routing channels at the pin edges. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route in its second attempt, but its detailed route was not finished (11,825 violations left at the first optimization pass after 45 minutes). The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 - The gate-level netlist runs only the `smoke` test, and only with the testbench's port-level checks.
-- The rename ownership proof is bounded at depth 7 and the load-beat proof at depth 12; the rename chain invariants that an induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, and the closed bound grows by 36 cycles with every trap or hold start of another context, because no proof limits how often other contexts trap (`jv_sched_fma_arb/progress_*`). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
+- The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, and the closed bound grows by 36 cycles with every trap or hold start of another context, because no proof limits how often other contexts trap (`jv_sched_fma_arb/progress_*`). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
 - A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.
