@@ -76,18 +76,18 @@ Every figure below was measured by `make test`, in the top-level test named in b
 
 Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the current RTL: 280,306 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +90.1 ps and worst hold slack +47.8 ps. The run takes about 30 minutes, so it is not part of CI.
 
-Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from the current RTL: `jv_sched` 102,089 and 1 macro, `jv_rename` 40,704 and 4 macros, `jv_vmem` 21,419 and 4 macros, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the block's 900 ps port delays on its internal ports, so only its register-to-register slack is meaningful there. The submodules below come from `make synth TOP=jv_sched KEEP_HIERARCHY=1` and `make synth TOP=jv_rename KEEP_HIERARCHY=1` on the current RTL, which keep the hierarchy and so count 104,075 and 42,819 cells, a little more than the flattened units.
+Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from the current RTL: `jv_sched` 101,789 and 1 macro, `jv_rename` 40,704 and 4 macros, `jv_vmem` 21,419 and 4 macros, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the block's 900 ps port delays on its internal ports, so only its register-to-register slack is meaningful there. The submodules below come from `make synth TOP=jv_sched KEEP_HIERARCHY=1` and `make synth TOP=jv_rename KEEP_HIERARCHY=1` on the current RTL, which keep the hierarchy and so count 104,724 and 42,819 cells, a little more than the flattened units.
 
 | unit | submodule or structure | cells |
 |---|---|---|
 | `jv_sched` | FMA operand crossbar and holding registers (`jv_sched_fma_opnd`), the largest structure | 19,165 |
 | `jv_sched` | ready bits, register-file port control and bypass in `jv_sched` itself, the second largest | 18,896 |
-| `jv_sched` | convert write buffers (`jv_sched_wbuf`), the third largest | 16,748 |
-| `jv_sched` | convert select (`jv_sched_cvt`) and its queues in one macro (`jv_sched_shared_queue`) | 14,793 and 2,281 |
-| `jv_sched` | four FMA queues (`jv_sched_queue`) | 14,226 |
+| `jv_sched` | convert write buffers (`jv_sched_wbuf`), the third largest | 17,222 |
+| `jv_sched` | convert select (`jv_sched_cvt`) and its queues in one macro (`jv_sched_shared_queue`) | 14,584 and 2,281 |
+| `jv_sched` | four FMA queues (`jv_sched_queue`) | 14,232 |
 | `jv_sched` | four FMA head evaluations (`jv_sched_fma_head` with their read plans) | 12,456 |
-| `jv_sched` | FMA arbiter (`jv_sched_fma_arb`) | 3,506 |
-| `jv_sched` | FMA issue and read stages (`jv_sched_fma_issue` with its plans), kept turns (`jv_sched_fma_turn`) and the rest of `jv_sched_fma` | 1,535, 346 and 123 |
+| `jv_sched` | FMA arbiter (`jv_sched_fma_arb`) | 3,887 |
+| `jv_sched` | FMA issue and read stages (`jv_sched_fma_issue` with its plans), kept turns (`jv_sched_fma_turn`) and the rest of `jv_sched_fma` | 1,535, 343 and 123 |
 | `jv_rename` | map tables, their reads for the head ops, physical-register decoders, allocation masks and the completion-event merge, all in `jv_rename` itself | 28,903 |
 | `jv_rename` | four reorder buffers (`jv_rename_rob`) with their payload macros | 12,107 |
 | `jv_rename` | free list (`jv_rename_free`) | 1,809 |
