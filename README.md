@@ -94,7 +94,7 @@ Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from the cur
 
 The three largest structures of `jv_rename` sit in its own module: the physical-register decoders and allocation masks, the map reads of the head ops and the completion-event merge. Two structures were larger than their job. The reorder-buffer fields read only at commit (tag, destination and the new and old registers) now sit in one macro per context behind the RAM wrapper, which took `jv_rename` from 61,356 to 40,566 cells. The four convert queues, which see one dispatch and one pop per cycle, share one macro, and the write buffers and map updates are written as and-or selects, which took `jv_sched` from 103,575 to 93,155 cells. Both changes keep every cycle figure of the specification, and the top-level test logs matched the ones before cycle for cycle.
 
-Gate-level simulation (`make gates`) of that netlist: started from X in Icarus with the ASAP7 cell models, it leaves reset with every control output known (51 s), and it passes the top-level `smoke` test in Verilator (18 minutes to build, under a second to run). The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
+Gate-level simulation (`make gates`) of that netlist: started from X in Icarus with the ASAP7 cell models, it leaves reset with every control output known (81 s), and it passes the top-level `smoke` test in Verilator (20 minutes to build, under a second to run). The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
 
 Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast corner BC, one configuration `syn/pnr/config.mk` and the constraints `syn/jv.sdc` with separate minimum and maximum delays on every port): each unit is laid out alone, `jv_fma` as one of its sixteen identical lanes, and `jv_sched` and `jv_rename` at the reduced size of the layout build (specification, Configuration). The port delays of `syn/jv.sdc` count from the clock at one of the unit's own registers, because the logic on the far side of every port sits on the same clock tree. A unit input gets 900 ps of input delay, or 400 ps where it leaves a register of its driving unit through a few gates (the SDC lists those ports with the reason). The whole-block synthesis above times these paths end to end. The reset is timed from placement on. `syn/pnr/report.sh` prints one line per unit from the flow's reports and fails on a missing report or a missed unit.
 
