@@ -45,6 +45,7 @@ mutants:
 
 -include dv/cov/cov.mk
 -include dv/formal/formal.mk
+-include dv/murphi/murphi.mk
 -include syn/pnr/pnr.mk
 -include syn/gates.mk
 
