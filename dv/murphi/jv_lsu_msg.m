@@ -1,5 +1,3 @@
--- jv_lsu message model: vector unit, load-store unit, memory and walker
-
 const
   OPS: 3;
   OTHER_OPS: 1;
@@ -58,21 +56,17 @@ type
     retired: boolean;
     data: boolean;
     value: value_t;
-    beats: beat_t;
   end;
 
   row_entry_t: record
     used: boolean;
     owner: seq_t;
-    void: boolean;
-    addr: addr_t;
   end;
 
   -- one message on a stream or channel, unused fields undefined
   msg_t: record
     ctx: ctx_t;
     seq: seq_t;
-    beat: beat_t;
     value: value_t;
     fault: boolean;
     void: boolean;
@@ -328,10 +322,14 @@ begin
   push(check_stream[c], m);
 end;
 
--- trap_valid rises: cancel every store without a retire pulse
+-- trap_valid rises: every op held becomes dead but a store with its retire pulse
 procedure ls_trap(c: ctx_t);
 begin
   for s: seq_t do
+    if written_op(c, s) & is_load(ls[c][s].kind) &
+       (ls[c][s].state = L_QUEUED | ls[c][s].state = L_WALK | ls[c][s].state = L_HAZARD) then
+      ls[c][s].cancelled := true;
+    end;
     if written_op(c, s) & is_store(ls[c][s].kind) & !ls[c][s].retired & ls[c][s].state != L_DONE then
       assert !ls[c][s].data "a store that sent data is cancelled";
       if ls[c][s].state = L_PENDING then
@@ -427,16 +425,14 @@ ruleset c: ctx_t; k: kind_t; a: addr_t; drop: boolean do
     ls[c][s].state := L_QUEUED;
     ls[c][s].kind := k;
     ls[c][s].taken := m = TAKEN;
-    ls[c][s].cancelled := is_store(k) & m != TAKEN;
+    ls[c][s].cancelled := m != TAKEN;
     ls[c][s].range := false;
     if is_indexed(k) then
       ls[c][s].packet := P_NONE;
     else
       ls[c][s].addr := a;
     end;
-    if is_load(k) then
-      ls[c][s].beats := 0;
-    else
+    if is_store(k) then
       ls[c][s].retired := false;
       ls[c][s].data := false;
     end;
@@ -654,10 +650,6 @@ begin
     if !placed & !rows[c][r].used then
       rows[c][r].used := true;
       rows[c][r].owner := p;
-      rows[c][r].void := m.void;
-      if !m.void then
-        rows[c][r].addr := m.addr;
-      end;
       placed := true;
     end;
   end;
@@ -678,11 +670,10 @@ ruleset c: ctx_t do
       dead: boolean;
   begin
     s := ls_agen_head(c);
-    dead := !ls[c][s].taken | (is_indexed(ls[c][s].kind) & ls[c][s].packet = P_VOID) |
-            (is_store(ls[c][s].kind) & ls[c][s].cancelled);
+    dead := ls[c][s].cancelled | (is_indexed(ls[c][s].kind) & ls[c][s].packet = P_VOID);
     if dead then
-      if is_indexed(ls[c][s].kind) & ls[c][s].packet = P_VOID & is_store(ls[c][s].kind) then
-        assert ls[c][s].cancelled "void packet for a store that was never cancelled";
+      if is_indexed(ls[c][s].kind) & ls[c][s].packet = P_VOID then
+        assert ls[c][s].cancelled "void packet for an op that is still live";
       end;
       free_rows(c, s);
       if is_load(ls[c][s].kind) then
@@ -704,13 +695,15 @@ ruleset c: ctx_t do
 
   rule "load access reads memory"
     ls_agen_head(c) != OPS & ls[c][ls_agen_head(c)].state = L_HAZARD &
-    !hazard(c, ls[c][ls_agen_head(c)].addr)
+    (ls[c][ls_agen_head(c)].cancelled | !hazard(c, ls[c][ls_agen_head(c)].addr))
   ==>
   var s: seq_t;
   begin
     s := ls_agen_head(c);
     free_rows(c, s);
-    ls[c][s].value := mem[c][ls[c][s].addr];
+    if !ls[c][s].cancelled then
+      ls[c][s].value := mem[c][ls[c][s].addr];
+    end;
     ls[c][s].state := L_ANSWER;
   end;
 
@@ -723,13 +716,11 @@ ruleset c: ctx_t do
     s := ls_beat_head(c);
     undefine m;
     m.seq := s;
-    m.beat := 2;
     m.fault := ls[c][s].fault;
     if !isundefined(ls[c][s].value) then
       m.value := ls[c][s].value;
     end;
     push(beat_stream[c], m);
-    ls[c][s].beats := 2;
     ls[c][s].state := L_DONE;
     undefine ls[c][s].value;
     undefine ls[c][s].fault;
@@ -789,7 +780,11 @@ ruleset c: ctx_t; p: port_t; perm: perm_t do
 
     if p = AGEN then
       if is_load(ls[c][s].kind) then
-        if perm = NOMAP then
+        if ls[c][s].cancelled then
+          ls[c][s].fault := false;
+          free_rows(c, s);
+          ls[c][s].state := L_ANSWER;
+        elsif perm = NOMAP then
           ls[c][s].fault := true;
           free_rows(c, s);
           ls[c][s].state := L_ANSWER;

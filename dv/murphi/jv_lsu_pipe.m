@@ -1,5 +1,3 @@
--- jv_lsu pipeline model: access generation and store path, cycle by cycle
-
 const
   OPS: 3;
   ROWS: 2;
@@ -86,6 +84,8 @@ type
     pending: pend_t;
     loads: loads_t;
     other_first: boolean;
+    cancel_wait: 0..2;
+    cancel_limit: pos_t;
   end;
 
   index_beat_t: record
@@ -274,8 +274,7 @@ end;
 
 function dead_op(o: unit_t; s: seq_t): boolean;
 begin
-  return !o.op[s].taken | (is_indexed(o.op[s].kind) & o.op[s].packet = P_VOID) |
-         (is_store(o.op[s].kind) & o.op[s].cancelled);
+  return o.op[s].cancelled | (is_indexed(o.op[s].kind) & o.op[s].packet = P_VOID);
 end;
 
 -- the head op may be picked this cycle
@@ -309,6 +308,7 @@ begin
     error "store check with no store owed";
   end;
   assert p = s "store check out of position";
+  assert !(vt[p].state = V_LIVE & u.op[s].cancelled) "a live store is cancelled";
   vt[p].check := true;
   if vt[p].state = V_LIVE then
     vt[p].fault := f;
@@ -328,6 +328,7 @@ begin
     error "load beat with no load owed";
   end;
   assert p = s & b = vt[p].beats "load beat out of position";
+  assert !(vt[p].state = V_LIVE & o.op[s].cancelled) "a live load is answered as dead";
   if vt[p].state = V_LIVE then
     if b = 0 & !isundefined(o.op[s].value) then
       vt[p].value := o.op[s].value;
@@ -441,31 +442,46 @@ ruleset other: boolean; hit: boolean do
       p: pos_t;
       placed: boolean;
       flush: boolean;
-      trap: boolean;
+      kill: boolean;
       before_vt: array[seq_t] of vt_op_t;
       before_credit: credit_t;
       before_inputs: boolean;
   begin
     o := u;
-    trap := in_trap;
+    kill := o.cancel_wait = 1;
     before_vt := vt;
     before_credit := credit;
     before_inputs := in_trap | in_retire | in_index.valid | in_data.valid | in_read | in_write;
 
-    -- trap_valid: cancel every store without a retire pulse
+    -- trap_valid rises: the ops held now are dead two cycles later, all
+    -- but the stores that have their retire pulse
     if in_trap then
+      assert o.cancel_wait = 0 "second trap before the first took effect";
+      u.cancel_wait := 2;
+      u.cancel_limit := written;
+      in_trap := false;
+    elsif o.cancel_wait = 2 then
+      u.cancel_wait := 1;
+    elsif kill then
+      u.cancel_wait := 0;
+      undefine u.cancel_limit;
       for y: seq_t do
-        if live_op(y) & is_store(o.op[y].kind) & !o.op[y].retired & o.op[y].state != L_DONE then
-          assert !o.op[y].data "a store that received data is cancelled";
-          u.op[y].cancelled := true;
-          u.op[y].range := false;
-          if o.op[y].state = L_PENDING then
-            u.op[y].state := L_DONE;
-            release(y);
+        if live_op(y) & y < o.cancel_limit & o.op[y].state != L_DONE then
+          if is_load(o.op[y].kind) then
+            if o.op[y].state != L_READ & o.op[y].state != L_ANSWER then
+              u.op[y].cancelled := true;
+            end;
+          elsif !o.op[y].retired then
+            assert !o.op[y].data "a store that received data is cancelled";
+            u.op[y].cancelled := true;
+            u.op[y].range := false;
+            if o.op[y].state = L_PENDING then
+              u.op[y].state := L_DONE;
+              release(y);
+            end;
           end;
         end;
       end;
-      in_trap := false;
     end;
 
     -- retire_store
@@ -607,9 +623,9 @@ ruleset other: boolean; hit: boolean do
           u.op[s].state := L_READ;
         end;
       else
-        -- a store that sends its check in the trap cycle is cancelled with
-        -- the rest, so it never leaves a pending entry behind
-        if dead_op(o, s) | trap then
+        -- a store that sends its check in the cycle its trap takes effect is
+        -- cancelled with the rest, so it never leaves a pending entry behind
+        if dead_op(o, s) | (kill & s < o.cancel_limit) then
           vt_take_check(s, false);
           u.op[s].cancelled := true;
           u.op[s].range := false;
@@ -639,7 +655,7 @@ ruleset other: boolean; hit: boolean do
         else
           -- the range is written here, not with the check, so that the next
           -- access compares against it in its own lookup-result cycle
-          if is_store(o.op[s].kind) & !trap then
+          if is_store(o.op[s].kind) & !(kill & s < o.cancel_limit) then
             u.op[s].range := u.op[s].perm = RW;
           end;
           u.stage3 := s;
@@ -750,7 +766,7 @@ ruleset k: kind_t; a: addr_t; drop: boolean do
     u.op[s].state := L_QUEUED;
     u.op[s].kind := k;
     u.op[s].taken := taken;
-    u.op[s].cancelled := is_store(k) & !taken;
+    u.op[s].cancelled := !taken;
     u.op[s].reserved := false;
     u.op[s].walked := false;
     u.op[s].range := false;
@@ -928,6 +944,7 @@ begin
   u.pending := 0;
   u.loads := 0;
   u.other_first := false;
+  u.cancel_wait := 0;
   in_trap := false;
   in_retire := false;
   undefine in_index;
