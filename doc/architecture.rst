@@ -82,7 +82,7 @@ An op is split into element groups of sixteen elements. Group g of a two-group o
 
 Every source is read from the state before the op, so a destination may overlap a source. A widening FMA is an fp32 fused multiply-add on exactly widened bf16 operands, so one lane serves all three FMA ops.
 
-The rounding mode DYN is replaced, when the op is written to its issue port, by the context's rounding-mode register, and the context's overflow trap enable is captured with it. An op is illegal when its opcode is 8 to 15, its rounding mode is 5 or 6, or a register that must be a pair base is odd (vd and vc of FMAW, va of CVT.N, vd of CVT.W). An illegal op takes a reorder entry, executes nothing and traps when it becomes the oldest op of its context.
+The rounding mode DYN is replaced, when the op is written to its issue port, by the context's rounding-mode register, and the context's overflow trap enable is captured with it. An op is illegal when its opcode is 16 to 31, its rounding mode is 5 or 6, or a register that must be a pair base is odd (vd and vc of FMAW, va of CVT.N, vd of CVT.W, vb of LDX.H and STX.H). An illegal op takes a reorder entry, executes nothing and traps when it becomes the oldest op of its context.
 
 Arithmetic
 ----------
@@ -171,7 +171,7 @@ An element group reports done to its reorder entry with its flags and, for an ov
 Traps and rollback
 ------------------
 
-The oldest entry of a context traps when it is illegal, or it is a load that is done and received a fault bit, or it is done and overflowed with its captured trap enable set. The causes are checked in that order. The trapping op does not commit and its flags are not merged.
+The oldest entry of a context traps when it is illegal, or it is a memory op that is done and received a fault bit on a load beat or its store check, or it is done and overflowed with its captured trap enable set. The causes are checked in that order. The trapping op does not commit and its flags are not merged.
 
 Rollback takes one cycle and touches only the trapping context. Its speculative map is reloaded from its committed map, every register it holds returns to the free list, and its reorder buffer, unit queues and issue queue are emptied. Every pipeline stage, buffer entry and landing-RAM beat of the context is invalidated, so no squashed group writes a register, sets a ready bit or reports done. A context is not eligible for rename in its trap cycle or the cycle after, so no op of it is renamed against the old state. Traps in several contexts and commits in others can happen in one cycle.
 
@@ -323,8 +323,8 @@ Errors
      - next value is (flags and not cleared) or merged
    * - illegal op
      - precise trap with cause illegal
-   * - load beat with fault bits
-     - precise trap with cause load fault when the load is oldest and done
+   * - load beat or store check with fault bits
+     - precise trap with cause memory fault when the op is oldest and done
    * - load beat with TLAST on the wrong beat
      - load-protocol error bit set; the beat is used by position
    * - APB access to an unmapped address

@@ -1,7 +1,7 @@
 Interface
 =========
 
-Joinville-VPU has one clock (``clk``, 400 MHz) and one synchronous active-low reset (``rst_n``). Every port is sampled on the rising edge of ``clk``. Ports that carry one field per context are packed, context 0 in the least significant slice (for example ``issue_op[51*c+50:51*c]`` belongs to context ``c``).
+Joinville-VPU has one clock (``clk``, 400 MHz) and one synchronous active-low reset (``rst_n``). Every port is sampled on the rising edge of ``clk``. Ports that carry one field per context are packed, context 0 in the least significant slice (for example ``issue_op[52*c+51:52*c]`` belongs to context ``c``). This section gives the ports of ``jv_top``, the vector unit. The cluster top ``jv_cluster``, which joins it to the load-store unit ``jv_lsu``, and the ports of ``jv_lsu`` follow in sections Cluster ports and Load-store unit ports.
 
 Ports
 -----
@@ -28,8 +28,12 @@ Ports
      - one per context: write the op on ``issue_op`` into the context's issue queue
    * - ``issue_op``
      - in
-     - 4 x 51
+     - 4 x 52
      - op word per context (see `Op word`_)
+   * - ``issue_mark``
+     - out
+     - 4 x 2
+     - combinational, meaningful in a cycle with ``issue_wr_en[c]`` high: 0 the op was taken into the issue queue, 1 dropped at a full queue, 2 discarded during a trap, 3 taken but illegal
    * - ``issue_afull``
      - out
      - 4
@@ -41,7 +45,7 @@ Ports
    * - ``trap_cause``
      - out
      - 4 x 2
-     - 1 overflow, 2 illegal op, 3 load fault
+     - 1 overflow, 2 illegal op, 3 memory fault
    * - ``trap_tag``
      - out
      - 4 x 8
@@ -49,11 +53,11 @@ Ports
    * - ``trap_element``
      - out
      - 4 x 5
-     - lowest overflowing element, or lowest faulting 16-bit slot of a load; 0 for an illegal op
+     - lowest overflowing element, or lowest faulting 16-bit slot of a memory op; 0 for an illegal op
    * - ``trap_flags``
      - out
      - 4 x 5
-     - flags of the trapping op (0 for an illegal op or a load fault)
+     - flags of the trapping op (0 for an illegal op or a memory fault)
    * - ``trap_ack``
      - in
      - 4
@@ -70,6 +74,10 @@ Ports
      - out
      - 4 x 5
      - flags of the committed op, as merged into the accrued flags
+   * - ``retire_store``
+     - out
+     - 4
+     - high with ``retire_valid[c]`` when the committed op is a store (ST, STS or STX)
    * - ``s_axis_load_tvalid``
      - in
      - 1
@@ -89,7 +97,7 @@ Ports
    * - ``s_axis_load_tlast``
      - in
      - 1
-     - high on the second beat of a load
+     - high on the second beat of a load op
    * - ``s_axis_load_tuser``
      - in
      - 16
@@ -114,6 +122,50 @@ Ports
      - out
      - 1
      - high on the second beat of a store
+   * - ``m_axis_index_tvalid``
+     - out
+     - 1
+     - index beat valid
+   * - ``m_axis_index_tready``
+     - in
+     - 1
+     - index beat accepted
+   * - ``m_axis_index_tdata``
+     - out
+     - 256
+     - eight 32-bit indices, index 8k + j in bits 32j+31:32j of beat k
+   * - ``m_axis_index_tid``
+     - out
+     - 2
+     - context of the packet
+   * - ``m_axis_index_tlast``
+     - out
+     - 1
+     - high on the last beat of a packet
+   * - ``m_axis_index_tuser``
+     - out
+     - 1
+     - void: the packet is one beat and carries no indices
+   * - ``index_credit``
+     - in
+     - 4
+     - one pulse per index row freed in the load-store unit
+   * - ``s_axis_check_tvalid``
+     - in
+     - 1
+     - store check valid
+   * - ``s_axis_check_tready``
+     - out
+     - 1
+     - store check accepted
+   * - ``s_axis_check_tdata``
+     - in
+     - 32
+     - fault mask, bit s for 16-bit slot s of the store
+   * - ``s_axis_check_tid``
+     - in
+     - 2
+     - context of the check
    * - ``s_apb_*``
      - in/out
      - 
@@ -128,28 +180,28 @@ Op word
    * - bits
      - field
      - meaning
-   * - 3:0
+   * - 4:0
      - opcode
      - see the opcode table
-   * - 6:4
+   * - 7:5
      - rm
      - rounding mode: 0 RNE, 1 RTZ, 2 RDN, 3 RUP, 4 RMM, 7 DYN; 5 and 6 are reserved
-   * - 11:7
+   * - 12:8
      - vd
      - destination register (pair base for a two-register destination)
-   * - 16:12
+   * - 17:13
      - va
-     - first source (pair base for CVT.N)
-   * - 21:17
+     - first source (pair base for CVT.N), stored register of a store
+   * - 22:18
      - vb
-     - second source
-   * - 26:22
+     - second source, index register of LDX and STX (pair base for .H)
+   * - 27:23
      - vc
      - accumulator (pair base for FMAW)
-   * - 42:27
+   * - 43:28
      - scalar
      - bf16 scalar of FMAW.VF
-   * - 50:43
+   * - 51:44
      - tag
      - opaque to the block, returned on the retire and trap ports
 
@@ -192,8 +244,24 @@ Op word
      - ST
      - two beats of va to the store stream
      - 
+   * - 8, 9
+     - LDS.H, LDS.W
+     - vd = strided load; two beats of the load stream, as LD
+     - 
+   * - 10, 11
+     - STS.H, STS.W
+     - strided store of va; two beats of the store stream, as ST
+     - 
+   * - 12, 13
+     - LDX.H, LDX.W
+     - vd = indexed load; an index packet from vb (.W) or vb:vb+1 (.H), then two beats of the load stream
+     - vb of LDX.H
+   * - 14, 15
+     - STX.H, STX.W
+     - indexed store of va; an index packet from vb (.W) or vb:vb+1 (.H), then two beats of the store stream
+     - vb of STX.H
 
-Fields an op does not use are ignored. Opcodes 8 to 15, rounding modes 5 and 6, and an odd register where the table asks for an even one make the op illegal. The rounding mode is checked for every op. The full semantics are in the architecture document, section Instructions.
+Opcodes 8 to 15 are built from their bits: bit 3 set, bit 2 indexed, bit 1 store, bit 0 32-bit elements. Opcodes 16 to 31 are reserved for later units. Base address and stride of a memory op are not part of the op word. They come with it on the cluster's issue port (see Cluster ports). Fields an op does not use are ignored. Opcodes 16 to 31, rounding modes 5 and 6, and an odd register where the table asks for an even one make the op illegal. The rounding mode is checked for every op. The full semantics are in the architecture document, section Instructions.
 
 Core contract
 -------------
@@ -206,24 +274,390 @@ An op written in cycle t is visible to rename in cycle t+1. Configuration writte
 
 ``retire_valid[c]`` pulses once per committed op, in program order, the cycle after the commit. Illegal and trapping ops never retire. Retire pulses of a context all come before its ``trap_valid`` rises.
 
-Load-store unit contract
-------------------------
+Load-store streams
+------------------
 
-Loads:
+The vector unit and the load-store unit exchange four AXI4-Stream interfaces, all with TID equal to the context. Beats of different contexts may interleave at any beat on every stream. Everything that a stream owes for an op is owed whatever ``issue_mark`` said about it, so the positions of beats, checks and index packets always match the order in which the context's ops were written.
 
-- For every LD that its core writes on the issue port, whether it is accepted, dropped at a full queue or discarded during a trap, the load-store unit delivers exactly two beats with TID equal to the context, in the order the LDs were written. Beat 0 is half 0 (bits 255:0) of the destination and beat 1 is half 1. TLAST is high on beat 1.
-- Beats of different contexts may interleave at any beat. A beat of an LD is never sent before the cycle after that LD was written.
-- At most 31 LDs of one context may be written and not yet fully delivered.
-- TUSER bit s of beat b reports a fault on 16-bit slot s of that beat. A faulting LD traps with cause load fault when it becomes the oldest op of its context and both beats have arrived; the element is the lowest faulting slot over both beats, 16b + s.
+Loads (LD, LDS, LDX):
+
+- For every load op written on the issue port the load-store unit delivers exactly two beats on ``s_axis_load``, in the order the load ops were written. Beat 0 is half 0 (bits 255:0) of the destination and beat 1 is half 1. TLAST is high on beat 1. A beat is never sent before the cycle after its op was written.
+- At most 31 load ops of one context may be written and not yet fully delivered.
+- TUSER bit s of beat b reports a fault on 16-bit slot 16b + s of the op. A load op with any fault bit traps with cause memory fault when it becomes the oldest op of its context and both beats have arrived, and its element is the lowest faulting slot. The load-store unit sets only the slots of the op's lowest faulting element.
 - TLAST on the wrong beat sets the context's load-protocol error bit. The beat is still used by its position.
-- Beats for LDs that were dropped, discarded or squashed are accepted and discarded at their own position in the context's load order, so older accepted LDs still receive their own data.
-- ``s_axis_load_tready`` drops only for short write-port contention or when the arriving beat's context already holds sixteen beats that its LDs have not taken.
+- Beats of load ops that were dropped, discarded, illegal or squashed are accepted and discarded at their own position in the context's load order.
+- ``s_axis_load_tready`` drops only for short write-port contention or when the arriving beat's context already holds sixteen beats that its load ops have not taken.
 
-Stores:
+Store checks (ST, STS, STX):
 
-- An ST issues only when every older op of its context has completed without a trap (it is the oldest op, or the op just older is an ST that has issued). It reads its register and sends two beats, half 0 then half 1, with TID equal to the context and TLAST on beat 1. The two beats of one store are adjacent on the stream.
-- Every ST that retires sends both beats, even if the stream stalls after the retire pulse. An ST that is squashed or discarded sends nothing. At a trap the load-store unit cancels the address of every ST of the context that has no retire pulse, including those discarded while the trap is pending, and matches store packets to addresses per context in retire order.
+- For every store op written on the issue port the load-store unit sends exactly one check on ``s_axis_check``, in the order the store ops were written. TDATA bit s is set when 16-bit slot s of the store faults, and only the slots of the lowest faulting element are set.
+- ``s_axis_check_tready`` is high outside reset. The vector unit holds every check that arrives before its store has been renamed.
+- A store op is done only when its check has arrived. A check with any bit set makes the store trap with cause memory fault when it is the oldest op of its context, with the lowest set bit as its element. Checks of stores that were dropped, discarded, illegal or squashed are discarded at their position.
+
+Store data:
+
+- A store op reads its register and sends its data only after its own check has arrived with no bit set, and only when it is the oldest op of its context or the op just older is a store that has sent its data. It then sends two beats on ``m_axis_store``, half 0 then half 1, adjacent on the stream, with TLAST on beat 1. STX sends its data as any store, without indices.
+- Every store that sends data retires, and ``retire_store[c]`` is high with its ``retire_valid[c]``. A store that is squashed, discarded, dropped, illegal or faulting sends nothing.
 - Stores of one context leave in program order. Stores of different contexts leave in the order they issue.
+
+Index packets (LDX, STX):
+
+- For every indexed op written on the issue port the vector unit sends exactly one packet on ``m_axis_index``, in the order the indexed ops of the context were written. The packet of an LDX.W or STX.W is two beats, halves 0 and 1 of vb. The packet of an LDX.H or STX.H is four beats, halves 0 and 1 of vb and then of vb+1. TUSER is low and TLAST is high on the last beat.
+- The packet of an op that was dropped, discarded or illegal, or was squashed before its packet started, is one beat with TUSER (void) and TLAST high and TDATA zero.
+- The vector unit keeps an index credit per context, four after reset, lowers it by one for every beat it sends and raises it by one for every pulse of ``index_credit[c]``. A packet starts only when its context's credit covers all its beats. Once its first beat has been sent, a packet is always completed, through a trap of its context too, and the beats sent after the trap carry unspecified data.
+- ``m_axis_index_tready`` is high outside reset.
+- The load-store unit takes every packet by position: a first beat with TUSER high is a one-beat packet, and any other packet is taken as the two or four beats that its op needs, whatever TLAST says. A TLAST or TUSER that does not match, or a beat of a context with no indexed op waiting for a packet, sets the context's index-protocol error bit. A beat with no op waiting is dropped.
+
+Write cycle mark:
+
+- In every cycle in which ``issue_wr_en[c]`` reaches ``jv_top``, ``issue_mark[c]`` says what became of the op: taken (0), dropped at a full queue (1), discarded while a trap is pending or in the acknowledge cycle (2), or taken and illegal (3). The load-store unit answers a memory op that was not taken, or was illegal, at its position without any memory access: its load beats carry zero data and no fault bit, its check has no bit set, and it never writes.
+- When ``trap_valid[c]`` rises, every store op of the context that has no retire pulse is cancelled in the load-store unit. It still sends its check if that is owed, but never writes.
+
+Cluster ports
+-------------
+
+``jv_cluster`` holds ``jv_top`` and ``jv_lsu`` and gives each core one issue port, one trap port and one retire port. The streams between the two blocks (load, store, index, check) and the retire and trap signals that ``jv_lsu`` takes are internal. Trap and retire ports are those of ``jv_top`` and keep their meaning.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low, for the whole cluster; also ARESETn of the AXI4 port and the reset of the walk and APB ports
+   * - ``issue_wr_en``
+     - in
+     - 4
+     - one per context: write the op on ``issue_op``
+   * - ``issue_op``
+     - in
+     - 4 x 52
+     - op word per context (see `Op word`_)
+   * - ``issue_base``
+     - in
+     - 4 x 48
+     - base virtual address of a memory op; ignored for other ops
+   * - ``issue_stride``
+     - in
+     - 4 x 32
+     - signed byte stride of LDS and STS; ignored for other ops
+   * - ``issue_afull``
+     - out
+     - 4
+     - almost-full per context: the OR of the vector unit's and the load-store unit's almost-full
+   * - ``trap_valid``, ``trap_cause``, ``trap_tag``, ``trap_element``, ``trap_flags``
+     - out
+     -
+     - as ``jv_top``
+   * - ``trap_ack``
+     - in
+     - 4
+     - as ``jv_top``
+   * - ``retire_valid``, ``retire_tag``, ``retire_flags``
+     - out
+     -
+     - as ``jv_top``
+   * - ``m_axi_*``
+     -
+     -
+     - AXI4 manager (see `AXI4 port`_)
+   * - ``walk_*``
+     -
+     -
+     - page-table walk port (see `Walk port`_)
+   * - ``s_apb_*``
+     - in/out
+     -
+     - APB4 completer as ``jv_top`` with a 13-bit ``paddr``: the vector unit's registers at 0x0000 to 0x0FFF and the load-store unit's at 0x1000 to 0x1FFF
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt of the load-store unit
+
+A memory op is LD, ST or one of opcodes 8 to 15. The cluster writes every op whose ``issue_wr_en[c]`` is high to ``jv_top``, and every memory op also to ``jv_lsu`` in the same cycle, except that a memory op meeting ``req_full[c]`` is written to neither. ``jv_top``'s ``issue_mark`` tells ``jv_lsu`` in that cycle what became of the op. The cluster decodes nothing else and holds no state.
+
+Load-store unit ports
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``req_wr_en``
+     - in
+     - 4
+     - the core wrote a memory op on its issue port
+   * - ``req_opcode``
+     - in
+     - 4 x 5
+     - its opcode
+   * - ``req_tag``
+     - in
+     - 4 x 8
+     - its tag
+   * - ``req_base``
+     - in
+     - 4 x 48
+     - base virtual address
+   * - ``req_stride``
+     - in
+     - 4 x 32
+     - signed byte stride
+   * - ``req_mark``
+     - in
+     - 4 x 2
+     - ``issue_mark`` of ``jv_top`` for the op
+   * - ``req_afull``
+     - out
+     - 4
+     - request queue almost full: three or fewer of its eight entries free; high during reset
+   * - ``req_full``
+     - out
+     - 4
+     - request queue full; high during reset
+   * - ``retire_valid``
+     - in
+     - 4
+     - from ``jv_top``
+   * - ``retire_store``
+     - in
+     - 4
+     - from ``jv_top``
+   * - ``trap_valid``
+     - in
+     - 4
+     - from ``jv_top``
+   * - ``trap_ack``
+     - in
+     - 4
+     - from the core
+   * - ``s_axis_index_*``
+     - in/out
+     -
+     - ``tvalid``, ``tready``, ``tdata`` (256), ``tid`` (2), ``tlast``, ``tuser`` (1, void); the other side of ``m_axis_index``
+   * - ``index_credit``
+     - out
+     - 4
+     - one pulse per index row freed
+   * - ``m_axis_check_*``
+     - out/in
+     -
+     - ``tvalid``, ``tready``, ``tdata`` (32), ``tid`` (2)
+   * - ``m_axis_load_*``
+     - out/in
+     -
+     - ``tvalid``, ``tready``, ``tdata`` (256), ``tid`` (2), ``tlast``, ``tuser`` (16)
+   * - ``s_axis_store_*``
+     - in/out
+     -
+     - ``tvalid``, ``tready``, ``tdata`` (256), ``tid`` (2), ``tlast``
+   * - ``m_axi_*``
+     -
+     -
+     - AXI4 manager (see `AXI4 port`_)
+   * - ``walk_*``
+     -
+     -
+     - page-table walk port (see `Walk port`_)
+   * - ``s_apb_*``
+     - in/out
+     -
+     - APB4 completer as ``jv_top``, 12-bit ``paddr`` (the offset within the load-store unit's window)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+``req_afull`` and ``req_full`` are decoded from the count register. A request written in cycle t is seen by access generation in t+1.
+
+AXI4 port
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1, 1
+     - write address handshake
+   * - ``m_axi_awid``
+     - out
+     - 2
+     - context of the store
+   * - ``m_axi_awaddr``
+     - out
+     - 40
+     - physical address of the first 32-byte block, a multiple of 32
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - beats minus one: 0 for a strided or indexed write, up to 2 for a unit-stride part
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - always 5 (32 bytes)
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_awlock``
+     - out
+     - 1
+     - always 0
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - always 0011 (normal, non-cacheable, bufferable)
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - always 000
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1, 1
+     - write data handshake
+   * - ``m_axi_wdata``
+     - out
+     - 256
+     - one block, byte k at bits 8k+7:8k
+   * - ``m_axi_wstrb``
+     - out
+     - 32
+     - the bytes written
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - last beat of the write
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1, 1
+     - write response; ``bready`` is high outside reset
+   * - ``m_axi_bid``
+     - in
+     - 2
+     - context
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - OKAY or EXOKAY succeed, SLVERR and DECERR fail
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1, 1
+     - read address handshake
+   * - ``m_axi_arid``
+     - out
+     - 2
+     - context of the load
+   * - ``m_axi_araddr``
+     - out
+     - 40
+     - physical address of the first block, a multiple of 32
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - beats minus one, at most 2
+   * - ``m_axi_arsize``, ``m_axi_arburst``, ``m_axi_arlock``, ``m_axi_arcache``, ``m_axi_arprot``
+     - out
+     - 3, 2, 1, 4, 3
+     - as for writes
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1, 1
+     - read data; ``rready`` is high outside reset
+   * - ``m_axi_rid``
+     - in
+     - 2
+     - context
+   * - ``m_axi_rdata``
+     - in
+     - 256
+     - one block
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - OKAY or EXOKAY succeed, SLVERR and DECERR fail
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - last beat of the read
+
+The port follows AXI4. No transaction crosses a 4 KiB boundary. The W beats of a write are sent in the order of their write addresses, and the first one is never valid before the cycle in which its address is valid. The memory must return the responses of one ID in order, and may reorder responses of different IDs.
+
+Walk port
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``walk_req_valid``, ``walk_req_ready``
+     - out, in
+     - 1, 1
+     - walk request handshake; tag and VPN stay stable while valid is high and ready is low
+   * - ``walk_req_tag``
+     - out
+     - 3
+     - bit 0 the lookup port (0 access generation, 1 store write), bits 2:1 the context
+   * - ``walk_req_vpn``
+     - out
+     - 36
+     - virtual page number in the context's address space
+   * - ``walk_rsp_valid``
+     - in
+     - 1
+     - a walk response; always accepted
+   * - ``walk_rsp_tag``
+     - in
+     - 3
+     - the tag of the walk it answers
+   * - ``walk_rsp_ppn``
+     - in
+     - 28
+     - physical page number
+   * - ``walk_rsp_read``
+     - in
+     - 1
+     - the page may be read
+   * - ``walk_rsp_write``
+     - in
+     - 1
+     - the page may be written
+   * - ``walk_rsp_nomap``
+     - in
+     - 1
+     - the page has no mapping; the other fields are ignored
+
+At most one walk per tag is outstanding, so at most eight. The walker answers each request exactly once, at any later cycle and in any order, and never answers a tag with no outstanding walk.
 
 Reset
 -----

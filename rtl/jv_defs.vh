@@ -37,6 +37,29 @@
 `define JV_RESERVE 2
 `endif
 
+// load-store unit counts, per context unless named otherwise
+`ifndef JV_LSU_REQ_DEPTH
+`define JV_LSU_REQ_DEPTH 8
+`endif
+`ifndef JV_LSU_REQ_AFULL_FREE
+`define JV_LSU_REQ_AFULL_FREE 3
+`endif
+`ifndef JV_TLB_N
+`define JV_TLB_N 32
+`endif
+`ifndef JV_LOAD_ROWS
+`define JV_LOAD_ROWS 32
+`endif
+`ifndef JV_STORE_PEND_N
+`define JV_STORE_PEND_N 16
+`endif
+`ifndef JV_STORE_ROWS
+`define JV_STORE_ROWS 32
+`endif
+`ifndef JV_INDEX_ROWS
+`define JV_INDEX_ROWS 4
+`endif
+
 // widths fixed by the op word, the formats and the register map
 `define JV_TAG_W 8
 `define JV_SCALAR_W 16
@@ -67,16 +90,30 @@
 // a field of width w whose lowest bit is lsb
 `define JV_FIELD(lsb, w) ((lsb) + (w) - 1):(lsb)
 
-// opcodes
-`define JV_OPC_W 4
-`define JV_OPC_FMAW_VV 4'd0
-`define JV_OPC_FMAW_VF 4'd1
-`define JV_OPC_FMA_VV 4'd2
-`define JV_OPC_CVT_N 4'd3
-`define JV_OPC_CVT_W 4'd4
-`define JV_OPC_MOV 4'd5
-`define JV_OPC_LD 4'd6
-`define JV_OPC_ST 4'd7
+// opcodes; 16 to 31 are reserved for later units
+`define JV_OPC_W 5
+`define JV_OPC_FMAW_VV 5'd0
+`define JV_OPC_FMAW_VF 5'd1
+`define JV_OPC_FMA_VV 5'd2
+`define JV_OPC_CVT_N 5'd3
+`define JV_OPC_CVT_W 5'd4
+`define JV_OPC_MOV 5'd5
+`define JV_OPC_LD 5'd6
+`define JV_OPC_ST 5'd7
+`define JV_OPC_LDS_H 5'd8
+`define JV_OPC_LDS_W 5'd9
+`define JV_OPC_STS_H 5'd10
+`define JV_OPC_STS_W 5'd11
+`define JV_OPC_LDX_H 5'd12
+`define JV_OPC_LDX_W 5'd13
+`define JV_OPC_STX_H 5'd14
+`define JV_OPC_STX_W 5'd15
+
+// opcode bits of the strided and indexed ops 8 to 15
+`define JV_OPC_MEM_BIT 3
+`define JV_OPC_INDEXED_BIT 2
+`define JV_OPC_STORE_BIT 1
+`define JV_OPC_WORD_BIT 0
 
 // decoded opcodes, three bits once the illegal bit is split off
 `define JV_UOPC_W 3
@@ -110,7 +147,7 @@
 `define JV_CAUSE_NONE 2'd0
 `define JV_CAUSE_OVERFLOW 2'd1
 `define JV_CAUSE_ILLEGAL 2'd2
-`define JV_CAUSE_LDFAULT 2'd3
+`define JV_CAUSE_MEMFAULT 2'd3
 
 // convert kinds
 `define JV_CVTK_W 2
@@ -219,6 +256,84 @@
 `define JV_XTAG_ROB `JV_FIELD(`JV_XTAG_ROB_LSB, `JV_ROB_W)
 `define JV_XTAG_PD `JV_FIELD(`JV_XTAG_PD_LSB, `JV_PREG_W)
 
+// what the vector unit made of an op in its write cycle
+`define JV_MARK_W 2
+`define JV_MARK_TAKEN 2'd0
+`define JV_MARK_DROPPED 2'd1
+`define JV_MARK_DISCARDED 2'd2
+`define JV_MARK_ILLEGAL 2'd3
+
+// memory-op request as kept in the request queue; live is a taken op not cancelled by a trap
+`define JV_KIND_LOAD 1'b0
+`define JV_KIND_STORE 1'b1
+`define JV_MODE_W 2
+`define JV_MODE_UNIT 2'd0
+`define JV_MODE_STRIDED 2'd1
+`define JV_MODE_INDEXED 2'd2
+`define JV_SIZE_HALF 1'b0
+`define JV_SIZE_WORD 1'b1
+`define JV_VA_W 48
+`define JV_PA_W 40
+`define JV_STRIDE_W 32
+`define JV_INDEX_W 32
+`define JV_REQ_KIND 0
+`define JV_REQ_MODE_LSB (`JV_REQ_KIND + 1)
+`define JV_REQ_SIZE (`JV_REQ_MODE_LSB + `JV_MODE_W)
+`define JV_REQ_LIVE (`JV_REQ_SIZE + 1)
+`define JV_REQ_TAG_LSB (`JV_REQ_LIVE + 1)
+`define JV_REQ_BASE_LSB (`JV_REQ_TAG_LSB + `JV_TAG_W)
+`define JV_REQ_STRIDE_LSB (`JV_REQ_BASE_LSB + `JV_VA_W)
+`define JV_REQ_W (`JV_REQ_STRIDE_LSB + `JV_STRIDE_W)
+`define JV_REQ_MODE `JV_FIELD(`JV_REQ_MODE_LSB, `JV_MODE_W)
+`define JV_REQ_TAG `JV_FIELD(`JV_REQ_TAG_LSB, `JV_TAG_W)
+`define JV_REQ_BASE `JV_FIELD(`JV_REQ_BASE_LSB, `JV_VA_W)
+`define JV_REQ_STRIDE `JV_FIELD(`JV_REQ_STRIDE_LSB, `JV_STRIDE_W)
+
+// streams between the vector unit and the load-store unit
+`define JV_CHECK_W (2 * `JV_LANE_N)
+`define JV_INDEX_PER_BEAT (`JV_HALF_W / `JV_INDEX_W)
+
+// memory and pages
+`define JV_PAGE_W 12
+`define JV_VPN_W (`JV_VA_W - `JV_PAGE_W)
+`define JV_PPN_W (`JV_PA_W - `JV_PAGE_W)
+`define JV_BLOCK_BYTES (`JV_HALF_W / 8)
+`define JV_BLOCK_W ($clog2(`JV_BLOCK_BYTES))
+`define JV_ACCESS_ELEMS 4
+
+// axi4 manager port; ids are context numbers
+`define JV_AXI_ADDR_W `JV_PA_W
+`define JV_AXI_DATA_W `JV_HALF_W
+`define JV_AXI_STRB_W (`JV_AXI_DATA_W / 8)
+`define JV_AXI_ID_W `JV_CTX_W
+`define JV_AXI_LEN_W 8
+`define JV_AXI_MAX_BEATS 3
+`define JV_AXI_SIZE 3'd5
+`define JV_AXI_BURST_INCR 2'b01
+`define JV_AXI_CACHE 4'b0011
+`define JV_AXI_PROT 3'b000
+`define JV_AXI_RESP_OKAY 2'b00
+`define JV_AXI_RESP_EXOKAY 2'b01
+`define JV_AXI_RESP_SLVERR 2'b10
+`define JV_AXI_RESP_DECERR 2'b11
+
+// page-table walk port; the tag names the context and the lookup port
+`define JV_LOOKUP_ACCESS 1'b0
+`define JV_LOOKUP_WRITE 1'b1
+`define JV_WALK_TAG_PORT 0
+`define JV_WALK_TAG_CTX_LSB 1
+`define JV_WALK_TAG_W (`JV_WALK_TAG_CTX_LSB + `JV_CTX_W)
+`define JV_WALK_TAG_CTX `JV_FIELD(`JV_WALK_TAG_CTX_LSB, `JV_CTX_W)
+
+// load-store unit sizes
+`define JV_LSU_REQ_CNT_W ($clog2(`JV_LSU_REQ_DEPTH + 1))
+`define JV_TLB_W ($clog2(`JV_TLB_N))
+`define JV_LOAD_ROW_W ($clog2(`JV_CTX_N * `JV_LOAD_ROWS))
+`define JV_STORE_ROW_W ($clog2(`JV_CTX_N * `JV_STORE_ROWS))
+`define JV_STORE_PEND_W ($clog2(`JV_STORE_PEND_N))
+`define JV_INDEX_ROW_W ($clog2(`JV_CTX_N * `JV_INDEX_ROWS))
+`define JV_INDEX_CREDIT_W ($clog2(`JV_INDEX_ROWS + 1))
+
 // apb register map, one block per context from the context base
 `define JV_APB_ADDR_W 12
 `define JV_REG_ID 12'h000
@@ -237,5 +352,32 @@
 `define JV_REG_AFULL_CYCLES 6'h24
 `define JV_REG_FMA_LOST 6'h28
 `define JV_BLOCK_ID 32'h4a560100
+
+// load-store registers, in the cluster window from its base
+`define JV_CLUSTER_APB_ADDR_W 13
+`define JV_LSU_APB_BASE 13'h1000
+`define JV_LSU_REG_ID 12'h000
+`define JV_LSU_REG_STATUS 12'h004
+`define JV_LSU_REG_IRQ_ENABLE 12'h008
+`define JV_LSU_REG_TLB_INVAL 12'h00c
+`define JV_LSU_REG_TLB_INVAL_VPN_LO 12'h010
+`define JV_LSU_REG_TLB_INVAL_VPN_HI 12'h014
+`define JV_LSU_REG_CTX_BASE 12'h100
+`define JV_LSU_REG_CTX_STRIDE 12'h040
+`define JV_LSU_REG_ERROR 6'h00
+`define JV_LSU_REG_STORE_ERROR_INFO 6'h04
+`define JV_LSU_REG_STORE_ERROR_ADDR_LO 6'h08
+`define JV_LSU_REG_STORE_ERROR_ADDR_HI 6'h0c
+`define JV_LSU_REG_LOAD_OPS 6'h10
+`define JV_LSU_REG_STORE_OPS 6'h14
+`define JV_LSU_REG_READ_BEATS 6'h18
+`define JV_LSU_REG_WRITE_BEATS 6'h1c
+`define JV_LSU_REG_TLB_MISSES 6'h20
+`define JV_LSU_REG_HAZARD_CYCLES 6'h24
+`define JV_LSU_ERROR_OVERFLOW 0
+`define JV_LSU_ERROR_INDEX 1
+`define JV_LSU_ERROR_WRITE 2
+`define JV_LSU_ERROR_WRITE_LOOKUP 3
+`define JV_LSU_BLOCK_ID 32'h4a4c0100
 
 `endif

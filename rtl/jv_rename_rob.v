@@ -417,7 +417,7 @@ module jv_rename_rob #(
         trap_element_reg <= {ELEM_W{1'b0}};
         trap_flags_reg   <= {FLAG_W{1'b0}};
       end else if (head_opc == `JV_UOPC_LD) begin
-        trap_cause_reg   <= `JV_CAUSE_LDFAULT;
+        trap_cause_reg   <= `JV_CAUSE_MEMFAULT;
         trap_element_reg <= head_elem;
         trap_flags_reg   <= {FLAG_W{1'b0}};
       end else begin

@@ -1,0 +1,483 @@
+Load-store unit interfaces
+==========================
+
+The units of ``jv_lsu`` talk over the signals below. ``jv_lsu`` itself holds only the six units and the wires between them. Field layouts and counts are in ``rtl/jv_defs.vh``. Ports carrying one field per context are packed with context 0 in the least significant slice. C is the number of contexts (four). A cycle named t is the cycle in which a signal is high, and a signal is driven from a register unless it is marked combinational. Every unit takes ``clk`` and ``rst_n``, and every valid and pulse named here is low while ``rst_n`` is low.
+
+Pipeline
+--------
+
+An access is one TLB lookup and at most one AXI transaction. It is picked by ``jv_lsu_agen`` in cycle P, looked up in P+1, and its translation is known in P+2, where the access either goes on to the load or store unit or waits. The figures below hold for an otherwise idle unit and are budgets: a design that needs an extra cycle needs a new budget in the specification first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 30 10
+
+   * - step
+     - from
+     - to
+     - cycles
+   * - request written to first access picked
+     - ``req_wr_en[c]`` in W
+     - pick in W+1
+     - 1
+   * - access picked to TLB result
+     - pick in P
+     - ``tlb_a_done`` in P+2
+     - 2
+   * - TLB hit to read address valid
+     - ``tlb_a_hit`` in P+2
+     - ``m_axi_arvalid`` in P+3
+     - 1
+   * - last translation of a store to its check valid
+     - ``st_close_valid`` in P+2
+     - ``m_axis_check_tvalid`` in P+3
+     - 1
+   * - last read beat of a load to its first load beat valid
+     - last ``m_axi_rvalid`` of the op in r
+     - ``m_axis_load_tvalid`` by r+3
+     - at most 3
+   * - walk response to the waiting access picked again
+     - ``walk_rsp_valid`` in R
+     - pick by R+2
+     - at most 2
+   * - store write picked to write address valid
+     - pick in Q
+     - ``m_axi_awvalid`` in Q+3
+     - 3
+
+Trap cancel
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - signal
+     - from
+     - width
+     - meaning
+   * - ``kill``
+     - req
+     - C
+     - high for one cycle, the cycle after the first cycle of a trap record of context c (a cycle in which ``trap_valid[c]`` is high and in the cycle before it was low or ``trap_ack[c]`` was high). Every op of context c that ``jv_lsu`` holds in the kill cycle, and was therefore written before it, is dead from the next cycle unless it is a store that has received its retire pulse. An op written in the kill cycle itself is not affected.
+
+A dead load is still answered with two beats, and a dead store with a check, at its position. A unit may finish the accesses of a dead load that are already in flight, but it picks no new access for it. ``jv_lsu_store`` frees a dead store's rows, ranges and pending entry as soon as its check has been sent and its data, which never comes, is no longer expected.
+
+Requests
+--------
+
+``jv_lsu_req`` keeps one queue of ``JV_LSU_REQ_DEPTH`` entries per context and decodes the core's memory op into a request (``JV_REQ_*``: kind, mode, element size, live, tag, base, stride). An entry is live when the vector unit's mark was taken and no ``kill`` has hit it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - signal
+     - from
+     - width
+     - meaning
+   * - ``head_valid``
+     - req
+     - C
+     - the context's queue is not empty
+   * - ``head_req``
+     - req
+     - C x ``JV_REQ_W``
+     - the oldest request of the context, with ``JV_REQ_LIVE`` already cleared in the kill cycle
+   * - ``head_pop``
+     - agen
+     - C
+     - combinational: the head is taken in this cycle, and the next entry is presented from the next cycle
+
+A request written in cycle W is at the head in W+1 when the queue was empty. ``req_afull[c]`` is high when ``JV_LSU_REQ_AFULL_FREE`` or fewer entries are free and ``req_full[c]`` when none is, both decoded from the count register, and both are high during reset. A write that meets ``req_full[c]`` is not stored and pulses ``err_overflow[c]`` in the next cycle.
+
+Access generation
+-----------------
+
+``jv_lsu_agen`` keeps one current op per context and picks one access per cycle, round robin over the contexts whose current op can proceed. A context cannot proceed while it waits for a walk (until its ``tlb_a_walk_done``), for a store range (until its ``range_freed``), for its index packet, or for room (``ld_room``, ``rd_room``, ``st_room``, ``st_room_index``). A context whose current op is finished takes its next head with ``head_pop`` and may pick that op's first access in the same cycle.
+
+When an access in the TLB stage misses, must wait for a store range, or faults, the accesses of the same context picked after it are squashed, whichever op they belong to. After a miss or a wait the context resumes from the access that stopped, and after a fault the op is closed and the context goes on with its next op. Accesses of other contexts are not affected. An op is opened once, in the pick cycle of its first access, and an access picked again after a squash does not open its op again, so ``jv_lsu_agen`` keeps an op until its last access has left the TLB stage. A dead op is picked once, without a lookup, to open and close it in order.
+
+Unit-stride ops are one access per page part. Strided and indexed ops are one access per 32-byte block, covering the current element and every following element of the op, up to ``JV_ACCESS_ELEMS``, that lies in the same block. Alignment is checked per element in the pick cycle. A misaligned element ends the access before it, and the next access of the op carries only the fault.
+
+Index buffer
+------------
+
+``jv_lsu_agen`` takes ``s_axis_index`` (see the interface document, section Load-store streams) into ``JV_INDEX_ROWS`` rows per context and returns a row with a pulse of ``index_credit[c]`` in the cycle after the last access of the op that owns it has been picked, or, for an STX, after the row has been sent on ``st_index``. A void beat takes and returns a row like any other beat. ``s_axis_index_tready`` is high outside reset. A beat of a context that has no LDX or STX waiting for its packet pulses ``err_index[c]``, is dropped and returns its row at once.
+
+TLB lookups
+-----------
+
+``jv_lsu_tlb`` has two lookup ports with the same signals: ``tlb_a_*`` for access generation and ``tlb_w_*`` for the store writes of ``jv_lsu_store``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - signal
+     - from
+     - width
+     - meaning
+   * - ``tlb_a_valid``
+     - agen
+     - 1
+     - a lookup in this cycle (P+1 of the access)
+   * - ``tlb_a_ctx``
+     - agen
+     - 2
+     - context of the lookup
+   * - ``tlb_a_vpn``
+     - agen
+     - ``JV_VPN_W`` (36)
+     - virtual page number
+   * - ``tlb_a_done``
+     - tlb
+     - 1
+     - the cycle after a lookup: its result is on the next five signals
+   * - ``tlb_a_hit``
+     - tlb
+     - 1
+     - the translation is known, from an entry or from the held walk result; when low the lookup missed and a walk of that context and port is requested or already outstanding
+   * - ``tlb_a_map``
+     - tlb
+     - 1
+     - with ``tlb_a_hit``: the page is mapped; low for a walk that answered no mapping
+   * - ``tlb_a_ppn``
+     - tlb
+     - ``JV_PPN_W`` (28)
+     - physical page number
+   * - ``tlb_a_read``
+     - tlb
+     - 1
+     - read permission
+   * - ``tlb_a_write``
+     - tlb
+     - 1
+     - write permission
+   * - ``tlb_a_walk_done``
+     - tlb
+     - C
+     - pulse in the cycle after the response of the context's access-port walk; the requester looks up again
+
+The write port has ``tlb_w_valid``, ``tlb_w_ctx``, ``tlb_w_vpn``, ``tlb_w_done``, ``tlb_w_hit``, ``tlb_w_map``, ``tlb_w_ppn``, ``tlb_w_read``, ``tlb_w_write`` and ``tlb_w_walk_done`` with the same meaning.
+
+The TLB holds ``JV_TLB_N`` entries, each valid, context, VPN, PPN, read and write, fully associative and replaced by pseudo-LRU. A miss requests a walk with tag {context, port} unless a walk with that tag is outstanding, so at most one walk per context and port is in flight. A response fills an entry in its cycle unless it has no mapping or an invalidation of its context hit it while it was in flight (from the cycle its request was valid to its response), and a fill whose context and VPN are already held updates that entry instead of a second one. Every response is also held per context and port, and the next lookup of that context and port is answered from it when the VPN matches, which serves the waiting access even when nothing was cached. That next lookup clears the held result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - signal
+     - from
+     - width
+     - meaning
+   * - ``inval_valid``
+     - csr
+     - 1
+     - pulse in the cycle after an APB write of TLB_INVAL completes
+   * - ``inval_ctx``
+     - csr
+     - C
+     - contexts whose entries are invalidated
+   * - ``inval_page``
+     - csr
+     - 1
+     - only entries whose VPN equals ``inval_vpn``
+   * - ``inval_vpn``
+     - csr
+     - 36
+     - page of a page invalidation
+
+An invalidation clears the matching entries at the end of its cycle, so a lookup from the next cycle misses.
+
+Load ops
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - signal
+     - from
+     - width
+     - meaning
+   * - ``ld_room``
+     - load
+     - C
+     - at least two rows of the context's ``JV_LOAD_ROWS`` are free, counting every ``ld_open`` up to the cycle before
+   * - ``ld_open_valid``
+     - agen
+     - 1
+     - combinational, in the pick cycle of the first access of a load op (or of a dead load): reserve its two rows
+   * - ``ld_open_ctx``
+     - agen
+     - 2
+     - context of the op
+   * - ``rd_room``
+     - load
+     - 1
+     - the read-address queue has at least three free entries, counting every ``rd_valid`` up to the cycle before
+   * - ``rd_valid``
+     - agen
+     - 1
+     - combinational, in P+2 of a load access that hits and does not wait: one read
+   * - ``rd_ctx``
+     - agen
+     - 2
+     - context, also the ARID
+   * - ``rd_addr``
+     - agen
+     - 40
+     - physical address of the first block, a multiple of 32
+   * - ``rd_len``
+     - agen
+     - 2
+     - beats minus one (ARLEN), at most 2
+   * - ``rd_unit``
+     - agen
+     - 1
+     - unit stride: the beats carry op bytes by position
+   * - ``rd_block``
+     - agen
+     - 2
+     - unit stride: block number of the first beat counted from the block that holds the op's first byte
+   * - ``rd_shift``
+     - agen
+     - 5
+     - unit stride: the op's base address modulo 32
+   * - ``rd_size``
+     - agen
+     - 1
+     - strided or indexed: element size (``JV_SIZE_*``)
+   * - ``rd_count``
+     - agen
+     - 3
+     - strided or indexed: elements carried by the beat, 1 to 4
+   * - ``rd_elem``
+     - agen
+     - 4 x 5
+     - strided or indexed: element number of each carried element
+   * - ``rd_offset``
+     - agen
+     - 4 x 5
+     - strided or indexed: byte offset of each carried element in the block
+   * - ``ld_close_valid``
+     - agen
+     - 1
+     - combinational, in P+2 of the op's last access, or of its dead pick: the op has no more reads
+   * - ``ld_close_ctx``
+     - agen
+     - 2
+     - context
+   * - ``ld_close_fault``
+     - agen
+     - 32
+     - the slots of the op's lowest element that faulted in translation or alignment (two slots for a .W element, one otherwise), or zero
+   * - ``ld_close_dead``
+     - agen
+     - 1
+     - the op is dead: its beats carry zero data and a zero mask
+
+``jv_lsu_load`` writes each read into its read-address queue at the end of P+2 and drives ``m_axi_ar*`` from the queue's output register, so an access that hits drives ``m_axi_arvalid`` in P+3 when the queue was empty. Reads of one context leave in the order written. Each read beat is placed in the context's 512-bit assembly register by its descriptor. A beat with RRESP SLVERR or DECERR marks every element it carries as faulting. When the op's last read has returned and its close has arrived, the op's mask keeps only the slots of its lowest faulting element, over translation and read faults, and the op's two rows are offered on ``m_axis_load`` in program order per context, with the beats of the contexts interleaved round robin. Both rows are freed when beat 1 is accepted.
+
+Store ops
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - signal
+     - from
+     - width
+     - meaning
+   * - ``st_room``
+     - store
+     - C
+     - a pending entry and two rows of the context are free, counting every ``st_open`` up to the cycle before
+   * - ``st_room_index``
+     - store
+     - C
+     - a pending entry and six rows of the context are free, counting the same way; used for STX
+   * - ``st_open_valid``
+     - agen
+     - 1
+     - combinational, in the pick cycle of a store op's first access (or of a dead store): allocate its pending entry and reserve its rows
+   * - ``st_open_ctx``
+     - agen
+     - 2
+     - context
+   * - ``st_open_req``
+     - agen
+     - ``JV_REQ_W``
+     - the request, live bit included
+   * - ``st_index_valid``
+     - agen
+     - 1
+     - one index row of the open STX of ``st_index_ctx``, sent in order between its open and its close
+   * - ``st_index_ctx``
+     - agen
+     - 2
+     - context
+   * - ``st_index_data``
+     - agen
+     - 256
+     - the row, eight 32-bit indices
+   * - ``st_close_valid``
+     - agen
+     - 1
+     - combinational, in P+2 of the store's last access or of its dead pick: translation is complete
+   * - ``st_close_ctx``
+     - agen
+     - 2
+     - context
+   * - ``st_close_fault``
+     - agen
+     - 32
+     - the slots of the store's lowest faulting element, or zero; sent as the check
+   * - ``st_close_lo0``
+     - agen
+     - 40
+     - first byte of the first physical range
+   * - ``st_close_hi0``
+     - agen
+     - 40
+     - last byte of the first physical range
+   * - ``st_close_two``
+     - agen
+     - 1
+     - the second range is used (a unit-stride store across a page boundary)
+   * - ``st_close_lo1``
+     - agen
+     - 40
+     - first byte of the second range
+   * - ``st_close_hi1``
+     - agen
+     - 40
+     - last byte of the second range
+
+A unit-stride store has one range per page part. A strided or indexed store has one range, the hull of its elements' physical bytes, and ``st_close_two`` low. A dead or faulting store has no range. The store unit sends the check in P+3 at the earliest, in program order per context, and the checks of the contexts interleave round robin.
+
+Store data from ``s_axis_store`` fills the two data rows of the oldest store of its context that is live and has no data. A pulse of ``retire_store[c]`` with ``retire_valid[c]`` retires the oldest live store of context c that has not retired. A retired store whose data has arrived is written: in program order per context, round robin over contexts, the store unit picks one access per cycle (Q), looks it up on the write port in Q+1 and drives ``m_axi_awvalid`` and the first ``m_axi_wvalid`` in Q+3. Accesses are formed as in access generation, so a unit-stride store is one burst per page part and a strided or indexed store one single-beat write per block of up to four elements. A write-port miss squashes the context's later picks as in access generation. A lookup with no mapping or no write permission writes nothing for its elements and reports ``err_store_*``. Data rows are freed when the last W beat that reads them is accepted, and index rows when the store's last access has been picked. The ranges and the pending entry are kept until the store's last write response.
+
+Hazards
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - signal
+     - from
+     - width
+     - meaning
+   * - ``hazard_valid``
+     - agen
+     - 1
+     - combinational, in P+2 of a load access that hits: check it against the context's pending stores
+   * - ``hazard_ctx``
+     - agen
+     - 2
+     - context
+   * - ``hazard_lo``
+     - agen
+     - 40
+     - physical address of the first byte of the access's first block
+   * - ``hazard_hi``
+     - agen
+     - 40
+     - physical address of the last byte of its last block
+   * - ``hazard_wait``
+     - store
+     - 1
+     - combinational, same cycle: [``hazard_lo``, ``hazard_hi``] overlaps a range of a pending store of the context that is not dead
+   * - ``range_freed``
+     - store
+     - C
+     - the cycle after a pending store of the context released its ranges (its last write response, or its death)
+
+A load access with ``hazard_wait`` does not read. The context waits and picks the access again in the cycle after the next ``range_freed[c]``. Every pending store of the context is older than the access, because access generation takes the ops of a context in order and a store's ranges are known at its close.
+
+Registers, events and status
+----------------------------
+
+``jv_lsu_csr`` is the APB4 completer (``s_apb_*`` of ``jv_lsu``) and drives ``irq``. The other units report to it with the pulses below, each high for one cycle per event, and with one idle bit per context from each unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - signal
+     - from
+     - width
+     - meaning
+   * - ``err_overflow``
+     - req
+     - C
+     - a request met a full queue
+   * - ``err_index``
+     - agen
+     - C
+     - an index beat broke the packet rule (interface document, section Load-store streams)
+   * - ``err_store_valid``
+     - store
+     - 1
+     - a store write failed: a write response with SLVERR or DECERR, or a write-port lookup with no mapping or no write permission
+   * - ``err_store_ctx``
+     - store
+     - 2
+     - context
+   * - ``err_store_lookup``
+     - store
+     - 1
+     - the failure was a lookup, and ``err_store_addr`` is the element's virtual address
+   * - ``err_store_addr``
+     - store
+     - 48
+     - the transaction's AWADDR (zero-extended), or the virtual address
+   * - ``err_store_tag``
+     - store
+     - 8
+     - tag of the store
+   * - ``ev_load_op``
+     - load
+     - C
+     - beat 1 of a load op was accepted
+   * - ``ev_read_beat``
+     - load
+     - C
+     - a read beat of the context arrived
+   * - ``ev_store_op``
+     - store
+     - C
+     - the last write response of a live store arrived
+   * - ``ev_write_beat``
+     - store
+     - C
+     - a W beat of the context was accepted
+   * - ``ev_tlb_miss``
+     - tlb
+     - C
+     - a walk request of the context was accepted (either port)
+   * - ``ev_hazard``
+     - agen
+     - C
+     - the context's current access waits on a store range
+   * - ``req_idle``
+     - req
+     - C
+     - the context's request queue is empty
+   * - ``agen_idle``
+     - agen
+     - C
+     - no current op, no index row held
+   * - ``load_idle``
+     - load
+     - C
+     - no load op reserved
+   * - ``store_idle``
+     - store
+     - C
+     - no pending store
+
+Only one store error is reported per cycle. When two arrive together, the store unit reports the write response first and keeps the other for the next cycle.
