@@ -197,3 +197,40 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - The row gives the outcomes and points to Pipeline and budgets.
      - Top-level tests ``convert_buffer_flood`` and ``load_write_starvation``.
+
+The load-store unit and the cluster were reviewed the same way before their design started, by a reviewer who had no part in their plan and who received the requirements, that plan and the vector unit's interface and architecture. The fixes are in the load-store document and the interface document. The tests named below are planned with the cluster testbench and do not exist yet.
+
+.. list-table:: Review of the load-store unit and cluster plan
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - L1
+     - An STS whose element 3 has no mapping becomes oldest at once and, under the former ST rule, sends its data before its check has arrived. It then traps and is cancelled, so the next retired ST receives its beats and every later store of the context writes another store's data. A younger ST issued behind a store whose check is still outstanding leaks its data the same way.
+     - high
+     - A store reads its register and sends its data only after its own check has arrived with no fault bit, and it issues behind an older store only when that store has sent its data. Every store that sends data therefore retires.
+     - Cluster test ``lsu_faulting_sts_then_st`` (a faulting STS followed by STs, walks of random latency, memory image checked against the model) and a checker assertion in ``jv_top`` that no store beat leaves for an op without a clean check. Planned.
+   * - L2
+     - One context streams aligned STs at a write latency of 24 cycles. A pending entry then lives about 30 cycles from check to write response, so eight entries give 0.53 W beats per cycle, short of the 0.9 target.
+     - high
+     - Sixteen pending stores per context. Data rows are freed at the W handshake and the range is kept until the write response.
+     - Cluster test ``target_lsu_store_stream``, which reports W beats per cycle and the peak of pending entries. Planned.
+   * - L3
+     - A write-port walk for a retired STS (page A) and an access-port walk for a younger LD (page B) of the same context are outstanding. The walker answers B first, and a response that names only the context gives B's page and permissions to A, so the store writes the wrong page, possibly a read-only one.
+     - high
+     - Every walk carries a tag of context and lookup port that its response returns, and responses may come in any order.
+     - The walker model reorders responses in every cluster test, and the directed test ``lsu_walk_reorder`` answers two outstanding walks of one context in reverse order. Planned.
+   * - L4
+     - A unit-stride ST at virtual address 0x0FE0 crosses into a page that maps below the first one in physical memory. A single range from the first translation misses the second part, so a younger LD of that page reads memory before the store writes and returns stale data.
+     - high
+     - A unit-stride store keeps one physical range per page part, and a strided or indexed store the hull of its elements' physical bytes.
+     - Cluster test ``lsu_page_cross_store_load`` (page-crossing stores onto non-adjacent physical pages, followed by loads of each part). Planned.
+   * - L5
+     - An LDX.H packet has sent two of its four beats when its context traps. Rollback drops the other two, and the next void beat and the following packet fill the gap, so every later LDX and STX of the context uses another op's indices, or the unit waits forever for TLAST.
+     - high
+     - A packet starts only when its context's index credit covers all of it and, once started, is completed even through rollback. The load-store unit takes packets by position and raises the index-protocol error when TLAST or void does not match.
+     - Cluster test ``lsu_trap_mid_index_packet`` (a trap in the middle of an LDX.H packet with index credit short) and a checker assertion on the packet length of the index stream. Planned.

@@ -293,12 +293,14 @@ Store checks (ST, STS, STX):
 - For every store op written on the issue port the load-store unit sends exactly one check on ``s_axis_check``, in the order the store ops were written. TDATA bit s is set when 16-bit slot s of the store faults, and only the slots of the lowest faulting element are set.
 - ``s_axis_check_tready`` is high outside reset. The vector unit holds every check that arrives before its store has been renamed.
 - A store op is done only when its check has arrived. A check with any bit set makes the store trap with cause memory fault when it is the oldest op of its context, with the lowest set bit as its element. Checks of stores that were dropped, discarded, illegal or squashed are discarded at their position.
+- A check of a context with no store op waiting for one sets the context's check-protocol error bit and is dropped.
 
 Store data:
 
 - A store op reads its register and sends its data only after its own check has arrived with no bit set, and only when it is the oldest op of its context or the op just older is a store that has sent its data. It then sends two beats on ``m_axis_store``, half 0 then half 1, adjacent on the stream, with TLAST on beat 1. STX sends its data as any store, without indices.
 - Every store that sends data retires, and ``retire_store[c]`` is high with its ``retire_valid[c]``. A store that is squashed, discarded, dropped, illegal or faulting sends nothing.
 - Stores of one context leave in program order. Stores of different contexts leave in the order they issue.
+- A store beat of a context with no live store waiting for data, or with TLAST on the wrong beat, sets the context's store-protocol error bit in the load-store unit. A beat with no store waiting is dropped, and any other is used by its position.
 
 Index packets (LDX, STX):
 
@@ -662,7 +664,30 @@ At most one walk per tag is outstanding, so at most eight. The walker answers ea
 Reset
 -----
 
-While ``rst_n`` is low, ``issue_afull`` is high, ``s_axis_load_tready`` and ``m_axis_store_tvalid`` are low, every trap and retire output (fields included, from the second reset cycle) is zero and ``s_apb_pready`` is low, so no transfer completes. The cores and the load-store unit are reset with the block. A beat owed for an LD written before reset is never sent after it, and a store packet cut by reset is not resumed. In the first cycle after ``rst_n`` rises every port accepts a transfer. Every control register is reset. The register file is not, so a register read before any write returns an undefined value.
+One reset covers the cluster. ``rst_n`` resets ``jv_top`` and ``jv_lsu`` in the same cycles and is also ARESETn of every stream and of the AXI4 port and the reset of the issue, trap, walk and APB ports. The cores, the memory and the page-table walker are reset with the cluster, so a beat, check, index packet, walk or AXI4 transaction owed for an op written before reset is never sent after it, and a packet cut by reset is not resumed. Neither block can be reset alone. While ``rst_n`` is low:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - port
+     - during reset
+   * - issue
+     - ``issue_afull`` (and ``req_afull``, ``req_full``) high; writes are ignored
+   * - trap, retire
+     - every output zero, fields included from the second reset cycle
+   * - ``s_axis_load``, ``m_axis_store``, ``m_axis_index``, ``s_axis_check``
+     - TVALID and TREADY low on both sides; no ``index_credit`` pulse
+   * - AXI4
+     - ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_rready`` and ``m_axi_bready`` low
+   * - walk
+     - ``walk_req_valid`` low; a response is ignored
+   * - APB
+     - ``s_apb_pready`` low, so no transfer completes
+   * - ``irq``
+     - low
+
+In the first cycle after ``rst_n`` rises every port accepts a transfer: an op written on the issue port is taken, every stream's TREADY is high, ``m_axi_rready`` and ``m_axi_bready`` are high, and an APB access completes. Every control register is reset. The TLB is empty, every queue, row and pending entry is free, and the vector unit holds four index credits per context. The register file and the load and store RAMs are not reset, so a register read before any write returns an undefined value.
 
 APB registers
 -------------
@@ -712,7 +737,7 @@ Each context c has a block of registers at 0x100 + 0x40 x c.
      - ERROR
      - W1C
      - 0
-     - [0] issue overflow (a write to a full queue), [1] load protocol (TLAST on the wrong beat)
+     - [0] issue overflow (a write to a full queue), [1] load protocol (TLAST on the wrong beat), [2] check protocol (a store check of a context with no store op waiting for one)
    * - 0x0C
      - TRAP_INFO
      - RO
@@ -758,6 +783,113 @@ Counters are 32 bits and wrap. The C header ``sw/jv_regs.h`` gives the same map.
 
 The weight sets a context's share of the FMA slots, its weight over the sum of the four weights while all four have FMA work. The slots are granted by start-time fair queuing over a system virtual time, and each context also keeps a deficit counter at its reserved rate, which puts a context within its rate ahead of the others. A new weight is used by the deficit counters from the next cycle and by the context's virtual time from its next grant (architecture document, section Arbitration and isolation).
 
+Load-store registers
+--------------------
+
+The load-store unit's registers sit at 0x1000 in the cluster's APB window, and the offsets below are from there. The rules of the vector unit's registers apply: no wait states, 32-bit registers at word-aligned addresses, PSLVERR and read data zero with no effect for any other address, writes to read-only registers ignored, and PSTRB honoured per byte lane.
+
+.. list-table:: Load-store block registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - LSU_ID
+     - RO
+     - 0x4A4C0100
+     - block identifier
+   * - 0x004
+     - LSU_STATUS
+     - RO
+     - 0x0000000F
+     - [3:0] idle per context: request queue empty, no op in access generation, no index row held, no load op reserved and no pending store
+   * - 0x008
+     - IRQ_ENABLE
+     - RW
+     - 0x0000000F
+     - [3:0] per context: a set bit of the context's ERROR raises ``irq``
+   * - 0x00C
+     - TLB_INVAL
+     - WO
+     - 0
+     - a write invalidates TLB entries: [3:0] the contexts, [8] only the page in TLB_INVAL_VPN; reads return zero
+   * - 0x010
+     - TLB_INVAL_VPN_LO
+     - RW
+     - 0
+     - [31:0] bits 31:0 of the virtual page number for a page invalidation
+   * - 0x014
+     - TLB_INVAL_VPN_HI
+     - RW
+     - 0
+     - [3:0] bits 35:32 of that virtual page number
+
+Each context c has a block of registers at 0x100 + 0x40 x c.
+
+.. list-table:: Load-store context registers (offset within the context block)
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x00
+     - ERROR
+     - W1C
+     - 0
+     - [0] request overflow (a memory op written while the request queue was full), [1] index protocol, [2] write error (SLVERR or DECERR), [3] write lookup (no mapping or no write permission when the store was written), [4] store protocol
+   * - 0x04
+     - STORE_ERROR_INFO
+     - RO
+     - 0
+     - first store error since ERROR[3:2] were last both clear: [7:0] tag of the store, [8] the address is virtual (a write lookup error), [31] valid
+   * - 0x08
+     - STORE_ERROR_ADDR_LO
+     - RO
+     - 0
+     - [31:0] of its address: the AWADDR of the failing write, or the virtual address of the element whose lookup failed
+   * - 0x0C
+     - STORE_ERROR_ADDR_HI
+     - RO
+     - 0
+     - [15:0] bits 47:32 of that address
+   * - 0x10
+     - LOAD_OPS
+     - RO
+     - 0
+     - load ops answered (beat 1 accepted by the vector unit), dead ones included
+   * - 0x14
+     - STORE_OPS
+     - RO
+     - 0
+     - live stores whose last write response has arrived
+   * - 0x18
+     - READ_BEATS
+     - RO
+     - 0
+     - read data beats of the context
+   * - 0x1C
+     - WRITE_BEATS
+     - RO
+     - 0
+     - write data beats of the context
+   * - 0x20
+     - TLB_MISSES
+     - RO
+     - 0
+     - walk requests of the context accepted, both lookup ports
+   * - 0x24
+     - HAZARD_CYCLES
+     - RO
+     - 0
+     - cycles in which the context's next load access waits on the range of an older store
+
+``irq`` is high while some context c has an ERROR bit set and IRQ_ENABLE bit c set. It is a level and falls in the cycle after the W1C that clears the last such bit. The STORE_ERROR registers keep the first failure until a W1C leaves ERROR[3:2] both clear, and a failure reported in the cycle of that write is kept as the new first one. A write of TLB_INVAL that completes in cycle t takes effect at the end of t+1, so lookups from t+2 miss the invalidated entries. Counters are 32 bits and wrap.
+
 Requests that meet
 ------------------
 
@@ -782,3 +914,35 @@ Requests that meet
      - the FMA writes; the other waits in its buffer (see the architecture document, section Pipeline and budgets). A convert result that has waited three cycles holds new FMA selects that would write its bank off, except an urgent op's, and sends every convert result selected after that for its half into the buffer behind it. A load write that has waited eight cycles goes before a buffered convert result, and a younger one after it.
    * - a counter read and its increment
      - the read returns the value before the increment
+   * - a load and an older store of the same context on one address, the store not yet written
+     - the load's access waits until the store's last write response and returns the store's bytes; bytes that the store does not write come from memory
+   * - a load and an older unit-stride store of the same context that crosses a page, on either page
+     - the store keeps one physical range per page part, so a load of either part waits for the store's last write response, even when the second page lies below the first in physical memory
+   * - a load and a younger store of the same context on one address
+     - the load returns memory's value before the store, because the store writes only after it retires, and it retires after the load
+   * - a load and a store of different contexts on one address
+     - order free: each byte of the load returns the value before or after the store
+   * - two elements of one store on one byte
+     - the higher element's value remains
+   * - a trap while store data is on the store stream
+     - the data belongs to a store that has retired or will retire before ``trap_valid`` rises, so the store is written
+   * - a trap while an index packet of the context is on the stream
+     - the packet is completed, with unspecified data after the trap, and taken by its op, which is dead; packets not yet started are sent void
+   * - a trap while a walk of the context is in flight
+     - the walk completes and its result is cached as usual; the dead access does not use it, and a later miss of the same context and lookup port waits for it before it sends its own walk
+   * - an invalidation of a context (TLB_INVAL) while a walk of that context is in flight, the response in the same cycle or later
+     - the response serves the access waiting for it once and is not cached
+   * - TLB_INVAL write completing in cycle t and a lookup
+     - a lookup up to t+1 may hit the old entry, a lookup from t+2 misses it
+   * - a write error response after the store has retired
+     - no trap; ERROR bit 2 is set, STORE_ERROR records the first failure and ``irq`` rises while enabled; the other writes of the store and the later stores are made
+   * - a write-port lookup of a retired store that no longer finds its mapping or write permission
+     - the elements of that access are not written; ERROR bit 3 is set and STORE_ERROR records the virtual address if it is the first failure
+   * - two walks of one context, one per lookup port, answered in reverse order
+     - each response is matched by its tag, so each access receives the page and permissions of its own VPN
+   * - a store beat and the trap of its context in one cycle
+     - the beat belongs to a retired store and is written
+   * - W1C of the load-store ERROR and a new error of the same context
+     - the new error bit is set
+   * - a memory op written while the context's request queue is full and the vector unit's queue is not
+     - the op is written to neither block and sets the request-overflow error bit

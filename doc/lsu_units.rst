@@ -439,6 +439,10 @@ Registers, events and status
      - store
      - 8
      - tag of the store
+   * - ``err_store_proto``
+     - store
+     - C
+     - a store beat of a context with no live store waiting for data, or with TLAST on the wrong beat
    * - ``ev_load_op``
      - load
      - C

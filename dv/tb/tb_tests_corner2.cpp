@@ -907,14 +907,14 @@ void test_corner_load_fault_mix(Env& e) {
     int64_t mine[4] = {};
     for (const ApbRecord& rec : e.trap_records[c]) mine[rec.cause & 3]++;
     for (int k = 0; k < 4; k++) by_cause[k] += mine[k];
-    if (mine[JV_CAUSE_OVERFLOW] && mine[JV_CAUSE_LDFAULT]) both++;
+    if (mine[JV_CAUSE_OVERFLOW] && mine[JV_CAUSE_MEMFAULT]) both++;
   }
   e.measure("patterns: fault ahead of overflow %d, overflow ahead of fault %d, FMA on the faulted register %d, "
             "clean loads %d; traps by cause: overflow %lld, illegal %lld, load fault %lld; contexts with both %d; "
             "cycles with some context's loads held %lld, longest TREADY stall %d",
             patterns[0], patterns[1], patterns[2], patterns[3], (long long)by_cause[1], (long long)by_cause[2],
             (long long)by_cause[3], both, (long long)held_cycles, e.load_stall_worst);
-  if (both == 0 || by_cause[JV_CAUSE_LDFAULT] == 0) e.error("no context took both load-fault and overflow traps");
+  if (both == 0 || by_cause[JV_CAUSE_MEMFAULT] == 0) e.error("no context took both load-fault and overflow traps");
   end_of_run(e);
 }
 
@@ -1061,7 +1061,7 @@ void test_corner_load_flush_buffer(Env& e) {
             "beat to write worst %d cycles, longest TREADY stall %d",
             (long long)by_cause[1], (long long)by_cause[3], (long long)beats, (long long)(e.load_requests - requests),
             e.load_latency_worst, e.load_stall_worst);
-  if (!by_cause[JV_CAUSE_OVERFLOW] || !by_cause[JV_CAUSE_LDFAULT]) e.error("no overflow or no load-fault trap");
+  if (!by_cause[JV_CAUSE_OVERFLOW] || !by_cause[JV_CAUSE_MEMFAULT]) e.error("no overflow or no load-fault trap");
   if (e.load_latency_worst < 4) e.error("no load beat waited for its write");
   end_of_run(e);
 }

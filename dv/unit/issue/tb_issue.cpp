@@ -1023,7 +1023,7 @@ bool test_load_order(Bench& b) {
   m.op[c] = mov(5);
   b.cycle(m);
   k.equal(bit(b.last_note_valid, c), 0, "no note for other ops");
-  b.arm_trap(c, JV_CAUSE_LDFAULT, 1, 3, 0);
+  b.arm_trap(c, JV_CAUSE_MEMFAULT, 1, 3, 0);
   write_ld(false);
   In ack;
   ack.trap_ack = mask;

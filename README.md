@@ -27,7 +27,7 @@ Version 1.0. The targets it misses and the checks that do not pass are listed un
 | folder | contents |
 |---|---|
 | `rtl/` | the design, `jv.f` file list, shared definitions in `jv_defs.vh` |
-| `doc/` | specification: `architecture.rst`, `interface.rst` (ports, contracts, registers), `units.rst`, `design_review.rst`, `test_plan.rst` |
+| `doc/` | specification: `architecture.rst`, `interface.rst` (ports, contracts, registers), `units.rst`, `lsu.rst` (load-store unit and cluster), `lsu_units.rst`, `design_review.rst`, `test_plan.rst` |
 | `dv/` | reference model, arithmetic checks, unit and top-level testbenches, bound checkers, formal proofs, coverage, mutants |
 | `syn/` | synthesis, timing, elaboration, gate-level and layout scripts |
 | `sw/` | C register header |
