@@ -71,11 +71,11 @@ An op is split into element groups of sixteen elements. Group g of a two-group o
      - 1
      - all of va
      - all of vd
-   * - LD
+   * - LD, LDS, LDX
      - 2 beats
      - beat g of the load stream
      - half g of vd
-   * - ST
+   * - ST, STS, STX
      - 2 beats
      - half g of va
      - beat g of the store stream
@@ -110,7 +110,7 @@ Register file and renaming
 
 Physical register p sits in bank p mod 4 at row p div 4. Each bank is two independent 256-bit halves, and each bank half has one read port and one write port, built from four ``fakeregfile_64x64`` macros. The file therefore has eight 256-bit read ports and eight write ports.
 
-At reset architectural register r of context c maps to physical register 32c + r, and registers 128 to 159 are free, eight per bank. Every result goes to a fresh physical register. Rename places the result of architectural register r in bank r mod 4 when that bank has a free register, and otherwise in the lowest bank that has one. An op that writes a pair takes two registers, CVT.N, FMA.VV, MOV and LD one, and ST none.
+At reset architectural register r of context c maps to physical register 32c + r, and registers 128 to 159 are free, eight per bank. Every result goes to a fresh physical register. Rename places the result of architectural register r in bank r mod 4 when that bank has a free register, and otherwise in the lowest bank that has one. An op that writes a pair takes two registers, CVT.N, FMA.VV, MOV and the load ops one, and the store ops none.
 
 Each physical register is always exactly one of free, mapped (in the committed map of a context) or pending (taken by a renamed op that has not committed). At commit an op's new registers become mapped and the registers they replace become free. At rollback every pending register of the context becomes free.
 
@@ -210,7 +210,7 @@ A false mark costs the held context its FMA selects until the marked group write
 Trap latency
 ~~~~~~~~~~~~
 
-The trap record appears at most 20 cycles after the trapping entry becomes the oldest of its context, counted at equal and at 4:2:1:1 weights, including the entry's own wait for the FMA. For load faults the bound is counted from the entry's last beat.
+The trap record appears at most 20 cycles after the trapping entry becomes the oldest of its context, counted at equal and at 4:2:1:1 weights, including the entry's own wait for the FMA. For memory faults the bound is counted from the entry's last beat or its store check.
 
 For an FMA op that becomes the oldest entry in cycle O and is selected in O + w, with k read cycles, the record appears in O + w + k + 8 (see Pipeline and budgets), where k counts any cycle in which convert reads hold a read cycle back. The bound needs w + k <= 12. A conflict-free op (k = 2) spends ten cycles from its select to its record, which leaves a wait of ten cycles: the op must be selected no later than O + 10, and its read cycles must not be held by convert reads.
 
@@ -305,7 +305,9 @@ Memory path
 
 Load beats pass a registered skid stage and land in a 64 x 256 landing RAM, sixteen beats per context, behind the RAM wrapper. Each LD written on an issue port gets the next number in its context's load order, whether it is accepted, dropped or discarded. Beats are counted per context in arrival order, two to an LD, so every beat belongs to one number. Beats of LDs that will never execute (dropped, discarded or squashed) are dropped on arrival, and a trap empties the context's landing area, so older accepted LDs always receive their own data. Landed beats are matched to the context's renamed LDs in order and written, one half per beat, into free write slots. Each write sets its half's ready bit, so an FMA can chain on beat 0. A flushing context takes no landing read, and its entries leave the three-entry write-request buffer in the flush cycle while the others close up behind the head, so a trap costs the other contexts no load-write cycle.
 
-An ST waits until it is the oldest entry of its context, or until the entry just older than it is an ST that has already read its register, then reads its two halves through the store read port and places both beats in the output buffer, which drives ``m_axis_store``. In both cases every older op of the context is done and can no longer trap, so no store of a squashed op reaches the stream, and back-to-back stores of one context stream without waiting for each commit. Back-to-back loads and back-to-back stores each sustain one beat per cycle while the other side is ready.
+The strided and indexed ops are memory ops of the load-store unit, which computes their addresses (load-store document, section Memory ops). Inside the memory path an LDS or LDX is an LD and an STS or STX is an ST, and LD in this section stands for every load op and ST for every store op. An LDX or STX also reads its index register, vb or the pair vb:vb+1, once it is ready and sends it as an index packet on ``m_axis_index`` in the order of the context's indexed ops, while its context holds index credit for the whole packet. Every indexed op written on an issue port is owed a packet, so an op that was dropped, discarded or illegal, or was squashed before its packet started, is sent a one-beat void packet, and a packet that has started is finished through a rollback. Every store op written on an issue port is owed a store check on ``s_axis_check``. Checks arrive in the order of the context's store ops, are held until their store is renamed, and are dropped at their position for stores that will never execute, as load beats are.
+
+An ST waits until its check has arrived with no fault bit and it is the oldest entry of its context, or until its check has arrived clean and the entry just older than it is an ST that has already read its register, then reads its two halves through the store read port and places both beats in the output buffer, which drives ``m_axis_store``. In both cases every older op of the context is done and can no longer trap, and the store itself cannot trap, so every ST that reaches the stream retires and no store of a squashed or faulting op reaches it, and back-to-back stores of one context stream without waiting for each commit. Back-to-back loads and back-to-back stores each sustain one beat per cycle while the other side is ready.
 
 Errors
 ------

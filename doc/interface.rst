@@ -385,7 +385,7 @@ Cluster ports
      - 1
      - level interrupt of the load-store unit
 
-A memory op is LD, ST or one of opcodes 8 to 15. The cluster writes every op whose ``issue_wr_en[c]`` is high to ``jv_top``, and every memory op also to ``jv_lsu`` in the same cycle, except that a memory op meeting ``req_full[c]`` is written to neither. ``jv_top``'s ``issue_mark`` tells ``jv_lsu`` in that cycle what became of the op. The cluster decodes nothing else and holds no state.
+A memory op is LD, ST or one of opcodes 8 to 15. The cluster writes every op whose ``issue_wr_en[c]`` is high to ``jv_top``, and every memory op also to ``jv_lsu`` in the same cycle, except that a memory op meeting ``req_full[c]`` is written to neither. ``jv_top``'s ``issue_mark`` tells ``jv_lsu`` in that cycle what became of the op. The cluster decodes nothing else and holds no state. The core contract (section Core contract) holds for the cluster's ``issue_afull``, so a core that keeps it never meets a full queue in either block.
 
 Load-store unit ports
 ---------------------

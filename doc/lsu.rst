@@ -41,6 +41,11 @@ An indexed .W op takes its 16 indices from register vb and an indexed .H op its 
 
 Inside the vector unit an LDS or LDX behaves as an LD and an STS or STX as an ST. LDX and STX also read their index register and send it to the load-store unit as an index packet. A store sends only its data, and the load-store unit keeps the indices of an STX from its packet.
 
+Cluster
+-------
+
+Each core has one issue port on ``jv_cluster``: write enable, the 52-bit op word, a 48-bit base and a 32-bit stride, and almost-full. The cluster writes every op to ``jv_top`` and, in the same cycle, every memory op (LD, ST and opcodes 8 to 15) to the request queue of ``jv_lsu``, eight entries per context. The core's almost-full is the OR of both blocks' almost-full, and both rise with three entries free, so a core that keeps the issue contract never meets a full queue in either block. A memory op that meets a full request queue is written to neither block and sets the request-overflow error bit of the load-store unit. ``jv_top`` reports in the write cycle whether it took the op, dropped it at a full queue, discarded it during a trap, or took it as illegal, and ``jv_lsu`` keeps that mark with the request, because an op that will never execute is answered without touching memory. The APB window of the cluster places the vector unit's registers at 0x0000 and the load-store unit's at 0x1000. ``jv_cluster`` holds no other logic.
+
 Faults
 ------
 
@@ -112,7 +117,7 @@ The streams between the two blocks carry no op number. Each is matched to the op
    * - index rows
      - 4 per context, of 256 bits
      - one credit per beat, held by the vector unit
-     - ``index_credit`` pulse when the op's last access is picked (LDX) or its indices are in the store RAM (STX)
+     - one ``index_credit`` pulse per row from the cycle after the op has been translated to its end (for an STX, its indices are then in the store RAM)
    * - load RAM rows
      - 32 per context
      - two, at the first access of a load op
@@ -124,7 +129,7 @@ The streams between the two blocks carry no op number. Each is matched to the op
    * - store RAM rows
      - 32 per context
      - two, plus two or four for an STX, at the first access of a store op
-     - data rows at the W handshake, index rows when the last access is picked, all at once for a dead store
+     - data rows at the W handshake, index rows at the AW handshake of the last access, all at once for a dead store
    * - read-address queue
      - 4
      - at the pick of a load access
@@ -186,7 +191,7 @@ Errors
      - write-lookup error bit; the element's virtual address and the store's tag in STORE_ERROR; the element is not written; interrupt as above
    * - index beat that breaks the packet rule, or of a context with no indexed op waiting
      - index-protocol error bit; a beat with no op waiting is dropped, any other is used by position
-   * - store beat of a context with no retired store waiting for data, or TLAST on the wrong beat
+   * - store beat of a context with no live store waiting for data, or TLAST on the wrong beat
      - store-protocol error bit; a beat with no store waiting is dropped, any other is used by position
    * - store check of a context with no store op waiting for one
      - the vector unit's check-protocol error bit; the check is dropped

@@ -3,6 +3,34 @@ Load-store unit interfaces
 
 The units of ``jv_lsu`` talk over the signals below. ``jv_lsu`` itself holds only the six units and the wires between them. Field layouts and counts are in ``rtl/jv_defs.vh``. Ports carrying one field per context are packed with context 0 in the least significant slice. C is the number of contexts (four). A cycle named t is the cycle in which a signal is high, and a signal is driven from a register unless it is marked combinational. Every unit takes ``clk`` and ``rst_n``, and every valid and pulse named here is low while ``rst_n`` is low.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - unit
+     - job
+     - ports of jv_lsu that it owns
+   * - ``jv_lsu_req``
+     - four request queues of eight entries with almost-full at three free, the request-overflow error, the vector unit's mark, and the trap cancel (``kill``)
+     - ``req_*``, ``trap_valid``, ``trap_ack``
+   * - ``jv_lsu_agen``
+     - one access per cycle, round robin over contexts; element addresses, alignment, fault masks and physical ranges; index buffer and credit; the load hazard check
+     - ``s_axis_index_*``, ``index_credit``
+   * - ``jv_lsu_tlb``
+     - 32-entry fully associative TLB tagged by context, two lookup ports, pseudo-LRU, walks, invalidation
+     - ``walk_*``
+   * - ``jv_lsu_load``
+     - load row reservation, read-address queue, per-context assembly registers, load RAM (128 x 256), load beats
+     - ``m_axi_ar*``, ``m_axi_r*``, ``m_axis_load_*``
+   * - ``jv_lsu_store``
+     - pending stores and their ranges, checks, store RAM (128 x 256), store data matching, retire counting, write generation on the TLB's second port, write responses
+     - ``m_axis_check_*``, ``s_axis_store_*``, ``retire_valid``, ``retire_store``, ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+   * - ``jv_lsu_csr``
+     - APB4 registers, error bits, first store error, TLB invalidation, interrupt, counters
+     - ``s_apb_*``, ``irq``
+
+The load and store RAMs sit behind the RAM wrapper. The wrapper's macro holds 64 rows, so each 128-row RAM is two macros deep.
+
 Pipeline
 --------
 
@@ -103,7 +131,7 @@ Unit-stride ops are one access per page part. Strided and indexed ops are one ac
 Index buffer
 ------------
 
-``jv_lsu_agen`` takes ``s_axis_index`` (see the interface document, section Load-store streams) into ``JV_INDEX_ROWS`` rows per context and returns a row with a pulse of ``index_credit[c]`` in the cycle after the last access of the op that owns it has been picked, or, for an STX, after the row has been sent on ``st_index``. A void beat takes and returns a row like any other beat. ``s_axis_index_tready`` is high outside reset. A beat of a context that has no LDX or STX waiting for its packet pulses ``err_index[c]``, is dropped and returns its row at once.
+``jv_lsu_agen`` takes ``s_axis_index`` (see the interface document, section Load-store streams) into ``JV_INDEX_ROWS`` rows per context. It frees the rows of an op at the op's close (``ld_close_valid`` or ``st_close_valid``), when no access of the op can be squashed and picked again, and returns each row with a pulse of ``index_credit[c]`` from the next cycle, one row per cycle and context. An STX has sent its rows on ``st_index`` by then. An indexed op, dead or not, is closed only after its packet has arrived. A void beat takes and returns a row like any other beat. ``s_axis_index_tready`` is high outside reset. A beat of a context that has no LDX or STX waiting for its packet pulses ``err_index[c]``, is dropped and returns its row at once.
 
 TLB lookups
 -----------
@@ -358,7 +386,7 @@ Store ops
 
 A unit-stride store has one range per page part. A strided or indexed store has one range, the hull of its elements' physical bytes, and ``st_close_two`` low. A dead or faulting store has no range. The store unit sends the check in P+3 at the earliest, in program order per context, and the checks of the contexts interleave round robin.
 
-Store data from ``s_axis_store`` fills the two data rows of the oldest store of its context that is live and has no data. A pulse of ``retire_store[c]`` with ``retire_valid[c]`` retires the oldest live store of context c that has not retired. A retired store whose data has arrived is written: in program order per context, round robin over contexts, the store unit picks one access per cycle (Q), looks it up on the write port in Q+1 and drives ``m_axi_awvalid`` and the first ``m_axi_wvalid`` in Q+3. Accesses are formed as in access generation, so a unit-stride store is one burst per page part and a strided or indexed store one single-beat write per block of up to four elements. A write-port miss squashes the context's later picks as in access generation. A lookup with no mapping or no write permission writes nothing for its elements and reports ``err_store_*``. Data rows are freed when the last W beat that reads them is accepted, and index rows when the store's last access has been picked. The ranges and the pending entry are kept until the store's last write response.
+Store data from ``s_axis_store`` fills the two data rows of the oldest store of its context that is live and has no data. A pulse of ``retire_store[c]`` with ``retire_valid[c]`` retires the oldest live store of context c that has not retired. A retired store whose data has arrived is written: in program order per context, round robin over contexts, the store unit picks one access per cycle (Q), looks it up on the write port in Q+1 and drives ``m_axi_awvalid`` and the first ``m_axi_wvalid`` in Q+3. Accesses are formed as in access generation, so a unit-stride store is one burst per page part and a strided or indexed store one single-beat write per block of up to four elements. A write-port miss squashes the context's later picks as in access generation. A lookup with no mapping or no write permission writes nothing for its elements and reports ``err_store_*``. Data rows are freed when the last W beat that reads them is accepted, and index rows at the AW handshake of the store's last access, because a write-port miss can squash an access and pick it again. The ranges and the pending entry are kept until the store's last write response.
 
 Hazards
 -------
