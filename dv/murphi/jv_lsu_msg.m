@@ -91,9 +91,7 @@ var
 
   vt: array[ctx_t] of array[seq_t] of vt_op_t;
   credit: array[ctx_t] of credit_t;
-  sender_active: boolean;
-  sender_ctx: ctx_t;
-  sender_seq: seq_t;
+  sending: array[ctx_t] of pos_t;
 
   ls: array[ctx_t] of array[seq_t] of ls_op_t;
   rows: array[ctx_t] of array[row_t] of row_entry_t;
@@ -452,7 +450,7 @@ ruleset c: ctx_t do
   end;
 
   rule "index packet starts"
-    !sender_active & !full(index_stream) & vt_index_head(c) != OPS &
+    sending[c] = OPS & !full(index_stream) & vt_index_head(c) != OPS &
     ((vt[c][vt_index_head(c)].index = I_UNREAD & credit[c] >= 2) |
      (vt[c][vt_index_head(c)].index = I_VOID & credit[c] >= 1))
   ==>
@@ -469,9 +467,7 @@ ruleset c: ctx_t do
       m.addr := prog[c][s].addr;
       credit[c] := credit[c] - 2;
       vt[c][s].index := I_SENDING;
-      sender_active := true;
-      sender_ctx := c;
-      sender_seq := s;
+      sending[c] := s;
     else
       m.void := true;
       m.last := true;
@@ -549,23 +545,24 @@ ruleset c: ctx_t; s: seq_t do
   end;
 end;
 
-rule "index packet completes"
-  sender_active & !full(index_stream)
-==>
-var m: msg_t;
-begin
-  undefine m;
-  m.ctx := sender_ctx;
-  m.seq := sender_seq;
-  m.void := false;
-  m.last := true;
-  m.addr := prog[sender_ctx][sender_seq].addr;
-  push(index_stream, m);
-  vt[sender_ctx][sender_seq].index := I_SENT;
-  sender_active := false;
-  undefine sender_ctx;
-  undefine sender_seq;
-  tidy();
+-- beats of the two contexts may interleave on the index stream
+ruleset c: ctx_t do
+  rule "index packet completes"
+    sending[c] != OPS & !full(index_stream)
+  ==>
+  var m: msg_t;
+  begin
+    undefine m;
+    m.ctx := c;
+    m.seq := sending[c];
+    m.void := false;
+    m.last := true;
+    m.addr := prog[c][sending[c]].addr;
+    push(index_stream, m);
+    vt[c][sending[c]].index := I_SENT;
+    sending[c] := OPS;
+    tidy();
+  end;
 end;
 
 ruleset c: ctx_t do
@@ -828,7 +825,7 @@ rule "all ops answered"
     written[c] = budget(c) & !trap_window[c] &
     (forall s: seq_t do s < written[c] -> vt[c][s].state = V_FINISHED end) &
     beat_stream[c].count = 0 & check_stream[c].count = 0 & store_stream[c].count = 0
-  end & index_stream.count = 0 & !sender_active
+  end & index_stream.count = 0
 ==>
 begin
 end;
@@ -845,12 +842,10 @@ begin
   undefine beat_stream;
   undefine check_stream;
   undefine store_stream;
-  undefine sender_ctx;
-  undefine sender_seq;
-  sender_active := false;
   index_stream.count := 0;
   for c: ctx_t do
     written[c] := 0;
+    sending[c] := OPS;
     trap_window[c] := false;
     credit[c] := ROWS;
     beat_stream[c].count := 0;
@@ -869,12 +864,12 @@ begin
   end;
 end;
 
--- index credit: rows held, beats in flight and credit owed by the sender add up
+-- index credit: rows held, beats in flight and the beat owed by a started packet add up
 
 invariant "index credit conserved"
   forall c: ctx_t do
     credit[c] + (ROWS - rows_free(c)) +
-    ((sender_active & sender_ctx = c) ? 1 : 0) + index_beats(c) = ROWS
+    ((sending[c] != OPS) ? 1 : 0) + index_beats(c) = ROWS
   end;
 
 -- a pending store has one owner and every row one op

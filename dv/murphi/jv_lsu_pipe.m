@@ -284,7 +284,7 @@ begin
     return false;
   end;
   if o.op[s].state = L_QUEUED then
-    if o.op[s].reserved | dead_op(o, s) then
+    if o.op[s].reserved then
       return true;
     elsif is_load(o.op[s].kind) then
       return o.loads < LOADS;
@@ -691,7 +691,7 @@ ruleset other: boolean; hit: boolean do
         u.op[s].perm := o.walk[AGEN].perm;
         undefine u.walk[AGEN];
         u.walk[AGEN].busy := false;
-      elsif o.op[s].state = L_QUEUED & !o.op[s].reserved & !dead_op(o, s) then
+      elsif o.op[s].state = L_QUEUED & !o.op[s].reserved then
         u.op[s].reserved := true;
         if is_load(o.op[s].kind) then
           u.loads := u.loads + 1;
@@ -737,15 +737,17 @@ end;
 
 -- core writes a memory op
 
-ruleset k: kind_t; a: addr_t; drop: boolean do
+-- an op is dead from the start only when it is written in the trap window;
+-- drops of the vector unit's full queue are left to the message model
+ruleset k: kind_t; a: addr_t do
   rule "core writes op"
-    written < OPS & !(drop & trap_window)
+    written < OPS
   ==>
   var s: seq_t;
       taken: boolean;
   begin
     s := written;
-    taken := !trap_window & !drop;
+    taken := !trap_window;
     prog[s].kind := k;
     prog[s].addr := a;
 
@@ -834,7 +836,7 @@ begin
   end;
 end;
 
--- trap_valid is seen by jv_lsu before the core can acknowledge it
+-- the core acknowledges at the earliest in the cycle jv_lsu samples trap_valid
 rule "core acknowledges trap"
   trap_window & !in_trap
 ==>

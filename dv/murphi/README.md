@@ -9,8 +9,8 @@ Two Murphi models check the ordering, position and cancel rules of jv_lsu agains
 | process | state and rules |
 |---|---|
 | core | writes up to `OPS` memory ops (LD, ST, LDX, STX, each to one of two addresses) to both blocks in one step; acknowledges a trap |
-| vector unit, per context | op taken, dropped (at any time) or discarded (in the trap window); index packets in program order with a credit counter, two beats or one void beat, started only with credit for the whole packet and then always completed; store data only after a clean check and behind stores that have sent theirs; retire in order with `retire_store`; memory-fault trap of the oldest op, which squashes the context, turns unread index packets void and raises `trap_valid`; checks and load beats taken at their positions and dropped there for dead ops |
-| jv_lsu, per context | request entries with their mark; index beats into rows with the length and void checks; access generation in program order; load hazard wait on the ranges of pending stores; load beats and store checks in program order; pending stores with range, retire mark, data and cancel; store data matched to the oldest live store without data; in-order write with a lookup on the write port |
+| vector unit, per context | op taken, dropped (at any time) or discarded (in the trap window); index packets in program order with a credit counter, two beats or one void beat, started only with credit for the whole packet and then always completed, the beats of the two contexts interleaving on the stream; store data only after a clean check and behind stores that have sent theirs; retire in order with `retire_store`; memory-fault trap of the oldest op, which squashes the context, turns unread index packets void and raises `trap_valid`; checks and load beats taken at their positions and dropped there for dead ops |
+| jv_lsu, per context | request entries with their mark; index beats into rows with the length and void checks; access generation in program order; load hazard wait on the ranges of pending stores; at a trap every op held becomes dead but a store with its retire pulse; load beats and store checks in program order; pending stores with range, retire mark, data and cancel; store data matched to the oldest live store without data; in-order write with a lookup on the write port |
 | walker | one walk per context and lookup port, tagged with both; any outstanding walk is answered next, so responses of the two ports and of the two contexts return in any order; an access-port walk answers with read and write permission, read permission only or no mapping |
 | memory | one image per context; a read samples memory when it is issued; a write updates memory and returns its response |
 
@@ -20,7 +20,7 @@ Two Murphi models check the ordering, position and cancel rules of jv_lsu agains
 
 | step | cycle |
 |---|---|
-| pick: the oldest op of the context that can proceed, round robin against the other context; reserves a pending entry or the rows of one load | t |
+| pick: the oldest op of the context that can proceed, round robin against the other context; a store's first pick reserves a pending entry and a load's the rows of one load, dead ops included | t |
 | stage 1: TLB lookup | t+1 |
 | stage 2: lookup result; a miss starts a walk and a load that meets a range waits, and either sends the access in stage 1 back to the queue; a store writes its range | t+2 |
 | stage 3: read address issued (memory sampled), or the check sent and the pending entry written; index rows freed and credit returned | t+3 |
@@ -28,17 +28,17 @@ Two Murphi models check the ordering, position and cancel rules of jv_lsu agains
 | AW and W: data rows freed; the range is kept until the write response | |
 | one load beat per cycle to the vector unit, in program order | |
 
-Tables in the model: the request entries, index rows and credit, pending stores with their ranges, retire and data marks, the load-RAM reservation, the two walk slots and the TLB state (as the hit input). The only stalls are the plan's: a context is skipped at the pick while it waits for a walk, an index packet, a store range or a reservation. There is no bypass.
+`trap_valid` is sampled by the clock edge after the vector unit raises it, and the ops written up to then are dead two cycles later. Tables in the model: the request entries, index rows and credit, pending stores with their ranges, retire and data marks, the load-RAM reservation, the two walk slots and the TLB state (as the hit input). The only stalls are the architecture's: a context is skipped at the pick while it waits for a walk, an index packet, a store range or a reservation. There is no bypass.
 
 ## Runs
 
 | run | constants | states | time |
 |---|---|---|---|
-| `msg_one` | context 0 with 3 ops of any kind, context 1 idle | 192,905 | 10 s |
-| `msg_two` | context 0 with 2 ops of any kind, context 1 with one LDX | 157,810 | 6 s |
-| `pipe` | 3 ops, 2 index rows, 2 pending stores, load rows for 2 loads | PIPE_STATES | PIPE_TIME |
+| `msg_one` | context 0 with 3 ops of any kind, context 1 idle | 192,905 | 8 s |
+| `msg_two` | context 0 with 2 ops of any kind, context 1 with one LDX | 160,854 | 7 s |
+| `pipe` | 3 ops, 2 index rows, 2 pending stores, load rows for 2 loads | 3,427,457 | 147 s |
 
-The figures are from `make model` on the shared machine with both verifiers at two threads. Context 0 with three ops beside context 1's LDX gave more than nine million states and did not finish within five minutes, so the message model runs as two cut-down configurations.
+The figures are from `make model` on a shared machine under load, each verifier with two threads, and the time is the verifier's alone (generating and compiling each verifier takes about 40 seconds more). Context 0 with three ops beside context 1's LDX gave more than nine million states and did not finish within five minutes, so the message model runs as two cut-down configurations.
 
 ## What is checked
 
@@ -56,6 +56,7 @@ The figures are from `make model` on the shared machine with both verifiers at t
 - The two contexts have disjoint physical memory, so there are no loads of another context's stores, whose order is free.
 - The message model carries the two beats of a load as one message. Store data is one beat per store in both models.
 - Index packets are two beats long (`.W`). Four-beat packets (`.H`) are not modelled.
+- In the pipeline model an op is dead from the start only when it is written in the trap window. Drops at the vector unit's full queue are checked by the message model only.
 - The reservation sizes are cut down (2 index rows, 2 pending stores, load rows for 2 loads). The read-address queue is not modelled.
 - TLB capacity, replacement and invalidation are not modelled. In the message model every lookup walks. The write-port lookup always finds the mapping the check found, because software drains stores before it changes a mapping, so the store write error is not modelled. In the pipeline model both lookup ports hit or miss together in a cycle.
 - Read and write error responses, request-queue overflow, illegal ops and reset are not modelled.
@@ -64,30 +65,30 @@ The figures are from `make model` on the shared machine with both verifiers at t
 
 ## Decisions
 
-The plan is silent on these, and the models use them. They belong in the specification.
+The architecture left these rules open when the models were written, and the models use them. The load-store specification, written alongside, now states all of them except the second half of decision 3.
 
-1. The index register of an LDX or STX is read in program order, when its packet starts, and the beats of one packet are contiguous on the stream. A packet that has started is completed even if the op is squashed.
+1. The index register of an LDX or STX is read in program order, when its packet starts. A packet that has started is completed even if the op is squashed.
 2. A void beat takes one credit and one index row, like any index beat, and its row is freed when access generation takes the op.
 3. A taken LDX or STX may get a void packet, because the vector unit squashed it before its packet started. jv_lsu answers it as a dead op. A real packet for a dropped or discarded op is an index-protocol error.
 4. The index rows of an op are freed when its access leaves access generation (read address issued, or check and pending entry written), not at the pick, because a walk or a range can send the access back to be picked again.
-5. A dead op (dropped, discarded, void packet or cancelled) still takes a pick and passes through the pipe without a lookup, so its answer keeps its position. It reserves nothing. Its check has no fault bit and its beats have no data and no fault bit.
+5. A dead op (dropped, discarded, void packet or cancelled) still takes a pick and passes through the pipe without a lookup, so its answer keeps its position. It reserves like a live op. Its check has no fault bit and its beats have no data and no fault bit.
 6. A store whose check has a fault bit keeps no range, because it never writes, so younger loads do not wait for it.
 7. The vector unit sends a store's data only when its check is clean and every older live op of its context is a store that has sent its data.
-8. `trap_valid` makes dead every op that jv_lsu holds at its rise, all but stores that have had their retire pulse, two cycles later. A dead load picks no new access. The core may acknowledge in the cycle `trap_valid` rises, and an op written after the acknowledge is live (see counterexample 3).
+8. `trap_valid` makes dead every op written before it rose, all but stores that have had their retire pulse, two cycles later. A dead load picks no new access. The core may acknowledge in the first cycle of the trap record, and an op written after the acknowledge is live (see counterexample 3).
 9. A miss or a range hit at the lookup result sends the access back to the queue, together with the access of the same context in stage 1 and that context's pick in the same cycle, so the op's accesses are picked again in order. The write path does the same for a write-port miss.
 10. A store's range is written in its lookup-result cycle, one cycle before its check and pending entry (see counterexample 1).
 11. Pending entries and load rows are reserved at the pick and stay reserved when the access is sent back.
 
 ## Counterexamples
 
-Each was found by a run of the models while they were written, and each became a fix of the rule in the model. The tests are planned for the unit testbench.
+The first two were found by runs of the pipeline model while it was written. The third was found by a run with the cancel applied as the Traps section of the load-store specification words it. Each became a fix of the rule in the model, and the tests are planned for the unit testbench.
 
 | # | scenario | fix | test |
 |---|---|---|---|
 | 1 | ST to address A, then LD to A picked in the next cycle. The store's range was written with its check in stage 3, in the same cycle as the load's range compare in stage 2, so the load found no range, read memory before the store wrote it and retired with the old value. | The store writes its range at its lookup result (stage 2), so the next access sees it in its own stage 2 (decision 10). | `lsu_hazard_store_load_back_to_back` |
-| 2 | `trap_valid` takes effect in the cycle an ST (squashed in the vector unit) sends its check from stage 3. The cancel walked the pending list before the entry was written, so the entry stayed live, was never retired and held its reservation. With the pending list full the context never picked again, and a later `retire_store` would have marked it instead of the store that retired. | A store whose check leaves in the cycle its trap takes effect is cancelled and its entry freed at once, and a store in stage 2 then writes no range. | `lsu_trap_in_store_check_cycle` |
-| 3 | ST faults, `trap_valid` rises and the core acknowledges in the same cycle, then writes an LDX in the next cycle. Read as "every op held two cycles later is dead", the cancel also killed the new LDX, which the vector unit had taken as live and was waiting for. | The cancel covers only the ops written before `trap_valid` rose. jv_lsu records the context's request position at the rise and applies the cancel two cycles later up to that position (decision 8). | `lsu_trap_ack_early_then_op` |
+| 2 | The cancel of a trap takes effect in the cycle an ST (squashed in the vector unit) sends its check from stage 3. The cancel marked the pending list before the entry was written, so the entry stayed in the list, was never freed and kept its reservation, and the op was never finished. With the pending list full the context could pick no store again. | A store whose check leaves in the cycle its trap takes effect is cancelled and its entry freed at once, and a store in stage 2 then writes no range. | `lsu_trap_in_store_check_cycle` |
+| 3 | ST faults, `trap_valid` rises and the core acknowledges in the same cycle, then writes an LDX in the next cycle. With the cancel applied to every op held two cycles after the rise, it also killed the new LDX, which the vector unit had taken as live, so the vector unit took the dead beats as the load's data. A new ST is cancelled in the same way and never writes. | The cancel covers only the ops written before `trap_valid` rose. The model records the context's request position at the rise and applies the cancel two cycles later up to that position (decision 8). | `lsu_trap_ack_early_then_op` |
 
-Before the core's acknowledge was tied to the rise of `trap_valid`, the pipeline model also let an op be acknowledged and written before jv_lsu had seen the trap. That order cannot happen at the ports and was a fault of the model's environment.
+With its fix undone, each of the three still fails on the final pipeline model with `OPS` at 2, within a second (a stale load value, a deadlock, a live store cancelled). Before the core's acknowledge was tied to the rise of `trap_valid`, the pipeline model also let an op be acknowledged and written before jv_lsu had seen the trap. That order cannot happen at the ports and was a fault of the model's environment.
 
-The message model found no fault in the plan's rules. To show that its checks can fail, four rules were changed by hand, one at a time, and run as `msg_one`: cutting an index packet at rollback (index credit invariant), sending store data before the check (store data with no store waiting for it), dropping the hazard wait (load returns a stale value) and not freeing pending stores at a trap (range held by a cancelled store). Each gave the error in parentheses within a second.
+The message model found no fault in the architecture's rules. To show that its checks can fail, four rules of the final model were changed by hand, one at a time, and run as `msg_one`: cutting an index packet at rollback (index credit invariant), sending store data before the check (store data with no store waiting for it), dropping the hazard wait (load returns a stale value) and not freeing pending stores at a trap (range held by a cancelled store). Each gave the error in parentheses within a second.
