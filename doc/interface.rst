@@ -308,12 +308,12 @@ Index packets (LDX, STX):
 - The packet of an op that was dropped, discarded or illegal, or was squashed before its packet started, is one beat with TUSER (void) and TLAST high and TDATA zero.
 - The vector unit keeps an index credit per context, four after reset, lowers it by one for every beat it sends and raises it by one for every pulse of ``index_credit[c]``. A packet starts only when its context's credit covers all its beats. Once its first beat has been sent, a packet is always completed, through a trap of its context too, and the beats sent after the trap carry unspecified data.
 - ``m_axis_index_tready`` is high outside reset.
-- The load-store unit takes every packet by position: a first beat with TUSER high is a one-beat packet, and any other packet is taken as the two or four beats that its op needs, whatever TLAST says. A TLAST or TUSER that does not match, or a beat of a context with no indexed op waiting for a packet, sets the context's index-protocol error bit. A beat with no op waiting is dropped.
+- The load-store unit takes every packet by position: a first beat with TUSER high is a one-beat packet, and any other packet is taken as the two or four beats that its op needs, whatever TLAST says. A TLAST or TUSER that does not match, a packet that is not void for an op that was not taken or was illegal, or a beat of a context with no indexed op waiting for a packet, sets the context's index-protocol error bit. A beat with no op waiting is dropped. A void packet for an op that was taken makes the op dead, and it is answered as an op that was not taken.
 
 Write cycle mark:
 
 - In every cycle in which ``issue_wr_en[c]`` reaches ``jv_top``, ``issue_mark[c]`` says what became of the op: taken (0), dropped at a full queue (1), discarded while a trap is pending or in the acknowledge cycle (2), or taken and illegal (3). The load-store unit answers a memory op that was not taken, or was illegal, at its position without any memory access: its load beats carry zero data and no fault bit, its check has no bit set, and it never writes.
-- When ``trap_valid[c]`` rises, every store op of the context that has no retire pulse is cancelled in the load-store unit. It still sends its check if that is owed, but never writes.
+- When ``trap_valid[c]`` rises, every store op of the context that was written before that cycle and has no retire pulse is cancelled in the load-store unit. It still sends its check if that is owed, but never writes. An op written after a ``trap_ack[c]`` in the first cycle of the trap record is live.
 
 Cluster ports
 -------------
@@ -946,3 +946,11 @@ Requests that meet
      - the new error bit is set
    * - a memory op written while the context's request queue is full and the vector unit's queue is not
      - the op is written to neither block and sets the request-overflow error bit
+   * - ``trap_ack`` in the first cycle of a trap record and a memory op written in the next cycle
+     - the op is live and is not cancelled by that trap
+   * - the cancel of a trap and the check of a store of the same context in one cycle
+     - the store is cancelled, its range is never compared and its pending entry is freed once the check has been sent
+   * - a store's last translation and a load access of the same context on the same block, picked in the next cycle
+     - the load access finds the store's range and waits for its last write response
+   * - a taken LDX or STX squashed before its index packet started
+     - its packet is void and the load-store unit answers it as an op that was not taken

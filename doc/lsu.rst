@@ -100,7 +100,7 @@ Nothing else is ordered. Ops of different contexts are not ordered with respect 
 Positions, credits and reservations
 -----------------------------------
 
-The streams between the two blocks carry no op number. Each is matched to the ops by position, so everything that one block owes the other for an op is owed whatever became of the op (interface document, section Load-store streams). The unit answers every memory op at its position: two load beats for a load op, one check for a store op, and it consumes one index packet for every indexed op. An op that the vector unit dropped, discarded or found illegal is dead from the start. It is answered without any access, its beats carry zero data and no fault bit, its check has no bit set, and it never writes.
+The streams between the two blocks carry no op number. Each is matched to the ops by position, so everything that one block owes the other for an op is owed whatever became of the op (interface document, section Load-store streams). The unit answers every memory op at its position: two load beats for a load op, one check for a store op, and it consumes one index packet for every indexed op. An op that the vector unit dropped, discarded or found illegal is dead from the start, and an indexed op whose packet is void is dead from its packet. It is answered without any access, its beats carry zero data and no fault bit, its check has no bit set, and it never writes.
 
 .. list-table::
    :header-rows: 1
@@ -140,7 +140,7 @@ A context that lacks any of these waits, and round robin gives its turn to the o
 Traps
 -----
 
-A load or store that is squashed in the vector unit stays in the load-store unit until it is answered. When ``trap_valid`` of a context rises, every op of that context that the load-store unit holds is dead from two cycles later, except a store that has received its retire pulse, which is still written. A dead load picks no new access and is answered at its position, and the data and mask of its beats are not specified. A dead store never writes, still sends its check if that is owed, and frees its rows, ranges and pending entry. A load waiting on a dead store's range stops waiting. A walk in flight for a dead access completes and is cached as usual. An index packet that the vector unit has started is completed and is taken by its dead op. The vector unit sends void packets for indexed ops that it squashes before their packets start.
+A load or store that is squashed in the vector unit stays in the load-store unit until it is answered. When ``trap_valid`` of a context rises, every op of that context written before that cycle becomes dead two cycles later, wherever it is in the load-store unit, except a store that has received its retire pulse, which is still written. An op written from the rise on is not affected by this trap: the vector unit discards the ops written up to its acknowledge, and an op written after an acknowledge in the first cycle of the trap record is live. A dead load picks no new access and is answered at its position, and the data and mask of its beats are not specified. A dead store never writes, still sends its check if that is owed, and frees its rows, ranges and pending entry. A load waiting on a dead store's range stops waiting. A walk in flight for a dead access completes and is cached as usual. An index packet that the vector unit has started is completed and is taken by its dead op. The vector unit sends void packets for indexed ops that it squashes before their packets start, so an op that the load-store unit took as live can receive a void packet, and it is then dead too.
 
 Arbitration and isolation
 -------------------------

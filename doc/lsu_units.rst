@@ -87,7 +87,7 @@ Trap cancel
    * - ``kill``
      - req
      - C
-     - high for one cycle, the cycle after the first cycle of a trap record of context c (a cycle in which ``trap_valid[c]`` is high and in the cycle before it was low or ``trap_ack[c]`` was high). Every op of context c that ``jv_lsu`` holds in the kill cycle, and was therefore written before it, is dead from the next cycle unless it is a store that has received its retire pulse. An op written in the kill cycle itself is not affected.
+     - to agen and store; high for one cycle, the cycle after the first cycle of a trap record of context c (a cycle in which ``trap_valid[c]`` is high and in the cycle before it was low or ``trap_ack[c]`` was high). Every op of context c that ``jv_lsu`` holds in the kill cycle, and was therefore written before it, is dead from the next cycle unless it is a store that has received its retire pulse. An op written in the kill cycle itself is not affected. The kill covers the ops in every stage of access generation and in the store unit, including a store whose close or check falls in the kill cycle, so its pending entry is dead and its range is never compared.
 
 A dead load is still answered with two beats, and a dead store with a check, at its position. A unit may finish the accesses of a dead load that are already in flight, but it picks no new access for it. ``jv_lsu_store`` frees a dead store's rows, ranges and pending entry as soon as its check has been sent and its data, which never comes, is no longer expected.
 
@@ -131,7 +131,7 @@ Unit-stride ops are one access per page part. Strided and indexed ops are one ac
 Index buffer
 ------------
 
-``jv_lsu_agen`` takes ``s_axis_index`` (see the interface document, section Load-store streams) into ``JV_INDEX_ROWS`` rows per context. It frees the rows of an op at the op's close (``ld_close_valid`` or ``st_close_valid``), when no access of the op can be squashed and picked again, and returns each row with a pulse of ``index_credit[c]`` from the next cycle, one row per cycle and context. An STX has sent its rows on ``st_index`` by then. An indexed op, dead or not, is closed only after its packet has arrived. A void beat takes and returns a row like any other beat. ``s_axis_index_tready`` is high outside reset. A beat of a context that has no LDX or STX waiting for its packet pulses ``err_index[c]``, is dropped and returns its row at once.
+``jv_lsu_agen`` takes ``s_axis_index`` (see the interface document, section Load-store streams) into ``JV_INDEX_ROWS`` rows per context. It frees the rows of an op at the op's close (``ld_close_valid`` or ``st_close_valid``), when no access of the op can be squashed and picked again, and returns each row with a pulse of ``index_credit[c]`` from the next cycle, one row per cycle and context. An STX has sent its rows on ``st_index`` by then. An indexed op, dead or not, is closed only after its packet has arrived. A void beat takes and returns a row like any other beat. ``s_axis_index_tready`` is high outside reset. A beat of a context that has no LDX or STX waiting for its packet pulses ``err_index[c]``, is dropped and returns its row at once. A void packet makes its op dead. A packet that is not void for an op that the vector unit did not take, or took as illegal, pulses ``err_index[c]`` and is taken by position.
 
 TLB lookups
 -----------
@@ -384,7 +384,7 @@ Store ops
      - 40
      - last byte of the second range
 
-A unit-stride store has one range per page part. A strided or indexed store has one range, the hull of its elements' physical bytes, and ``st_close_two`` low. A dead or faulting store has no range. The store unit sends the check in P+3 at the earliest, in program order per context, and the checks of the contexts interleave round robin.
+The store unit writes the ranges at the end of the close cycle, the lookup-result cycle of the store's last access, so a load access of the context picked in the next cycle finds them in its own TLB stage. A unit-stride store has one range per page part. A strided or indexed store has one range, the hull of its elements' physical bytes, and ``st_close_two`` low. A dead or faulting store has no range. The store unit sends the check in P+3 at the earliest, in program order per context, and the checks of the contexts interleave round robin.
 
 Store data from ``s_axis_store`` fills the two data rows of the oldest store of its context that is live and has no data. A pulse of ``retire_store[c]`` with ``retire_valid[c]`` retires the oldest live store of context c that has not retired. A retired store whose data has arrived is written: in program order per context, round robin over contexts, the store unit picks one access per cycle (Q), looks it up on the write port in Q+1 and drives ``m_axi_awvalid`` and the first ``m_axi_wvalid`` in Q+3. Accesses are formed as in access generation, so a unit-stride store is one burst per page part and a strided or indexed store one single-beat write per block of up to four elements. A write-port miss squashes the context's later picks as in access generation. A lookup with no mapping or no write permission writes nothing for its elements and reports ``err_store_*``. Data rows are freed when the last W beat that reads them is accepted, and index rows at the AW handshake of the store's last access, because a write-port miss can squash an access and pick it again. The ranges and the pending entry are kept until the store's last write response.
 
