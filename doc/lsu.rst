@@ -252,18 +252,18 @@ None of these tests exists yet. They are planned with the cluster testbench.
 Protocol model
 --------------
 
-The ordering, position and cancel rules are model-checked in Murphi before the RTL of ``jv_lsu_store`` and ``jv_lsu_agen`` is written. A message model runs the vector unit, ``jv_lsu``, the walker and memory as processes over bounded channels, and a pipeline model runs access generation and the store path of one context cycle by cycle, with the other context competing for the pick. Both check that every row, range and pending entry has one owner, that every load that retires returns the value of the youngest older store of its context or memory's, that no dead or faulting store writes and every store writes its own data in program order, that beats, checks and index packets arrive at their positions, and that every op is answered. ``make model`` runs them outside CI. Their sizes, run times and what they leave out are given in the README of the protocol models.
+The ordering, position and cancel rules are model-checked in Murphi before the RTL of ``jv_lsu_store`` and ``jv_lsu_agen`` is written. A message model runs the vector unit, ``jv_lsu``, the walker and memory as processes over bounded channels, and a pipeline model runs access generation and the store path of one context cycle by cycle, with the other context competing for the pick. Both check that every row, range and pending entry has one owner, that every load that retires returns the value of the youngest older store of its context or memory's, that no dead or faulting store writes and every store writes its own data in program order, that beats, checks and index packets arrive at their positions, and that every op is answered. ``make model`` runs them outside CI. Their sizes, run times and what they leave out are given in the document Protocol models of the load-store unit, next to the models.
 
 The models depend on the rules below. Each is stated in the section named, of this document or of the load-store unit interfaces document:
 
-- A void index beat takes a credit and a row like any other beat, and an op frees its rows at its close, because an access that misses or waits for a range is picked again (Positions, credits and reservations; Index buffer).
+- A taken indexed op whose packet is void is dead. A void index beat takes a credit and a row like any other beat, and an op frees its rows at its close, because an access that misses or waits for a range is picked again (Positions, credits and reservations; Index buffer).
 - A dead op is picked once without a lookup and answered at its position, and a dead or faulting store has no range, so no load waits for it (Access generation; Store ops).
 - The vector unit sends a store's data only after a clean check and only behind stores that have sent theirs, so every store that sends data retires (Stores).
 - A miss, a range wait or a fault in the TLB stage squashes the later accesses of the same context, and a write-port miss squashes the later write picks (Access generation; Store ops).
 - A store's ranges are known at its close, in P+2 of its last access, one cycle before its check (Store ops; Hazards).
-- The cancel at a trap covers exactly the ops written before the kill cycle (Trap cancel).
+- The cancel at a trap covers exactly the ops written before ``trap_valid`` rose (Traps; Trap cancel).
 
-The pipeline model found three faults, two in its own first rules and one in the cancel as the Traps section words it. Each is excluded by a rule above and becomes a test of the unit testbench.
+The pipeline model found three faults, two in its own first rules and one in a cancel that covered every op held two cycles after the rise of ``trap_valid``. Each is excluded by a rule above and becomes a test of the unit testbench.
 
 .. list-table::
    :header-rows: 1
@@ -275,11 +275,9 @@ The pipeline model found three faults, two in its own first rules and one in the
    * - An ST and an LD of the same block are picked in consecutive cycles. With the store's range written with its check in P+3, the load's hazard check in its own P+2, in the same cycle, finds no range, and the load returns memory's old value.
      - ranges written at the store's close in P+2
      - ``lsu_hazard_store_load_back_to_back``
-   * - The cancel of a trap takes effect in the cycle a squashed ST sends its check. A pending entry written in that cycle after the cancel has marked the others stays live, is never retired and keeps its reservation, so the context stops picking stores.
+   * - The cancel of a trap takes effect in the cycle a squashed ST sends its check. A pending entry written in that cycle after the cancel has marked the others stays in the list, is never freed and keeps its reservation, so the op is never finished and a full list stops the context's stores.
      - the cancel covers an entry written in its own cycle
      - ``lsu_trap_in_store_check_cycle``
    * - An ST faults, the core acknowledges in the first cycle of the trap record and writes an LDX in the next cycle. A cancel of every op held two cycles after ``trap_valid`` rises also kills that live LDX, whose beats the vector unit then takes as its data.
-     - only ops written before the kill cycle are cancelled
+     - only ops written before ``trap_valid`` rose are cancelled
      - ``lsu_trap_ack_early_then_op``
-
-The Traps section above states the cancel as "every op held from two cycles later". The models use the rule of the load-store unit interfaces document (section Trap cancel), under which an op written in the kill cycle or later is not affected, and the Traps section should say the same.

@@ -34,7 +34,7 @@ Version 1.0. The targets it misses and the checks that do not pass are listed un
 
 ## Build and test
 
-Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, python3 with softfloatpy and ml-dtypes, and for `make synth`, `make gates` and `make pnr` OpenSTA, Icarus Verilog and the OpenROAD flow with its ASAP7 platform in `$FLOW_HOME`.
+Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, python3 with softfloatpy and ml-dtypes, for `make model` rumur and gcc, and for `make synth`, `make gates` and `make pnr` OpenSTA, Icarus Verilog and the OpenROAD flow with its ASAP7 platform in `$FLOW_HOME`.
 
 ```
 make test    # closing line "N passed, N failed"
@@ -123,6 +123,7 @@ Every unit's RTL files are the same in this commit as in the commit it ran on. S
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test | yes |
 | `make coverage` | line and branch coverage of `rtl/` over the top-level tests, toggle coverage of the modules made of continuous assignments, and the cover points of `doc/test_plan.rst` | yes |
 | `make formal` | SymbiYosys proofs in `dv/formal/` (depths, assumptions and limits in its README) | yes |
+| `make model` | Murphi models of the load-store protocol in `dv/murphi/`, checked with rumur (sizes, decisions and limits in its README) | no |
 | `make synth` | whole-block synthesis and timing | no |
 | `make gates` | the synthesized netlist from X through reset in Icarus, and the `smoke` test in Verilator | no |
 | `make pnr` | layout of each unit, then `syn/pnr/report.sh` | no |

@@ -65,7 +65,7 @@ The figures are from `make model` on a shared machine under load, each verifier 
 
 ## Decisions
 
-The architecture left these rules open when the models were written, and the models use them. The load-store specification, written alongside, now states all of them except the second half of decision 3.
+The architecture left these rules open when the models were written, and the models use them. The load-store specification, written alongside, now states every one of them.
 
 1. The index register of an LDX or STX is read in program order, when its packet starts. A packet that has started is completed even if the op is squashed.
 2. A void beat takes one credit and one index row, like any index beat, and its row is freed when access generation takes the op.
@@ -81,7 +81,7 @@ The architecture left these rules open when the models were written, and the mod
 
 ## Counterexamples
 
-The first two were found by runs of the pipeline model while it was written. The third was found by a run with the cancel applied as the Traps section of the load-store specification words it. Each became a fix of the rule in the model, and the tests are planned for the unit testbench.
+The first two were found by runs of the pipeline model while it was written. The third was found by a run with the cancel applied to every op held two cycles after the rise of `trap_valid`, as the specification first had it. Each became a fix of the rule in the model, and the tests are planned for the unit testbench.
 
 | # | scenario | fix | test |
 |---|---|---|---|
