@@ -11,7 +11,7 @@ module jv_ram_1r1w_chk #(
 
   // macro geometry
   initial begin
-    a_depth : assert (DEPTH > 1 && DEPTH <= 64);
+    a_depth : assert (DEPTH > 1 && (DEPTH <= 64 || DEPTH % 64 == 0));
     a_width : assert (WIDTH > 0 && WIDTH % 64 == 0);
   end
 
