@@ -238,4 +238,11 @@
 `define JV_REG_FMA_LOST 6'h28
 `define JV_BLOCK_ID 32'h4a560100
 
+// load-store unit
+`define JV_LSU_PORT_N 2
+`define JV_LSU_TLB_N 32
+`define JV_LSU_VPN_W 36
+`define JV_LSU_PPN_W 28
+`define JV_LSU_WALK_TAG_W (`JV_CTX_W + 1)
+
 `endif
