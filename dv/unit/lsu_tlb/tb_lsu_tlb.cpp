@@ -48,6 +48,7 @@ struct Scenario {
   int remap_pct = 0;         // share of invalidations that change the table
   int reset_pm = 0;          // reset rate, per mille
   int max_walks = -1;        // bound on walks, when the working set fits
+  int stray_pct = 0;         // a waiting access is abandoned, as at a trap
 };
 
 // reference model of the TLB rules: cached pages, walk slots, expected results
@@ -55,27 +56,22 @@ struct Model {
   struct Cached {
     Trans value;
     uint64_t visible_from;
-    bool sure;
     uint64_t epoch;
   };
   struct Slot {
-    uint64_t idle_from = 0;    // first lookup cycle whose miss may start a walk
-    bool want = false;         // a miss since idle names the page to walk
+    bool busy = false;         // a walk is owed, from the cycle after its miss to its response
     uint64_t want_vpn = 0;
-    bool walking = false;
-    uint64_t walk_vpn = 0;
+    bool walking = false;      // the request has been valid
     bool overtaken = false;
-    bool maybe = false;        // invalidated between the miss and the request
-    bool done = false;
-    uint64_t done_vpn = 0;
-    uint64_t done_cycle = 0;
-    Trans done_value;
+    bool held = false;
+    uint64_t held_vpn = 0;
+    uint64_t held_cycle = 0;
+    Trans held_value;
   };
   struct Pending {
     uint64_t cycle;
     int port, ctx;
     uint64_t vpn;
-    // expectation
     enum Kind { MISS, HIT, SERVED, EITHER } kind;
     Trans value;
   };
@@ -85,31 +81,27 @@ struct Model {
   Slot slot[kSlots];
   std::vector<Pending> pending;
 
-  void reset(uint64_t now) {
+  void reset() {
     cache.clear();
     ++epoch;
-    for (auto &s : slot) {
-      s = Slot();
-      s.idle_from = now;
-    }
+    for (auto &s : slot) s = Slot();
     pending.clear();
   }
 
-  bool sure(const Cached &c) const { return c.sure && c.epoch == epoch; }
+  // a page is surely cached while no fill could have evicted it
+  bool sure(const Cached &c) const { return c.epoch == epoch; }
 
-  // the lookup is judged against the state when it is made
   void lookup(uint64_t now, int port, int ctx, uint64_t vpn) {
     Slot &s = slot[ctx * kPorts + port];
     Pending p{now, port, ctx, vpn, Pending::MISS, Trans()};
     bool served = false;
-    if (s.done && now > s.done_cycle) {
-      if (s.done_vpn == vpn) {
+    if (s.held && now >= s.held_cycle) {
+      if (s.held_vpn == vpn) {
         served = true;
         p.kind = Pending::SERVED;
-        p.value = s.done_value;
+        p.value = s.held_value;
       }
-      s.done = false;
-      s.idle_from = now;
+      s.held = false;
     }
     if (!served) {
       auto it = cache.find(Key(ctx, vpn));
@@ -121,25 +113,22 @@ struct Model {
     pending.push_back(p);
   }
 
-  void fill(uint64_t now, const Key &key, const Trans &value, bool certain) {
+  void fill(uint64_t now, const Key &key, const Trans &value) {
     auto it = cache.find(key);
-    bool fresh = it == cache.end();
-    if (fresh && cache.size() + 1 > size_t(kEntries)) ++epoch;
-    if (!fresh && cache.size() > size_t(kEntries)) ++epoch;
-    if (fresh) {
-      cache[key] = Cached{value, now + 2, certain, epoch};
+    size_t after = cache.size() + (it == cache.end() ? 1 : 0);
+    if (after > size_t(kEntries)) ++epoch;
+    if (getenv("TLB_TRACE")) std::printf("%llu fill c%d %llx size %zu\n", (unsigned long long)now, key.first, (unsigned long long)key.second, after);
+    if (it == cache.end()) {
+      cache[key] = Cached{value, now + 1, epoch};
     } else {
       it->second.value = value;
-      it->second.sure = it->second.sure && certain;
-      it->second.epoch = epoch;
-      if (it->second.visible_from > now + 2) it->second.visible_from = now + 2;
+      if (after > size_t(kEntries)) it->second.epoch = epoch;
     }
   }
 
-  void invalidate(uint64_t now, int ctx, bool page, uint64_t vpn) {
-    (void)now;
+  void invalidate(unsigned ctx_mask, bool page, uint64_t vpn) {
     for (auto it = cache.begin(); it != cache.end();) {
-      if (it->first.first == ctx && (!page || it->first.second == vpn)) {
+      if (((ctx_mask >> it->first.first) & 1) && (!page || it->first.second == vpn)) {
         it = cache.erase(it);
       } else {
         ++it;
@@ -147,9 +136,8 @@ struct Model {
     }
     for (int i = 0; i < kSlots; ++i) {
       Slot &s = slot[i];
-      if (i / kPorts != ctx) continue;
-      if (s.walking && (!page || s.walk_vpn == vpn)) s.overtaken = true;
-      if (!s.walking && s.want && (!page || s.want_vpn == vpn)) s.maybe = true;
+      if (((ctx_mask >> (i / kPorts)) & 1) && s.walking && (!page || s.want_vpn == vpn))
+        s.overtaken = true;
     }
   }
 };
@@ -166,7 +154,7 @@ class Bench {
     // contexts, and two pages differ in the lowest bit only
     std::vector<uint64_t> shared;
     for (int i = 0; i < sc.pages; ++i) shared.push_back(random_vpn());
-    shared[1] = shared[0] ^ 1;
+    if (sc.pages > 1) shared[1] = shared[0] ^ 1;
     for (int c = 0; c < kCtx; ++c) {
       for (int i = 0; i < sc.pages; ++i) {
         uint64_t vpn = i % 2 == 0 ? shared[i] : random_vpn();
@@ -179,10 +167,8 @@ class Bench {
   int run() {
     reset_cycles(3);
     for (int i = 0; i < sc_.cycles; ++i) {
-      if (sc_.reset_pm && int(rng_() % 1000) < sc_.reset_pm) {
-        reset_cycles(1 + rng_() % 3);
-      }
-      cycle();
+      if (sc_.reset_pm && int(rng_() % 1000) < sc_.reset_pm) reset_cycles(1 + rng_() % 3);
+      cycle(true);
     }
     // drain so every waiting access finishes
     for (int i = 0; i < 300; ++i) cycle(false);
@@ -195,7 +181,7 @@ class Bench {
     return errors_;
   }
 
-  int walks_ = 0, served_ = 0, hits_ = 0, misses_ = 0, nomaps_ = 0, overtaken_ = 0, reorders_ = 0;
+  int strays_ = 0, walks_ = 0, served_ = 0, hits_ = 0, misses_ = 0, nomaps_ = 0, overtaken_ = 0, reorders_ = 0;
 
  private:
   struct Walk {
@@ -233,6 +219,11 @@ class Bench {
     ++errors_;
   }
 
+  bool trace(uint64_t vpn) const {
+    const char *t = getenv("TLB_TRACE");
+    return t && strtoull(t, nullptr, 16) == vpn;
+  }
+
   void clock() {
     top_->clk = 1;
     top_->eval();
@@ -241,19 +232,26 @@ class Bench {
     ++now_;
   }
 
+  void idle_inputs() {
+    top_->tlb_a_valid = 0;
+    top_->tlb_w_valid = 0;
+    top_->inval_valid = 0;
+    top_->walk_rsp_valid = 0;
+    top_->walk_req_ready = 0;
+  }
+
   void reset_cycles(int n) {
     for (int i = 0; i < n; ++i) {
       top_->rst_n = 0;
-      top_->lookup_valid = 0;
-      top_->inv_valid = 0;
-      top_->s_walk_valid = 0;
-      top_->m_walk_ready = 0;
+      idle_inputs();
+      // a response during reset is ignored
+      top_->walk_rsp_valid = rng_() % 2;
       top_->eval();
       clock();
     }
     top_->rst_n = 1;
     walks_out_.clear();
-    model_.reset(now_);
+    model_.reset();
     for (int c = 0; c < kCtx; ++c)
       for (int p = 0; p < kPorts; ++p) {
         blocked_[c][p] = false;
@@ -263,35 +261,37 @@ class Bench {
 
   void check_results() {
     for (int p = 0; p < kPorts; ++p) {
-      bool valid = (top_->result_valid >> p) & 1;
+      bool done = p ? top_->tlb_w_done : top_->tlb_a_done;
       auto it = model_.pending.begin();
-      while (it != model_.pending.end() && !(it->port == p && it->cycle + 2 == now_)) ++it;
+      while (it != model_.pending.end() && !(it->port == p && it->cycle + 1 == now_)) ++it;
       bool expected = it != model_.pending.end();
-      if (valid != expected) {
-        fail("port %d result valid %d, lookup two cycles ago %d", p, valid, expected);
+      if (done != expected) {
+        fail("port %d done %d, lookup in the cycle before %d", p, done, expected);
         if (expected) model_.pending.erase(it);
         continue;
       }
-      if (!valid) continue;
+      if (!done) continue;
       Model::Pending e = *it;
       model_.pending.erase(it);
-      bool miss = (top_->result_miss >> p) & 1;
-      bool nomap = (top_->result_nomap >> p) & 1;
+      bool hit = p ? top_->tlb_w_hit : top_->tlb_a_hit;
       Trans got;
-      got.present = !nomap;
-      got.ppn = uint32_t(top_->result_ppn >> (p * kPpnW)) & kPpnMask;
-      got.read = (top_->result_read >> p) & 1;
-      got.write = (top_->result_write >> p) & 1;
+      got.present = p ? top_->tlb_w_map : top_->tlb_a_map;
+      got.ppn = p ? top_->tlb_w_ppn : top_->tlb_a_ppn;
+      got.read = p ? top_->tlb_w_read : top_->tlb_a_read;
+      got.write = p ? top_->tlb_w_write : top_->tlb_a_write;
       Key key(e.ctx, e.vpn);
+      if (trace(e.vpn))
+        std::printf("%llu result p%d c%d %llx hit%d kind%d\n", (unsigned long long)now_, p, e.ctx,
+                    (unsigned long long)e.vpn, hit, int(e.kind));
 
-      if (trace(e.vpn)) std::printf("%llu result p%d c%d %llx miss%d kind%d\n", (unsigned long long)now_, p, e.ctx, (unsigned long long)e.vpn, miss, int(e.kind));
-      if (miss) {
+      if (!hit) {
         ++misses_;
         if (e.kind == Model::Pending::HIT || e.kind == Model::Pending::SERVED) {
-          fail("port %d ctx %d vpn %llx: miss, expected %s", p, e.ctx, (unsigned long long)e.vpn,
-               e.kind == Model::Pending::HIT ? "hit" : "the walk result");
+          fail("port %d ctx %d vpn %llx: miss, expected %s (model holds %zu pages)", p, e.ctx,
+               (unsigned long long)e.vpn, e.kind == Model::Pending::HIT ? "hit" : "the walk result",
+               model_.cache.size());
         }
-        // a page that could have been evicted is taken out of the model
+        // a page that could have been evicted leaves the model
         if (e.kind == Model::Pending::EITHER) model_.cache.erase(key);
         note_miss(e);
       } else {
@@ -303,18 +303,20 @@ class Bench {
                (unsigned long long)e.vpn, got.present, got.ppn, got.read, got.write,
                e.value.present, e.value.ppn, e.value.read, e.value.write);
         }
-        if (nomap) ++nomaps_;
+        if (!got.present) ++nomaps_;
         if (e.kind == Model::Pending::SERVED) ++served_; else ++hits_;
       }
     }
   }
 
+  // the first miss of a slot with no walk owed names the next walk
   void note_miss(const Model::Pending &e) {
     Model::Slot &s = model_.slot[e.ctx * kPorts + e.port];
-    if (!s.walking && !s.want && e.cycle >= s.idle_from && !s.done) {
-      s.want = true;
+    if (!s.busy) {
+      s.busy = true;
       s.want_vpn = e.vpn;
-      s.maybe = false;
+      s.walking = false;
+      s.overtaken = false;
     }
     if (!blocked_[e.ctx][e.port]) {
       blocked_[e.ctx][e.port] = true;
@@ -324,81 +326,53 @@ class Bench {
     }
   }
 
-  void cycle(bool traffic = true) {
+  void cycle(bool traffic) {
     top_->eval();
     check_results();
 
-    // waiting accesses go again once their slot stops waiting
+    // a waiting access goes again after the walk-done pulse of its slot
     for (int c = 0; c < kCtx; ++c)
       for (int p = 0; p < kPorts; ++p) {
-        int slot = c * kPorts + p;
-        if (blocked_[c][p] && !((top_->walk_wait >> slot) & 1)) blocked_[c][p] = false;
+        unsigned pulse = p ? top_->tlb_w_walk_done : top_->tlb_a_walk_done;
+        if (blocked_[c][p] && ((pulse >> c) & 1) && now_ > blocked_since_[c][p])
+          blocked_[c][p] = false;
         if (blocked_[c][p] && now_ - blocked_since_[c][p] > kHangCycles) {
           fail("ctx %d port %d waits forever", c, p);
           blocked_[c][p] = false;
         }
       }
 
-    // invalidations from the registers, some after a change of the table;
-    // a lookup in the same cycle already sees them
-    top_->inv_valid = 0;
-    if (traffic && sc_.inv_pct && int(rng_() % 1000) < sc_.inv_pct) {
-      int c = rng_() % sc_.ctx_n;
-      bool page = rng_() % 2;
-      uint64_t vpn = pages_[c][rng_() % pages_[c].size()];
-      if (int(rng_() % 100) < sc_.remap_pct) {
-        if (page) {
-          table_[c][vpn] = random_trans();
-        } else {
-          for (auto &kv : table_[c]) kv.second = random_trans();
+    // a request valid for the first time starts the walk's flight
+    if (top_->walk_req_valid) {
+      int tag = top_->walk_req_tag;
+      uint64_t vpn = top_->walk_req_vpn;
+      Model::Slot &s = model_.slot[tag];
+      if (!s.walking) {
+        if (!s.busy) {
+          fail("walk for tag %d with no miss", tag);
+        } else if (s.want_vpn != vpn) {
+          fail("walk for tag %d names vpn %llx, the miss was %llx", tag, (unsigned long long)vpn,
+               (unsigned long long)s.want_vpn);
         }
-      }
-      top_->inv_valid = 1;
-      top_->inv_page = page;
-      top_->inv_ctx = c;
-      top_->inv_vpn = vpn;
-      model_.invalidate(now_, c, page, vpn);
-      if (getenv("TLB_TRACE")) std::printf("%llu inv c%d page%d %llx\n", (unsigned long long)now_, c, page, (unsigned long long)vpn);
-    }
-
-    // lookups, round robin over contexts that are not waiting
-    uint32_t valid = 0;
-    uint32_t ctx_word = 0;
-    uint64_t vpn_word[kPorts] = {};
-    for (int p = 0; p < kPorts; ++p) {
-      if (!((sc_.port_mask >> p) & 1)) continue;
-      bool want = int(rng_() % 100) < sc_.issue_pct;
-      if (!traffic) want = false;
-      for (int k = 0; k < kCtx && (want || has_any_retry(p)); ++k) {
-        int c = (turn_[p] + k) % kCtx;
-        if (c >= sc_.ctx_n || blocked_[c][p]) continue;
-        if (!want && !has_retry_[c][p]) continue;
-        uint64_t vpn = has_retry_[c][p] ? retry_vpn_[c][p] : pages_[c][rng_() % pages_[c].size()];
-        has_retry_[c][p] = false;
-        valid |= 1u << p;
-        ctx_word |= uint32_t(c) << (2 * p);
-        vpn_word[p] = vpn;
-        turn_[p] = (c + 1) % kCtx;
-        model_.lookup(now_, p, c, vpn);
-        if (trace(vpn)) std::printf("%llu lookup p%d c%d %llx\n", (unsigned long long)now_, p, c, (unsigned long long)vpn);
-        break;
+        s.walking = true;
+        s.overtaken = false;
+        if (trace(vpn)) std::printf("%llu walk tag%d %llx\n", (unsigned long long)now_, tag, (unsigned long long)vpn);
       }
     }
-    top_->lookup_valid = valid;
-    top_->lookup_ctx = ctx_word;
-    set_vpns(vpn_word);
 
     // walker: responses in any order, one per cycle
-    top_->s_walk_valid = 0;
-    int pick = -1;
+    top_->walk_rsp_valid = 0;
+    int respond_tag = -1;
+    Trans respond_value;
+    uint64_t respond_vpn = 0;
     size_t due = 0;
     for (const Walk &w : walks_out_) due += w.due <= now_;
+    int pick = -1;
     for (size_t i = 0; i < walks_out_.size(); ++i) {
       if (walks_out_[i].due > now_) continue;
       // in reverse mode a walk waits for a younger one, up to a limit
       if (sc_.lifo && due < 2 && walks_out_[i].due + 20 > now_) continue;
-      if (pick < 0 || (sc_.lifo ? walks_out_[i].order > walks_out_[pick].order
-                                : rng_() % 2 == 0))
+      if (pick < 0 || (sc_.lifo ? walks_out_[i].order > walks_out_[pick].order : rng_() % 2 == 0))
         pick = int(i);
     }
     if (pick >= 0) {
@@ -411,72 +385,112 @@ class Bench {
       walks_out_.erase(walks_out_.begin() + pick);
       int c = w.tag / kPorts;
       auto t = table_[c].find(w.vpn);
-      Trans value = t == table_[c].end() ? Trans() : t->second;
-      top_->s_walk_valid = 1;
-      top_->s_walk_tag = w.tag;
-      top_->s_walk_ppn = value.ppn;
-      top_->s_walk_read = value.read;
-      top_->s_walk_write = value.write;
-      top_->s_walk_nomap = !value.present;
+      respond_value = t == table_[c].end() ? Trans() : t->second;
+      respond_tag = w.tag;
+      respond_vpn = w.vpn;
+      top_->walk_rsp_valid = 1;
+      top_->walk_rsp_tag = w.tag;
+      top_->walk_rsp_ppn = respond_value.ppn;
+      top_->walk_rsp_read = respond_value.read;
+      top_->walk_rsp_write = respond_value.write;
+      top_->walk_rsp_nomap = !respond_value.present;
       Model::Slot &s = model_.slot[w.tag];
-      if (trace(w.vpn)) std::printf("%llu resp tag%d %llx present%d ovt%d maybe%d\n", (unsigned long long)now_, w.tag, (unsigned long long)w.vpn, value.present, s.overtaken, s.maybe);
       if (!s.walking) fail("walk response for tag %d that the model has not sent", w.tag);
-      if (s.overtaken) ++overtaken_;
-      if (value.present && !s.overtaken) model_.fill(now_, Key(c, w.vpn), value, !s.maybe);
-      s.walking = false;
-      s.done = true;
-      s.done_vpn = w.vpn;
-      s.done_cycle = now_;
-      s.done_value = value;
+      // the result is held for the slot's next lookup, this cycle's included
+      s.held = true;
+      s.held_vpn = w.vpn;
+      s.held_cycle = now_;
+      s.held_value = respond_value;
+      s.busy = false;
+      if (trace(w.vpn)) std::printf("%llu resp tag%d %llx present%d\n", (unsigned long long)now_, w.tag, (unsigned long long)w.vpn, respond_value.present);
     }
 
-    top_->m_walk_ready = int(rng_() % 100) < sc_.ready_pct;
-    top_->eval();
-
-    // walk requests must name the page of the first miss of an idle slot
-    if (top_->m_walk_valid && top_->m_walk_ready) {
-      int tag = top_->m_walk_tag;
-      uint64_t vpn = top_->m_walk_vpn;
-      ++walks_;
-      if (tag >= kSlots) {
-        fail("walk tag %d", tag);
-      } else {
-        Model::Slot &s = model_.slot[tag];
-        if (s.walking || s.done) fail("second walk for tag %d", tag);
-        if (!s.want) {
-          fail("walk for tag %d with no miss", tag);
-        } else if (s.want_vpn != vpn) {
-          fail("walk for tag %d names vpn %llx, the miss was %llx", tag, (unsigned long long)vpn,
-               (unsigned long long)s.want_vpn);
+    // lookups, round robin over contexts that are not waiting
+    top_->tlb_a_valid = 0;
+    top_->tlb_w_valid = 0;
+    for (int p = 0; p < kPorts; ++p) {
+      if (!((sc_.port_mask >> p) & 1)) continue;
+      bool want = traffic && int(rng_() % 100) < sc_.issue_pct;
+      for (int k = 0; k < kCtx && (want || has_any_retry(p)); ++k) {
+        int c = (turn_[p] + k) % kCtx;
+        // an abandoned access leaves its walk behind, and the context goes on
+        if (c < sc_.ctx_n && blocked_[c][p] && want && int(rng_() % 100) < sc_.stray_pct) {
+          blocked_[c][p] = false;
+          has_retry_[c][p] = false;
+          ++strays_;
         }
-        s.want = false;
-        s.walking = true;
-        s.walk_vpn = vpn;
-        s.overtaken = false;
-        uint64_t lat = sc_.lat_min + rng_() % (sc_.lat_max - sc_.lat_min + 1);
-        walks_out_.push_back(Walk{tag, vpn, now_ + lat, order_++});
+        if (c >= sc_.ctx_n || blocked_[c][p]) continue;
+        if (!want && !has_retry_[c][p]) continue;
+        uint64_t vpn = has_retry_[c][p] ? retry_vpn_[c][p] : pages_[c][rng_() % pages_[c].size()];
+        has_retry_[c][p] = false;
+        if (p) {
+          top_->tlb_w_valid = 1;
+          top_->tlb_w_ctx = c;
+          top_->tlb_w_vpn = vpn;
+        } else {
+          top_->tlb_a_valid = 1;
+          top_->tlb_a_ctx = c;
+          top_->tlb_a_vpn = vpn;
+        }
+        turn_[p] = (c + 1) % kCtx;
+        model_.lookup(now_, p, c, vpn);
+        if (trace(vpn)) std::printf("%llu lookup p%d c%d %llx\n", (unsigned long long)now_, p, c, (unsigned long long)vpn);
+        break;
       }
     }
-    clock();
-  }
 
-  bool trace(uint64_t vpn) const {
-    const char *t = getenv("TLB_TRACE");
-    return t && strtoull(t, nullptr, 16) == vpn;
+    // invalidations from the registers, some after a change of the table;
+    // a lookup in the same cycle may still hit
+    top_->inval_valid = 0;
+    if (traffic && sc_.inv_pct && int(rng_() % 1000) < sc_.inv_pct) {
+      unsigned mask = rng_() % 3 == 0 ? (rng_() & 15) : 1u << (rng_() % sc_.ctx_n);
+      bool page = rng_() % 2;
+      int c0 = rng_() % sc_.ctx_n;
+      uint64_t vpn = pages_[c0][rng_() % pages_[c0].size()];
+      if (int(rng_() % 100) < sc_.remap_pct) {
+        for (int c = 0; c < kCtx; ++c) {
+          if (!((mask >> c) & 1)) continue;
+          if (page) {
+            if (table_[c].count(vpn)) table_[c][vpn] = random_trans();
+          } else {
+            for (auto &kv : table_[c]) kv.second = random_trans();
+          }
+        }
+      }
+      top_->inval_valid = 1;
+      top_->inval_ctx = mask;
+      top_->inval_page = page;
+      top_->inval_vpn = vpn;
+      model_.invalidate(mask, page, vpn);
+      if (getenv("TLB_TRACE")) std::printf("%llu inv m%x page%d %llx\n", (unsigned long long)now_, mask, page, (unsigned long long)vpn);
+    }
+
+    // the response fills unless it has no mapping or an invalidation met it in flight
+    if (respond_tag >= 0) {
+      Model::Slot &s = model_.slot[respond_tag];
+      if (s.overtaken) ++overtaken_;
+      if (respond_value.present && !s.overtaken)
+        model_.fill(now_, Key(respond_tag / kPorts, respond_vpn), respond_value);
+      s.walking = false;
+      s.overtaken = false;
+    }
+
+    top_->walk_req_ready = int(rng_() % 100) < sc_.ready_pct;
+    top_->eval();
+
+    if (top_->walk_req_valid && top_->walk_req_ready) {
+      int tag = top_->walk_req_tag;
+      ++walks_;
+      uint64_t lat = sc_.lat_min + rng_() % (sc_.lat_max - sc_.lat_min + 1);
+      walks_out_.push_back(Walk{tag, uint64_t(top_->walk_req_vpn), now_ + lat, order_++});
+    }
+    clock();
   }
 
   bool has_any_retry(int p) const {
     for (int c = 0; c < kCtx; ++c)
       if (has_retry_[c][p] && !blocked_[c][p]) return true;
     return false;
-  }
-
-  void set_vpns(const uint64_t *vpn) {
-    // two 36-bit fields packed into three words
-    __uint128_t word = (__uint128_t)(vpn[0] & kVpnMask) | ((__uint128_t)(vpn[1] & kVpnMask) << kVpnW);
-    top_->lookup_vpn[0] = uint32_t(word);
-    top_->lookup_vpn[1] = uint32_t(word >> 32);
-    top_->lookup_vpn[2] = uint32_t(word >> 64);
   }
 
   Scenario sc_;
@@ -564,9 +578,25 @@ int main(int argc, char **argv) {
   s.lat_min = 1;
   s.lat_max = 30;
   s.cycles = 20000;
+  s.stray_pct = 5;
   list.push_back(s);
 
-  s = list.back();
+  s = Scenario();
+  s.name = "abandoned_walks";
+  s.pages = 3;
+  s.ctx_n = 2;
+  s.stray_pct = 30;
+  s.issue_pct = 90;
+  s.lat_min = 1;
+  s.lat_max = 8;
+  s.cycles = 8000;
+  s.nomap_pct = 20;
+  s.inv_pct = 20;
+  s.remap_pct = 50;
+  list.push_back(s);
+
+  s = list[list.size() - 2];
+  s.stray_pct = 5;
   s.name = "reset_in_traffic";
   s.reset_pm = 4;
   s.cycles = 10000;
@@ -577,8 +607,8 @@ int main(int argc, char **argv) {
   for (const Scenario &sc : list) {
     Bench bench(sc, seed++);
     int errors = bench.run();
-    std::printf("%s %s: %d walks, %d hits, %d served, %d misses, %d faults, %d overtaken, %d reordered\n",
-                errors ? "FAIL" : "PASS", sc.name.c_str(), bench.walks_, bench.hits_, bench.served_,
+    std::printf("%s %s: %d abandoned, %d walks, %d hits, %d served, %d misses, %d faults, %d overtaken, %d reordered\n",
+                errors ? "FAIL" : "PASS", sc.name.c_str(), bench.strays_, bench.walks_, bench.hits_, bench.served_,
                 bench.misses_, bench.nomaps_, bench.overtaken_, bench.reorders_);
     errors ? ++failed : ++passed;
   }
