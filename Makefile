@@ -4,19 +4,34 @@ SHELL := /bin/bash
 export TMPDIR := /tmp
 
 RTL_F     := rtl/jv.f
+LSU_F     := rtl/jv_lsu.f
+LSU_UNITS := jv_lsu_req jv_lsu_tlb jv_lsu_load jv_lsu_csr
 SIM_F     := dv/sim.f
 TOP       := jv_top
 BUILD     := build
 VERILATOR ?= verilator
 NPROC     := $(shell nproc)
 
-.PHONY: all lint test elab reduced format synth mutants clean
+.PHONY: all lint test elab reduced format synth mutants clean lint-lsu elab-lsu
 
 all: lint test elab
 
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/jv_lint.vlt -f $(RTL_F) dv/models/fakeregfile_64x64.v --top-module $(TOP)
 	slang -q -Irtl -f $(RTL_F) dv/models/fakeregfile_64x64.v --top $(TOP)
+
+# load-store units one by one, until their top exists
+lint-lsu:
+	for unit in $(LSU_UNITS); do \
+	  $(VERILATOR) --lint-only -Wall -Irtl rtl/jv_lint.vlt -f $(LSU_F) dv/models/fakeregfile_64x64.v --top-module $$unit || exit 1; \
+	  slang -q -Irtl -f $(LSU_F) dv/models/fakeregfile_64x64.v --top $$unit || exit 1; \
+	done
+
+elab-lsu:
+	mkdir -p $(BUILD)/elab
+	for unit in $(LSU_UNITS); do \
+	  TOP=$$unit yosys -q -l $(BUILD)/elab/$$unit.log -c syn/elab_lsu.tcl || exit 1; \
+	done
 
 test:
 	bash dv/run_all.sh

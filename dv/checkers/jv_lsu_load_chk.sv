@@ -77,7 +77,7 @@ module jv_lsu_load_chk (
   a_ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
       m_axi_arlen <= 2 && m_axi_araddr[BLOCK_W-1:0] == 0 &&
-      (m_axi_araddr[11:BLOCK_W] + m_axi_arlen[1:0]) < 2 ** (12 - BLOCK_W))
+      (32'(m_axi_araddr[11:BLOCK_W]) + 32'(m_axi_arlen)) < 2 ** (12 - BLOCK_W))
   else $error("load: read address %h length %0d", m_axi_araddr, m_axi_arlen);
 
   a_rd_shape :
