@@ -82,7 +82,8 @@ module jv_lsu_load (
   localparam D_COUNT_LSB = D_SIZE + 1;
   localparam D_ELEM_LSB = D_COUNT_LSB + 3;
   localparam D_OFFSET_LSB = D_ELEM_LSB + ELEMS * ELEM_W;
-  localparam D_W = D_OFFSET_LSB + ELEMS * SHIFT_W;
+  localparam D_OP_LSB = D_OFFSET_LSB + ELEMS * SHIFT_W;
+  localparam D_W = D_OP_LSB + OP_W;
 
   // read-address queue: the output register and three behind it
   localparam AR_N = 4;
@@ -109,6 +110,12 @@ module jv_lsu_load (
   reg  [       CTX_N*OP_N-1:0] rec_pair_next;
   reg  [CTX_N*OP_N*MARK_W-1:0] rec_mark_reg;
   reg  [CTX_N*OP_N*MARK_W-1:0] rec_mark_next;
+  reg  [       CTX_N*OP_N-1:0] rec_read_fault_reg;
+  reg  [       CTX_N*OP_N-1:0] rec_read_fault_next;
+  reg  [CTX_N*OP_N*SLOT_W-1:0] rec_read_slot_reg;
+  reg  [CTX_N*OP_N*SLOT_W-1:0] rec_read_slot_next;
+  reg  [       CTX_N*OP_N-1:0] rec_word_reg;
+  reg  [       CTX_N*OP_N-1:0] rec_word_next;
 
   // per-context op pointers and row count
   reg  [       CTX_N*OP_W-1:0] open_ptr_reg;
@@ -129,10 +136,6 @@ module jv_lsu_load (
   reg  [     CTX_N*MARK_W-1:0] issued_next;
   reg  [     CTX_N*MARK_W-1:0] returned_reg;
   reg  [     CTX_N*MARK_W-1:0] returned_next;
-  reg  [     CTX_N*SLOT_N-1:0] read_fault_reg;
-  reg  [     CTX_N*SLOT_N-1:0] read_fault_next;
-  reg  [            CTX_N-1:0] word_reg;
-  reg  [            CTX_N-1:0] word_next;
 
   // descriptor fifos
   reg  [     CTX_N*DESC_W-1:0] desc_wr_ptr_reg;
@@ -267,7 +270,15 @@ module jv_lsu_load (
 
   // descriptors
   assign desc_wr_data = {
-    {(DESC_RAM_W - D_W) {1'b0}}, rd_offset, rd_elem, rd_count, rd_size, rd_shift, rd_block, rd_unit
+    {(DESC_RAM_W - D_W) {1'b0}},
+    close_ptr_reg[rd_ctx*OP_W+:OP_W],
+    rd_offset,
+    rd_elem,
+    rd_count,
+    rd_size,
+    rd_shift,
+    rd_block,
+    rd_unit
   };
 
   jv_ram_1r1w #(
@@ -378,7 +389,7 @@ module jv_lsu_load (
     end
   end
 
-  assign beat_op  = asm_ptr_reg[beat_ctx_reg*OP_W+:OP_W];
+  assign beat_op  = desc[D_OP_LSB+:OP_W];
   assign beat_row = {beat_ctx_reg, beat_op};
 
   // load ram, half 0 of every op in the low bank and half 1 in the high bank
@@ -423,18 +434,21 @@ module jv_lsu_load (
     reg [ROW_W-1:0] out_row_index;
     reg beat_here;
     reg read_here;
-    reg [SLOT_N-1:0] close_mask;
-    reg [SLOT_N-1:0] fault_all;
     reg [SLOT_W-1:0] slot;
+    reg [MARK_W-1:0] behind;
 
-    rec_closed_next   = rec_closed_reg;
-    rec_complete_next = rec_complete_reg;
-    rec_dead_next     = rec_dead_reg;
-    rec_fault_next    = rec_fault_reg;
-    rec_slot_next     = rec_slot_reg;
-    rec_pair_next     = rec_pair_reg;
-    rec_mark_next     = rec_mark_reg;
-    complete          = {CTX_N{1'b0}};
+    rec_closed_next     = rec_closed_reg;
+    rec_complete_next   = rec_complete_reg;
+    rec_dead_next       = rec_dead_reg;
+    rec_fault_next      = rec_fault_reg;
+    rec_slot_next       = rec_slot_reg;
+    rec_pair_next       = rec_pair_reg;
+    rec_mark_next       = rec_mark_reg;
+    rec_read_fault_next = rec_read_fault_reg;
+    rec_read_slot_next  = rec_read_slot_reg;
+    rec_word_next       = rec_word_reg;
+    complete            = {CTX_N{1'b0}};
+    slot                = lowest_slot(beat_slots);
 
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       open_op = open_ptr_reg[ctx*OP_W+:OP_W];
@@ -453,9 +467,6 @@ module jv_lsu_load (
           {{(MARK_W - 1) {1'b0}}, read_here};
       returned_next[ctx*MARK_W+:MARK_W] = returned_reg[ctx*MARK_W+:MARK_W] +
           {{(MARK_W - 1) {1'b0}}, beat_here && beat_last_reg};
-      read_fault_next[ctx*SLOT_N+:SLOT_N] = read_fault_reg[ctx*SLOT_N+:SLOT_N] |
-          (beat_slots & {SLOT_N{beat_here && beat_error_reg}});
-      word_next[ctx] = word_reg[ctx] || (beat_here && !desc[D_UNIT] && desc[D_SIZE]);
 
       // open: a fresh record
       open_ptr_next[ctx*OP_W+:OP_W] = open_op;
@@ -463,6 +474,22 @@ module jv_lsu_load (
         open_ptr_next[ctx*OP_W+:OP_W] = open_op + 1'b1;
         rec_closed_next[open_row] = 1'b0;
         rec_complete_next[open_row] = 1'b0;
+        rec_read_fault_next[open_row] = 1'b0;
+        rec_word_next[open_row] = 1'b0;
+      end
+
+      // a read belongs to the op between its open and its close
+      if (read_here && !rd_unit && rd_size) begin
+        rec_word_next[close_row] = 1'b1;
+      end
+
+      // a failed beat keeps the lowest slot it carries
+      if (beat_here && beat_error_reg) begin
+        if (!rec_read_fault_reg[beat_row] || (slot < rec_read_slot_reg[beat_row*SLOT_W+:SLOT_W]))
+            begin
+          rec_read_slot_next[beat_row*SLOT_W+:SLOT_W] = slot;
+        end
+        rec_read_fault_next[beat_row] = 1'b1;
       end
 
       // close: the translation fault, kept as its lowest slot, and the reads to wait for
@@ -472,33 +499,27 @@ module jv_lsu_load (
         rec_closed_next[close_row] = 1'b1;
         rec_dead_next[close_row] = ld_close_dead;
         rec_fault_next[close_row] = |ld_close_fault;
-        rec_slot_next[(close_row)*SLOT_W+:SLOT_W] = lowest_slot(ld_close_fault);
+        rec_slot_next[close_row*SLOT_W+:SLOT_W] = lowest_slot(ld_close_fault);
         rec_pair_next[close_row] = (ld_close_fault & (ld_close_fault - 1'b1)) != 0;
-        rec_mark_next[(close_row)*MARK_W+:MARK_W] = issued_next[ctx*MARK_W+:MARK_W];
+        rec_mark_next[close_row*MARK_W+:MARK_W] = issued_next[ctx*MARK_W+:MARK_W];
       end
 
-      // the op in assembly is complete once closed with all its reads returned
+      // the oldest op is complete once closed with all its reads returned; the
+      // count may already run ahead into the reads of younger ops
       asm_ptr_next[ctx*OP_W+:OP_W] = asm_op;
-      close_mask = {SLOT_N{1'b0}};
-      slot = rec_slot_reg[(asm_row)*SLOT_W+:SLOT_W];
-      close_mask[slot] = rec_fault_reg[asm_row];
-      if (rec_pair_reg[asm_row]) begin
-        close_mask[slot|1] = rec_fault_reg[asm_row];
-      end
-      fault_all = read_fault_next[ctx*SLOT_N+:SLOT_N] | close_mask;
-      complete[ctx] = rec_closed_reg[asm_row] &&
-          !rec_complete_reg[asm_row] &&
-          (returned_next[ctx*MARK_W+:MARK_W] ==
-           rec_mark_reg[(asm_row)*MARK_W+:MARK_W]);
+      behind = returned_next[ctx*MARK_W+:MARK_W] - rec_mark_reg[asm_row*MARK_W+:MARK_W];
+      complete[ctx] = rec_closed_reg[asm_row] && !rec_complete_reg[asm_row] && !behind[MARK_W-1];
       if (complete[ctx]) begin
         asm_ptr_next[ctx*OP_W+:OP_W] = asm_op + 1'b1;
         rec_closed_next[asm_row] = 1'b0;
         rec_complete_next[asm_row] = 1'b1;
-        rec_fault_next[asm_row] = |fault_all;
-        rec_slot_next[(asm_row)*SLOT_W+:SLOT_W] = lowest_slot(fault_all);
-        rec_pair_next[asm_row] = word_next[ctx] || rec_pair_reg[asm_row];
-        read_fault_next[ctx*SLOT_N+:SLOT_N] = {SLOT_N{1'b0}};
-        word_next[ctx] = 1'b0;
+        rec_fault_next[asm_row] = rec_fault_reg[asm_row] || rec_read_fault_next[asm_row];
+        if (rec_read_fault_next[asm_row] && (!rec_fault_reg[asm_row] ||
+            (rec_read_slot_next[asm_row*SLOT_W+:SLOT_W] < rec_slot_reg[asm_row*SLOT_W+:SLOT_W])))
+            begin
+          rec_slot_next[asm_row*SLOT_W+:SLOT_W] = rec_read_slot_next[asm_row*SLOT_W+:SLOT_W];
+        end
+        rec_pair_next[asm_row] = rec_word_next[asm_row] || rec_pair_reg[asm_row];
       end
 
       // beat 1 picked: the op leaves the stream order
@@ -521,11 +542,14 @@ module jv_lsu_load (
   end
 
   always @(posedge clk) begin
-    rec_dead_reg  <= rec_dead_next;
-    rec_fault_reg <= rec_fault_next;
-    rec_slot_reg  <= rec_slot_next;
-    rec_pair_reg  <= rec_pair_next;
-    rec_mark_reg  <= rec_mark_next;
+    rec_dead_reg       <= rec_dead_next;
+    rec_fault_reg      <= rec_fault_next;
+    rec_slot_reg       <= rec_slot_next;
+    rec_pair_reg       <= rec_pair_next;
+    rec_mark_reg       <= rec_mark_next;
+    rec_read_fault_reg <= rec_read_fault_next;
+    rec_read_slot_reg  <= rec_read_slot_next;
+    rec_word_reg       <= rec_word_next;
   end
 
   always @(posedge clk) begin
@@ -540,8 +564,6 @@ module jv_lsu_load (
       free_reg            <= {CTX_N{OP_ALL}};
       issued_reg          <= {(CTX_N * MARK_W) {1'b0}};
       returned_reg        <= {(CTX_N * MARK_W) {1'b0}};
-      read_fault_reg      <= {(CTX_N * SLOT_N) {1'b0}};
-      word_reg            <= {CTX_N{1'b0}};
       desc_wr_ptr_reg     <= {(CTX_N * DESC_W) {1'b0}};
       desc_rd_ptr_reg     <= {(CTX_N * DESC_W) {1'b0}};
       desc_count_reg      <= {(CTX_N * (DESC_W + 1)) {1'b0}};
@@ -560,8 +582,6 @@ module jv_lsu_load (
       free_reg            <= free_next;
       issued_reg          <= issued_next;
       returned_reg        <= returned_next;
-      read_fault_reg      <= read_fault_next;
-      word_reg            <= word_next;
       desc_wr_ptr_reg     <= desc_wr_ptr_next;
       desc_rd_ptr_reg     <= desc_rd_ptr_next;
       desc_count_reg      <= desc_count_next;

@@ -112,9 +112,13 @@ module jv_lsu_load_chk (
       reg [5:0] unanswered_reg;
       reg [5:0] reads_reg;
       reg beat_one_reg;
+      reg op_event_reg;
+      reg armed_reg;
 
       // ops opened and not closed, ops opened and not fully answered, reads owed
       always @(posedge clk) begin
+        armed_reg <= rst_n;
+        op_event_reg <= beat && m_axis_load_tlast;
         if (!rst_n) begin
           unclosed_reg <= 5'd0;
           unanswered_reg <= 6'd0;
@@ -171,9 +175,9 @@ module jv_lsu_load_chk (
       else $error("load ctx %0d: beat out of order", c);
 
       a_op_event :
-      assert property (@(posedge clk) disable iff (!rst_n) beat && m_axis_load_tlast |=>
-          ev_load_op[c])
-      else $error("load ctx %0d: op event missing", c);
+      assert property (@(posedge clk) disable iff (!rst_n) armed_reg |->
+          ev_load_op[c] == op_event_reg)
+      else $error("load ctx %0d: op event disagrees with beat 1", c);
     end
   endgenerate
 
