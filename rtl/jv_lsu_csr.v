@@ -336,7 +336,7 @@ module jv_lsu_csr (
   assign s_apb_prdata  = read_data;
   assign s_apb_pready  = rst_n;
   assign s_apb_pslverr = access && !mapped;
-  assign irq           = |(error_or_ctx & irq_enable_reg);
+  assign irq           = rst_n && (|(error_or_ctx & irq_enable_reg));
   assign inval_valid   = inval_valid_reg;
   assign inval_ctx     = inval_ctx_reg;
   assign inval_page    = inval_page_reg;
