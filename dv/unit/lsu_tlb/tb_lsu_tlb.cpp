@@ -51,7 +51,10 @@ struct Scenario {
   int stray_pct = 0;         // a waiting access is abandoned, as at a trap
 };
 
-// reference model of the TLB rules: cached pages, walk slots, expected results
+// reference model of the TLB rules: cached pages, walk slots, expected results.
+// Which entry a fill replaces is not modelled: once more pages may be cached
+// than there are entries, a miss on any of them is accepted, so a pseudo-LRU
+// tree that picks a poor victim is not caught here.
 struct Model {
   struct Cached {
     Trans value;
