@@ -53,8 +53,9 @@ struct Scenario {
 
 // reference model of the TLB rules: cached pages, walk slots, expected results.
 // Which entry a fill replaces is not modelled: once more pages may be cached
-// than there are entries, a miss on any of them is accepted, so a pseudo-LRU
-// tree that picks a poor victim is not caught here.
+// than there are entries, a miss on any of them is accepted. Only the directed
+// case recent_page_kept checks the replacement, and only that the page used
+// last survives the next fill.
 struct Model {
   struct Cached {
     Trans value;
@@ -180,6 +181,44 @@ class Bench {
         if (blocked_[c][p]) fail("ctx %d port %d still waits at the end", c, p);
     if (sc_.max_walks >= 0 && walks_ > sc_.max_walks)
       fail("%d walks, at most %d expected", walks_, sc_.max_walks);
+    if (ctx_->gotError()) fail("an assertion of the bound checker failed");
+    return errors_;
+  }
+
+  // Any least-recently-used approximation keeps the page used last: with the
+  // TLB full, a page is hit, a new page is walked and filled, and the page hit
+  // just before must still hit.
+  int recent_page_kept(int rounds) {
+    reset_cycles(3);
+    std::vector<Key> held;
+    for (int i = 0; i < kEntries; ++i) {
+      Key k(i % kCtx, random_vpn());
+      table_[k.first][k.second] = Trans{true, uint32_t(rng_() & kPpnMask), true, true};
+      if (direct_lookup(k) != 0) fail("page %d of the first fill did not miss", i);
+      serve_walk(k);
+      held.push_back(k);
+    }
+    for (int i = 0; i < kEntries; ++i)
+      if (direct_lookup(held[i]) != 1) fail("page %d not held after the first fill", i);
+    for (int r = 0; r < rounds; ++r) {
+      Key recent = held[rng_() % held.size()];
+      if (direct_lookup(recent) != 1) {
+        fail("round %d: the page to keep missed before the fill", r);
+        continue;
+      }
+      Key fresh(int(rng_() % kCtx), random_vpn());
+      table_[fresh.first][fresh.second] = Trans{true, uint32_t(rng_() & kPpnMask), true, false};
+      if (direct_lookup(fresh) != 0) fail("round %d: a new page hit", r);
+      serve_walk(fresh);
+      if (direct_lookup(recent) != 1) fail("round %d: the page used last was evicted", r);
+      // the evicted page is unknown, so only pages seen to hit stay in the list
+      std::vector<Key> still;
+      for (const Key &k : held)
+        if (k == recent || direct_lookup(k) == 1) still.push_back(k);
+        else serve_walk_if_any();
+      held = still;
+      held.push_back(fresh);
+    }
     if (ctx_->gotError()) fail("an assertion of the bound checker failed");
     return errors_;
   }
@@ -490,6 +529,65 @@ class Bench {
     clock();
   }
 
+  // one lookup on the access port, answered from the next cycle: 1 hit, 0 miss
+  int direct_lookup(const Key &k) {
+    top_->tlb_a_valid = 1;
+    top_->tlb_a_ctx = k.first;
+    top_->tlb_a_vpn = k.second;
+    top_->tlb_w_valid = 0;
+    top_->inval_valid = 0;
+    top_->walk_rsp_valid = 0;
+    top_->walk_req_ready = 0;
+    top_->eval();
+    clock();
+    top_->tlb_a_valid = 0;
+    top_->eval();
+    int hit = top_->tlb_a_hit;
+    if (hit && (top_->tlb_a_ppn != table_[k.first][k.second].ppn || !top_->tlb_a_map))
+      fail("ctx %d vpn %llx: wrong translation", k.first, (unsigned long long)k.second);
+    clock();
+    return hit;
+  }
+
+  // takes the walk request of a miss, answers it, and looks up again so the
+  // held result is used and the page is cached
+  void serve_walk(const Key &k) {
+    for (int i = 0; i < 20 && !top_->walk_req_valid; ++i) clock();
+    if (!top_->walk_req_valid || top_->walk_req_vpn != k.second) {
+      fail("no walk for vpn %llx", (unsigned long long)k.second);
+      return;
+    }
+    answer(k, false);
+    if (direct_lookup(k) != 1) fail("walk result of vpn %llx not served", (unsigned long long)k.second);
+  }
+
+  void answer(const Key &k, bool nomap) {
+    int tag = top_->walk_req_tag;
+    top_->walk_req_ready = 1;
+    top_->eval();
+    clock();
+    top_->walk_req_ready = 0;
+    const Trans &t = table_[k.first][k.second];
+    top_->walk_rsp_valid = 1;
+    top_->walk_rsp_tag = tag;
+    top_->walk_rsp_ppn = t.ppn;
+    top_->walk_rsp_read = t.read;
+    top_->walk_rsp_write = t.write;
+    top_->walk_rsp_nomap = nomap;
+    top_->eval();
+    clock();
+    top_->walk_rsp_valid = 0;
+    top_->eval();
+  }
+
+  // a lookup that missed while checking the list started a walk; it is answered
+  // with no mapping, so nothing is filled and nothing else is evicted
+  void serve_walk_if_any() {
+    for (int i = 0; i < 4 && !top_->walk_req_valid; ++i) clock();
+    if (!top_->walk_req_valid) return;
+    answer(Key(top_->walk_req_tag >> 1, top_->walk_req_vpn), true);
+  }
+
   bool has_any_retry(int p) const {
     for (int c = 0; c < kCtx; ++c)
       if (has_retry_[c][p] && !blocked_[c][p]) return true;
@@ -613,6 +711,14 @@ int main(int argc, char **argv) {
     std::printf("%s %s: %d abandoned, %d walks, %d hits, %d served, %d misses, %d faults, %d overtaken, %d reordered\n",
                 errors ? "FAIL" : "PASS", sc.name.c_str(), bench.strays_, bench.walks_, bench.hits_, bench.served_,
                 bench.misses_, bench.nomaps_, bench.overtaken_, bench.reorders_);
+    errors ? ++failed : ++passed;
+  }
+  {
+    Scenario k;
+    k.name = "recent_page_kept";
+    Bench bench(k, seed++);
+    int errors = bench.recent_page_kept(200);
+    std::printf("%s %s\n", errors ? "FAIL" : "PASS", k.name.c_str());
     errors ? ++failed : ++passed;
   }
   std::printf("%d passed, %d failed\n", passed, failed);
