@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -54,6 +55,7 @@ struct Scenario {
   int arready_pct = 100;
   int lat_min = 24, lat_max = 24;
   int ctx_n = kCtx;
+  bool budget = false;  // check the last-read-beat to first-load-beat budget
 };
 
 class Bench {
@@ -94,6 +96,7 @@ class Bench {
     uint64_t when;
     int ctx;
     Access a;
+    size_t op;
   };
   struct Read {
     int ctx;
@@ -257,7 +260,7 @@ class Bench {
         top_->ld_open_valid = 1;
         top_->ld_open_ctx = c;
       }
-      pipe_.push_back(Pending{now_ + 2, c, a});
+      pipe_.push_back(Pending{now_ + 2, c, a, next_access_op_[c]});
       if (++next_access_[c] == op.access.size()) {
         next_access_[c] = 0;
         ++next_access_op_[c];
@@ -290,6 +293,7 @@ class Bench {
         top_->rd_elem = elem;
         top_->rd_offset = offset;
         errors_of_[it->ctx].push_back(a.error);
+        read_op_[it->ctx].push_back(it->op);
       }
       if (a.close) {
         top_->ld_close_valid = 1;
@@ -318,6 +322,11 @@ class Bench {
       }
       top_->m_axi_rresp = r.error ? 2 : 0;
       top_->m_axi_rlast = r.beat == r.len;
+      if (r.beat == r.len) {
+        size_t op = read_op_[c].front();
+        read_op_[c].pop_front();
+        last_read_[c][op] = now_;
+      }
       if (++r.beat > r.len) reads_[c].pop_front();
     }
 
@@ -341,6 +350,15 @@ class Bench {
 
   void check_beat() {
     int c = top_->m_axis_load_tid;
+    if (sc_.budget && beat_[c] == 0 && next_beat_op_[c] < ops_[c].size()) {
+      auto it = last_read_[c].find(next_beat_op_[c]);
+      if (it != last_read_[c].end()) {
+        uint64_t wait = now_ - it->second;
+        if (wait > worst_wait_) worst_wait_ = wait;
+        if (wait > 3) fail("ctx %d op %zu: first beat %llu cycles after its last read beat", c,
+                           next_beat_op_[c], (unsigned long long)wait);
+      }
+    }
     if (next_beat_op_[c] >= ops_[c].size()) {
       fail("beat of context %d with no load op", c);
       return;
@@ -395,6 +413,13 @@ class Bench {
   int turn_ = 0;
   std::deque<Pending> pipe_;
   std::deque<bool> errors_of_[kCtx];
+  std::deque<size_t> read_op_[kCtx];
+  std::map<size_t, uint64_t> last_read_[kCtx];
+
+ public:
+  uint64_t worst_wait_ = 0;
+
+ private:
   std::deque<Read> reads_[kCtx];
   int errors_ = 0;
 };
@@ -408,6 +433,7 @@ int main(int argc, char **argv) {
   s.name = "unit_stride";
   s.unit_pct = 100;
   s.ctx_n = 1;
+  s.budget = true;
   list.push_back(s);
 
   s = Scenario();
@@ -438,8 +464,11 @@ int main(int argc, char **argv) {
   for (const Scenario &sc : list) {
     Bench bench(sc, seed++);
     int errors = bench.run();
-    std::printf("%s %s: %zu beats in %llu cycles\n", errors ? "FAIL" : "PASS", sc.name.c_str(),
+    std::printf("%s %s: %zu beats in %llu cycles", errors ? "FAIL" : "PASS", sc.name.c_str(),
                 bench.beats_, (unsigned long long)bench.now_);
+    if (sc.budget) std::printf(", last read beat to first load beat at most %llu cycles",
+                               (unsigned long long)bench.worst_wait_);
+    std::printf("\n");
     errors ? ++failed : ++passed;
   }
   std::printf("%d passed, %d failed\n", passed, failed);
