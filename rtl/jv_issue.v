@@ -6,6 +6,7 @@ module jv_issue (
     input  wire [            `JV_CTX_N-1:0] issue_wr_en,
     input  wire [   `JV_CTX_N*`JV_OP_W-1:0] issue_op,
     output wire [            `JV_CTX_N-1:0] issue_afull,
+    output wire [ `JV_CTX_N*`JV_MARK_W-1:0] issue_mark,
     input  wire [   `JV_CTX_N*`JV_RM_W-1:0] csr_rm,
     input  wire [            `JV_CTX_N-1:0] csr_trap_en,
     input  wire [            `JV_CTX_N-1:0] trap_valid,
@@ -17,6 +18,10 @@ module jv_issue (
     output wire [            `JV_CTX_N-1:0] ld_note_valid,
     output wire [`JV_CTX_N*`JV_LDSEQ_W-1:0] ld_note_seq,
     output wire [            `JV_CTX_N-1:0] ld_note_live,
+    output wire [            `JV_CTX_N-1:0] st_note_valid,
+    output wire [            `JV_CTX_N-1:0] st_note_live,
+    output wire [            `JV_CTX_N-1:0] ix_note_valid,
+    output wire [            `JV_CTX_N-1:0] ix_note_live,
     output wire [            `JV_CTX_N-1:0] ev_accept,
     output wire [            `JV_CTX_N-1:0] ev_discard,
     output wire [            `JV_CTX_N-1:0] ev_afull,
@@ -55,6 +60,9 @@ module jv_issue (
   wire    [        CTX_N-1:0] discard;
   wire    [        CTX_N-1:0] drop;
   wire    [        CTX_N-1:0] is_load;
+  wire    [        CTX_N-1:0] is_store;
+  wire    [        CTX_N-1:0] is_indexed;
+  wire    [        CTX_N-1:0] is_pair;
   wire    [        CTX_N-1:0] pop;
 
   integer                     ctx;
@@ -67,8 +75,12 @@ module jv_issue (
       wire [      RM_W-1:0] rm_field = op[`JV_OP_RM];
       wire [`JV_AREG_W-1:0] vd = op[`JV_OP_VD];
       wire [`JV_AREG_W-1:0] va = op[`JV_OP_VA];
+      wire                  vb_odd = op[`JV_OP_VB_LSB];
       wire [`JV_AREG_W-1:0] vc = op[`JV_OP_VC];
       wire [     CNT_W-1:0] count = count_reg[c*CNT_W+:CNT_W];
+      wire                  mem_ext;
+      wire [`JV_UOPC_W-1:0] uopc;
+      reg  [`JV_MARK_W-1:0] mark;
       wire                  fmaw;
       wire                  pair_odd;
       wire                  rm_reserved;
@@ -76,11 +88,19 @@ module jv_issue (
       reg  [     UOP_W-1:0] uop;
       reg  [     UOP_W-1:0] entry_reg                         [0:DEPTH-1];
 
-      // decode
+      // decode; strided and indexed ops run as ld and st in the vector unit
+      assign mem_ext = (opcode[`JV_OPC_W-1:`JV_OPC_MEM_BIT] == 2'b01);
+      assign is_load[c] = (opcode == `JV_OPC_LD) || (mem_ext && !opcode[`JV_OPC_STORE_BIT]);
+      assign is_store[c] = (opcode == `JV_OPC_ST) || (mem_ext && opcode[`JV_OPC_STORE_BIT]);
+      assign is_indexed[c] = mem_ext && opcode[`JV_OPC_INDEXED_BIT];
+      assign is_pair[c] = is_indexed[c] && !opcode[`JV_OPC_WORD_BIT];
+      assign uopc = !mem_ext ? opcode[`JV_UOPC_W-1:0] :
+          opcode[`JV_OPC_STORE_BIT] ? `JV_UOPC_ST : `JV_UOPC_LD;
+
       assign fmaw = (opcode == `JV_OPC_FMAW_VV) || (opcode == `JV_OPC_FMAW_VF);
       assign pair_odd = (fmaw && (vd[0] || vc[0])) ||
           ((opcode == `JV_OPC_CVT_N) && va[0]) ||
-          ((opcode == `JV_OPC_CVT_W) && vd[0]);
+          ((opcode == `JV_OPC_CVT_W) && vd[0]) || (is_pair[c] && vb_odd);
       assign rm_reserved = (rm_field > `JV_RM_RMM) && (rm_field != `JV_RM_DYN);
       assign illegal = opcode[`JV_OPC_W-1] || rm_reserved || pair_odd;
       assign op_illegal[c] = illegal;
@@ -88,7 +108,7 @@ module jv_issue (
       // dyn and the trap enable come from the configuration of the write cycle
       always @* begin
         uop                  = {UOP_W{1'b0}};
-        uop[`JV_UOP_OPC]     = opcode[`JV_UOPC_W-1:0];
+        uop[`JV_UOP_OPC]     = uopc;
         uop[`JV_UOP_ILLEGAL] = illegal;
         uop[`JV_UOP_RM]      = (rm_field == `JV_RM_DYN) ? csr_rm[c*RM_W+:RM_W] : rm_field;
         uop[`JV_UOP_TRAP_EN] = csr_trap_en[c];
@@ -99,6 +119,8 @@ module jv_issue (
         uop[`JV_UOP_SCALAR]  = op[`JV_OP_SCALAR];
         uop[`JV_UOP_TAG]     = op[`JV_OP_TAG];
         uop[`JV_UOP_LDSEQ]   = ld_seq_reg[c*LDSEQ_W+:LDSEQ_W];
+        uop[`JV_UOP_INDEXED] = is_indexed[c];
+        uop[`JV_UOP_PAIR]    = is_pair[c];
       end
 
       // classification
@@ -108,7 +130,6 @@ module jv_issue (
       assign discard[c] = write[c] && trapped[c];
       assign drop[c] = write[c] && !trapped[c] && full[c];
       assign accept[c] = write[c] && !trapped[c] && !full[c];
-      assign is_load[c] = opcode == `JV_OPC_LD;
       assign pop[c] = iq_pop[c] && iq_valid[c];
 
       // queue storage
@@ -121,6 +142,21 @@ module jv_issue (
       assign iq_uop[c*UOP_W+:UOP_W] = entry_reg[rd_ptr_reg[c*PTR_W+:PTR_W]];
       assign iq_valid[c] = rst_n && (count != {CNT_W{1'b0}});
       assign issue_afull[c] = !rst_n || (count >= AFULL_COUNT) || trapped[c];
+
+      // write-cycle mark for the load-store unit
+      always @* begin
+        if (discard[c]) begin
+          mark = `JV_MARK_DISCARDED;
+        end else if (drop[c]) begin
+          mark = `JV_MARK_DROPPED;
+        end else if (illegal) begin
+          mark = `JV_MARK_ILLEGAL;
+        end else begin
+          mark = `JV_MARK_TAKEN;
+        end
+      end
+
+      assign issue_mark[c*`JV_MARK_W+:`JV_MARK_W] = mark;
     end
   endgenerate
 
@@ -173,6 +209,12 @@ module jv_issue (
   assign ld_note_seq   = ld_seq_reg;
   // an illegal load is never dispatched, so its beats are dropped at its own position
   assign ld_note_live  = ld_note_valid & accept & ~op_illegal;
+
+  // store check and index packet positions, as for loads
+  assign st_note_valid = write & is_store;
+  assign st_note_live  = st_note_valid & accept & ~op_illegal;
+  assign ix_note_valid = write & is_indexed;
+  assign ix_note_live  = ix_note_valid & accept & ~op_illegal;
 
   // events
   assign ev_accept     = accept;
