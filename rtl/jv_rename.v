@@ -11,6 +11,7 @@ module jv_rename (
     input  wire [             `JV_CTX_N-1:0] cvt_room,
     input  wire [             `JV_CTX_N-1:0] ld_room,
     input  wire [             `JV_CTX_N-1:0] st_room,
+    input  wire [             `JV_CTX_N-1:0] ix_room,
     output wire                              disp_valid,
     output wire [            `JV_DISP_W-1:0] disp_bus,
     input  wire                              fma_done_valid,
@@ -25,6 +26,8 @@ module jv_rename (
     output wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     output wire [             `JV_CTX_N-1:0] rob_head_valid,
     output wire [             `JV_CTX_N-1:0] rob_empty,
+    output wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_wait,
+    output wire [             `JV_CTX_N-1:0] rob_wait_valid,
     output wire [             `JV_CTX_N-1:0] flush,
     output wire [             `JV_CTX_N-1:0] trap_valid,
     output wire [ `JV_CTX_N*`JV_CAUSE_W-1:0] trap_cause,
@@ -33,6 +36,7 @@ module jv_rename (
     output wire [  `JV_CTX_N*`JV_FLAG_W-1:0] trap_flags,
     input  wire [             `JV_CTX_N-1:0] trap_ack,
     output wire [             `JV_CTX_N-1:0] retire_valid,
+    output wire [             `JV_CTX_N-1:0] retire_store,
     output wire [   `JV_CTX_N*`JV_TAG_W-1:0] retire_tag,
     output wire [  `JV_CTX_N*`JV_FLAG_W-1:0] retire_flags
 );
@@ -283,6 +287,10 @@ module jv_rename (
           room = st_room[head_ctx];
         end
       endcase
+      // an indexed op also takes an entry of the index queue
+      if (head_uop[`JV_UOP_INDEXED]) begin
+        room = room & ix_room[head_ctx];
+      end
       if (head_uop[`JV_UOP_ILLEGAL]) begin
         need = 2'd0;
         room = 1'b1;
@@ -294,7 +302,8 @@ module jv_rename (
       head_map = spec_map_reg[MAP_W*head_ctx+:MAP_W];
       head_vd = head_uop[`JV_UOP_VD];
       head_va = head_uop[`JV_UOP_VA];
-      head_vc = head_uop[`JV_UOP_VC];
+      // an indexed op reads its index pair through the accumulator reads, which it does not use
+      head_vc = head_uop[`JV_UOP_INDEXED] ? head_uop[`JV_UOP_VB] : head_uop[`JV_UOP_VC];
       // new registers by the bank rule, also ahead of the pick
       if (need == 2'd2) begin
         head_pd0[PREG_W*head_ctx+:PREG_W] = pair_pd0[PREG_W*head_vd[BANK_W-1:1]+:PREG_W];
@@ -369,6 +378,8 @@ module jv_rename (
     disp_word[`JV_DISP_LDSEQ] = sel_uop[`JV_UOP_LDSEQ];
     disp_word[`JV_DISP_TAG] = sel_uop[`JV_UOP_TAG];
     disp_word[`JV_DISP_TRAP_EN] = sel_uop[`JV_UOP_TRAP_EN];
+    disp_word[`JV_DISP_INDEXED] = sel_uop[`JV_UOP_INDEXED];
+    disp_word[`JV_DISP_PAIR] = sel_uop[`JV_UOP_PAIR];
   end
 
   assign disp_valid = pick_valid & ~sel_uop[`JV_UOP_ILLEGAL];
@@ -602,6 +613,9 @@ module jv_rename (
           .trap_element  (trap_element[`JV_ELEM_W*rob_index+:`JV_ELEM_W]),
           .trap_flags    (trap_flags[`JV_FLAG_W*rob_index+:`JV_FLAG_W]),
           .retire_valid  (retire_valid[rob_index]),
+          .retire_store  (retire_store[rob_index]),
+          .wait_rob      (rob_wait[ROB_W*rob_index+:ROB_W]),
+          .wait_valid    (rob_wait_valid[rob_index]),
           .retire_tag    (retire_tag[`JV_TAG_W*rob_index+:`JV_TAG_W]),
           .retire_flags  (retire_flags[`JV_FLAG_W*rob_index+:`JV_FLAG_W])
       );

@@ -44,6 +44,9 @@ module jv_rename_rob #(
     output wire [ `JV_ELEM_W-1:0] trap_element,
     output wire [ `JV_FLAG_W-1:0] trap_flags,
     output wire                   retire_valid,
+    output wire                   retire_store,
+    output wire [  `JV_ROB_W-1:0] wait_rob,
+    output wire                   wait_valid,
     output wire [  `JV_TAG_W-1:0] retire_tag,
     output wire [ `JV_FLAG_W-1:0] retire_flags
 );
@@ -118,6 +121,7 @@ module jv_rename_rob #(
   reg     [       ELEM_W-1:0] trap_element_reg;
   reg     [       FLAG_W-1:0] trap_flags_reg;
   reg                         retire_valid_reg;
+  reg                         retire_store_reg;
   reg     [        TAG_W-1:0] retire_tag_reg;
   reg     [       FLAG_W-1:0] retire_flags_reg;
 
@@ -129,6 +133,8 @@ module jv_rename_rob #(
 
   reg     [        ROB_N-1:0] event_hit;
   reg     [        ROB_N-1:0] event_group;
+  reg     [        ROB_N-1:0] event_done0;
+  reg     [        ROB_N-1:0] event_done1;
   reg     [        ROB_N-1:0] event_exc;
   reg     [ ROB_N*FLAG_W-1:0] event_flags;
   reg     [ ROB_N*LANE_W-1:0] event_lane;
@@ -146,6 +152,11 @@ module jv_rename_rob #(
   reg                         verdict_done;
   reg                         verdict_trap;
   reg     [        ROB_N-1:0] ren_write;
+  reg     [        ROB_N-1:0] wait_pending;
+  reg     [        ROB_N-1:0] wait_upper;
+  reg     [        ROB_W-1:0] wait_rob_next;
+  reg     [        ROB_W-1:0] wait_rob_reg;
+  reg                         wait_valid_reg;
 
   reg     [       UOPC_W-1:0] ren_opc;
   reg                         ren_done0;
@@ -182,21 +193,27 @@ module jv_rename_rob #(
     for (decode_entry = 0; decode_entry < ROB_N; decode_entry = decode_entry + 1) begin
       event_hit[decode_entry] = 1'b0;
       event_group[decode_entry] = 1'b0;
+      event_done0[decode_entry] = 1'b0;
+      event_done1[decode_entry] = 1'b0;
       event_exc[decode_entry] = 1'b0;
       event_flags[FLAG_W*decode_entry+:FLAG_W] = {FLAG_W{1'b0}};
       event_lane[LANE_W*decode_entry+:LANE_W] = {LANE_W{1'b0}};
       for (decode_port = 0; decode_port < PORT_N; decode_port = decode_port + 1) begin
         done_event = port_event[DONE_W*decode_port+:DONE_W];
         if (port_entry[ROB_N*decode_port+decode_entry]) begin
-          event_hit[decode_entry] = 1'b1;
+          event_hit[decode_entry]   = 1'b1;
           event_group[decode_entry] = event_group[decode_entry] | done_event[`JV_DONE_GRP];
+          // a store's event completes it, and its group bit is the half of a faulting slot
+          if (decode_port == PORT_ST || done_event[`JV_DONE_GRP]) begin
+            event_done1[decode_entry] = 1'b1;
+          end else begin
+            event_done0[decode_entry] = 1'b1;
+          end
           event_flags[FLAG_W*decode_entry+:FLAG_W] = event_flags[FLAG_W*decode_entry+:FLAG_W] |
               done_event[`JV_DONE_FLAGS];
           event_lane[LANE_W*decode_entry+:LANE_W] = event_lane[LANE_W*decode_entry+:LANE_W] |
               done_event[`JV_DONE_LANE];
-          // a store's exception bit carries nothing
-          if (decode_port != PORT_ST)
-            event_exc[decode_entry] = event_exc[decode_entry] | done_event[`JV_DONE_EXC];
+          event_exc[decode_entry] = event_exc[decode_entry] | done_event[`JV_DONE_EXC];
         end
       end
       event_hit[decode_entry] = event_hit[decode_entry] & valid_reg[decode_entry];
@@ -243,8 +260,8 @@ module jv_rename_rob #(
         flags_next[FLAG_W*update_entry+:FLAG_W] = {FLAG_W{1'b0}};
         elem_next[ELEM_W*update_entry+:ELEM_W] = {ELEM_W{1'b0}};
       end else if (event_hit[update_entry]) begin
-        done0_next[update_entry] = done0_reg[update_entry] | ~event_group[update_entry];
-        done1_next[update_entry] = done1_reg[update_entry] | event_group[update_entry];
+        done0_next[update_entry] = done0_reg[update_entry] | event_done0[update_entry];
+        done1_next[update_entry] = done1_reg[update_entry] | event_done1[update_entry];
         flags_next[FLAG_W*update_entry+:FLAG_W] = flags_reg[FLAG_W*update_entry+:FLAG_W] |
             event_flags[FLAG_W*update_entry+:FLAG_W];
 
@@ -283,7 +300,7 @@ module jv_rename_rob #(
       end
       verdict_done = done0_next[verdict_entry] & done1_next[verdict_entry];
       verdict_trap = verdict_illegal | (verdict_done & exc_next[verdict_entry] &
-          ((verdict_opc == `JV_UOPC_LD) | verdict_trap_en));
+          ((verdict_opc == `JV_UOPC_LD) | (verdict_opc == `JV_UOPC_ST) | verdict_trap_en));
       trap_next_vec[verdict_entry] = valid_next[verdict_entry] & verdict_trap;
       ready_next_vec[verdict_entry] = valid_next[verdict_entry] & verdict_done & ~verdict_trap;
     end
@@ -348,6 +365,21 @@ module jv_rename_rob #(
   assign commit_need  = (head_opc == `JV_UOPC_FMAW_VV || head_opc == `JV_UOPC_FMAW_VF ||
       head_opc == `JV_UOPC_CVT_W) ? 2'd2 : (head_opc == `JV_UOPC_ST) ? 2'd0 : 2'd1;
 
+  // oldest entry not yet done, as it stands next cycle
+  always @* begin : b_wait
+    integer entry;
+
+    wait_pending = valid_next & ~(done0_next & done1_next);
+    wait_upper = wait_pending & ({ROB_N{1'b1}} << head_next);
+    wait_rob_next = {ROB_W{1'b0}};
+    for (entry = ROB_N - 1; entry >= 0; entry = entry - 1) begin
+      if (wait_pending[entry]) wait_rob_next = entry[ROB_W-1:0];
+    end
+    for (entry = ROB_N - 1; entry >= 0; entry = entry - 1) begin
+      if (wait_upper[entry]) wait_rob_next = entry[ROB_W-1:0];
+    end
+  end
+
   // pointers
   always @* begin
     head_next  = head_reg + {{(ROB_W - 1) {1'b0}}, commit_now};
@@ -371,6 +403,9 @@ module jv_rename_rob #(
       flush_reg <= 1'b0;
       trap_valid_reg <= 1'b0;
       retire_valid_reg <= 1'b0;
+      retire_store_reg <= 1'b0;
+      wait_rob_reg <= {ROB_W{1'b0}};
+      wait_valid_reg <= 1'b0;
     end else begin
       valid_reg <= valid_next;
       head_reg <= head_next;
@@ -381,6 +416,9 @@ module jv_rename_rob #(
       flush_reg <= trap_now;
       trap_valid_reg <= trap_valid_next;
       retire_valid_reg <= commit_now;
+      retire_store_reg <= commit_now & (head_opc == `JV_UOPC_ST);
+      wait_rob_reg <= wait_rob_next;
+      wait_valid_reg <= |wait_pending;
     end
   end
 
@@ -416,7 +454,7 @@ module jv_rename_rob #(
         trap_cause_reg   <= `JV_CAUSE_ILLEGAL;
         trap_element_reg <= {ELEM_W{1'b0}};
         trap_flags_reg   <= {FLAG_W{1'b0}};
-      end else if (head_opc == `JV_UOPC_LD) begin
+      end else if (head_opc == `JV_UOPC_LD || head_opc == `JV_UOPC_ST) begin
         trap_cause_reg   <= `JV_CAUSE_MEMFAULT;
         trap_element_reg <= head_elem;
         trap_flags_reg   <= {FLAG_W{1'b0}};
@@ -450,6 +488,9 @@ module jv_rename_rob #(
   assign trap_element = trap_element_reg;
   assign trap_flags   = trap_flags_reg;
   assign retire_valid = retire_valid_reg;
+  assign retire_store = retire_store_reg;
+  assign wait_rob     = wait_rob_reg;
+  assign wait_valid   = wait_valid_reg;
   assign retire_tag   = retire_tag_reg;
   assign retire_flags = retire_flags_reg;
 
