@@ -26,6 +26,8 @@ rtl/jv_sched_wbuf.v
 rtl/jv_sched.v
 rtl/jv_vmem_load.v
 rtl/jv_vmem_store.v
+rtl/jv_vmem_check.v
+rtl/jv_vmem_index.v
 rtl/jv_vmem.v
 rtl/jv_csr.v
 rtl/jv_top.v

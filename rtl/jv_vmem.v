@@ -14,16 +14,35 @@ module jv_vmem (
     output wire [           `JV_HALF_W-1:0] m_axis_store_tdata,
     output wire [            `JV_CTX_W-1:0] m_axis_store_tid,
     output wire                             m_axis_store_tlast,
+    output wire                             m_axis_index_tvalid,
+    input  wire                             m_axis_index_tready,
+    output wire [           `JV_HALF_W-1:0] m_axis_index_tdata,
+    output wire [            `JV_CTX_W-1:0] m_axis_index_tid,
+    output wire                             m_axis_index_tlast,
+    output wire                             m_axis_index_tuser,
+    input  wire [            `JV_CTX_N-1:0] index_credit,
+    input  wire                             s_axis_check_tvalid,
+    output wire                             s_axis_check_tready,
+    input  wire [          `JV_CHECK_W-1:0] s_axis_check_tdata,
+    input  wire [            `JV_CTX_W-1:0] s_axis_check_tid,
     input  wire [            `JV_CTX_N-1:0] ld_note_valid,
     input  wire [`JV_CTX_N*`JV_LDSEQ_W-1:0] ld_note_seq,
     input  wire [            `JV_CTX_N-1:0] ld_note_live,
+    input  wire [            `JV_CTX_N-1:0] st_note_valid,
+    input  wire [            `JV_CTX_N-1:0] st_note_live,
+    input  wire [            `JV_CTX_N-1:0] ix_note_valid,
+    input  wire [            `JV_CTX_N-1:0] ix_note_live,
     input  wire                             disp_valid,
     input  wire [           `JV_DISP_W-1:0] disp_bus,
     output wire [            `JV_CTX_N-1:0] ld_room,
     output wire [            `JV_CTX_N-1:0] st_room,
+    output wire [            `JV_CTX_N-1:0] ix_room,
     input  wire [            `JV_CTX_N-1:0] flush,
     input  wire [  `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input  wire [            `JV_CTX_N-1:0] rob_head_valid,
+    input  wire [  `JV_CTX_N*`JV_ROB_W-1:0] rob_wait,
+    input  wire [            `JV_CTX_N-1:0] rob_wait_valid,
+    input  wire [            `JV_CTX_N-1:0] cvt_pending,
     output wire                             ld_wr_req,
     output wire [           `JV_PREG_W-1:0] ld_wr_pd,
     output wire                             ld_wr_half,
@@ -40,8 +59,22 @@ module jv_vmem (
     output wire [           `JV_DONE_W-1:0] ld_done,
     output wire                             st_done_valid,
     output wire [           `JV_DONE_W-1:0] st_done,
-    output wire [            `JV_CTX_N-1:0] err_ldproto
+    output wire [            `JV_CTX_N-1:0] err_ldproto,
+    output wire [            `JV_CTX_N-1:0] err_chkproto
 );
+
+  // store checks and index reads
+  wire [           `JV_CTX_N-1:0] chk_valid;
+  wire [           `JV_CTX_N-1:0] chk_fault;
+  wire [`JV_CTX_N*`JV_ELEM_W-1:0] chk_slot;
+  wire [           `JV_CTX_N-1:0] chk_pop;
+  wire                            ix_req_valid;
+  wire [           `JV_CTX_W-1:0] ix_req_ctx;
+  wire [          `JV_PREG_W-1:0] ix_req_pd;
+  wire                            ix_req_half;
+  wire                            ix_req_dead;
+  wire                            ix_req_take;
+  wire                            ix_rsp_valid;
 
   jv_vmem_load u_load (
       .clk               (clk),
@@ -91,7 +124,64 @@ module jv_vmem (
       .st_rd_gnt          (st_rd_gnt),
       .st_rd_data         (st_rd_data),
       .st_done_valid      (st_done_valid),
-      .st_done            (st_done)
+      .st_done            (st_done),
+      .chk_valid          (chk_valid),
+      .chk_fault          (chk_fault),
+      .chk_slot           (chk_slot),
+      .chk_pop            (chk_pop),
+      .ix_req_valid       (ix_req_valid),
+      .ix_req_ctx         (ix_req_ctx),
+      .ix_req_pd          (ix_req_pd),
+      .ix_req_half        (ix_req_half),
+      .ix_req_dead        (ix_req_dead),
+      .ix_req_take        (ix_req_take),
+      .ix_rsp_valid       (ix_rsp_valid)
+  );
+
+  jv_vmem_check u_check (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axis_check_tvalid(s_axis_check_tvalid),
+      .s_axis_check_tready(s_axis_check_tready),
+      .s_axis_check_tdata (s_axis_check_tdata),
+      .s_axis_check_tid   (s_axis_check_tid),
+      .st_note_valid      (st_note_valid),
+      .st_note_live       (st_note_live),
+      .flush              (flush),
+      .chk_valid          (chk_valid),
+      .chk_fault          (chk_fault),
+      .chk_slot           (chk_slot),
+      .chk_pop            (chk_pop),
+      .err_chkproto       (err_chkproto)
+  );
+
+  jv_vmem_index u_index (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .m_axis_index_tvalid(m_axis_index_tvalid),
+      .m_axis_index_tready(m_axis_index_tready),
+      .m_axis_index_tdata (m_axis_index_tdata),
+      .m_axis_index_tid   (m_axis_index_tid),
+      .m_axis_index_tlast (m_axis_index_tlast),
+      .m_axis_index_tuser (m_axis_index_tuser),
+      .index_credit       (index_credit),
+      .ix_note_valid      (ix_note_valid),
+      .ix_note_live       (ix_note_live),
+      .disp_valid         (disp_valid),
+      .disp_bus           (disp_bus),
+      .ix_room            (ix_room),
+      .flush              (flush),
+      .rob_wait           (rob_wait),
+      .rob_wait_valid     (rob_wait_valid),
+      .cvt_pending        (cvt_pending),
+      .ix_req_valid       (ix_req_valid),
+      .ix_req_ctx         (ix_req_ctx),
+      .ix_req_pd          (ix_req_pd),
+      .ix_req_half        (ix_req_half),
+      .ix_req_dead        (ix_req_dead),
+      .ix_req_take        (ix_req_take),
+      .ix_rsp_valid       (ix_rsp_valid),
+      .ix_rsp_data        (st_rd_data)
   );
 
 endmodule

@@ -1,30 +1,41 @@
 `include "jv_defs.vh"
 
 module jv_vmem_store (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    output wire                           m_axis_store_tvalid,
-    input  wire                           m_axis_store_tready,
-    output wire [         `JV_HALF_W-1:0] m_axis_store_tdata,
-    output wire [          `JV_CTX_W-1:0] m_axis_store_tid,
-    output wire                           m_axis_store_tlast,
-    input  wire                           disp_valid,
+    input  wire                            clk,
+    input  wire                            rst_n,
+    output wire                            m_axis_store_tvalid,
+    input  wire                            m_axis_store_tready,
+    output wire [          `JV_HALF_W-1:0] m_axis_store_tdata,
+    output wire [           `JV_CTX_W-1:0] m_axis_store_tid,
+    output wire                            m_axis_store_tlast,
+    input  wire                            disp_valid,
     // the store queue keeps only the context, reorder index, opcode and pa0
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [         `JV_DISP_W-1:0] disp_bus,
+    input  wire [          `JV_DISP_W-1:0] disp_bus,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [          `JV_CTX_N-1:0] st_room,
-    input  wire [          `JV_CTX_N-1:0] flush,
-    input  wire [`JV_CTX_N*`JV_ROB_W-1:0] rob_head,
-    input  wire [          `JV_CTX_N-1:0] rob_head_valid,
-    output wire                           st_rd_req,
-    output wire [         `JV_PREG_W-1:0] st_rd_pd,
-    output wire                           st_rd_half,
-    output wire                           st_rd_aged,
-    input  wire                           st_rd_gnt,
-    input  wire [         `JV_HALF_W-1:0] st_rd_data,
-    output wire                           st_done_valid,
-    output wire [         `JV_DONE_W-1:0] st_done
+    output wire [           `JV_CTX_N-1:0] st_room,
+    input  wire [           `JV_CTX_N-1:0] flush,
+    input  wire [ `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
+    input  wire [           `JV_CTX_N-1:0] rob_head_valid,
+    output wire                            st_rd_req,
+    output wire [          `JV_PREG_W-1:0] st_rd_pd,
+    output wire                            st_rd_half,
+    output wire                            st_rd_aged,
+    input  wire                            st_rd_gnt,
+    input  wire [          `JV_HALF_W-1:0] st_rd_data,
+    output wire                            st_done_valid,
+    output wire [          `JV_DONE_W-1:0] st_done,
+    input  wire [           `JV_CTX_N-1:0] chk_valid,
+    input  wire [           `JV_CTX_N-1:0] chk_fault,
+    input  wire [`JV_CTX_N*`JV_ELEM_W-1:0] chk_slot,
+    output wire [           `JV_CTX_N-1:0] chk_pop,
+    input  wire                            ix_req_valid,
+    input  wire [           `JV_CTX_W-1:0] ix_req_ctx,
+    input  wire [          `JV_PREG_W-1:0] ix_req_pd,
+    input  wire                            ix_req_half,
+    input  wire                            ix_req_dead,
+    output wire                            ix_req_take,
+    output wire                            ix_rsp_valid
 );
 
   localparam CTX_N = `JV_CTX_N;
@@ -32,6 +43,8 @@ module jv_vmem_store (
   localparam HALF_W = `JV_HALF_W;
   localparam PREG_W = `JV_PREG_W;
   localparam ROB_W = `JV_ROB_W;
+  localparam ELEM_W = `JV_ELEM_W;
+  localparam LANE_W = `JV_LANE_W;
   localparam STQ_DEPTH = `JV_UQ_DEPTH;
   localparam STQ_IDX_W = $clog2(STQ_DEPTH);
   localparam STQ_PTR_W = STQ_IDX_W + 1;
@@ -73,6 +86,16 @@ module jv_vmem_store (
   // issue at the reorder head or behind an issued store
   reg  [           CTX_W-1:0] issue_rr_reg;
   reg  [           CTX_N-1:0] issue_eligible;
+  reg  [           CTX_N-1:0] fault_ready;
+  reg                         fault_found;
+  reg  [           CTX_W-1:0] fault_ctx;
+  reg                         fault_fire;
+  reg  [ STQ_IDX_W+CTX_W-1:0] fault_slot;
+  reg                         fault_valid_reg;
+  reg  [           CTX_W-1:0] fault_ctx_reg;
+  reg  [           ROB_W-1:0] fault_rob_reg;
+  reg  [          ELEM_W-1:0] fault_elem_reg;
+  reg  [           CTX_N-1:0] pop_vec;
   reg                         issue_found;
   reg  [           CTX_W-1:0] issue_ctx;
   reg  [           CTX_W-1:0] issue_candidate;
@@ -80,9 +103,18 @@ module jv_vmem_store (
   reg  [           ROB_W-1:0] issue_rob;
   reg                         issue_room;
   reg                         issue_fire;
+  reg                         ix_take;
 
   // read request
   reg                         req_valid_reg;
+  reg                         req_index_reg;
+  reg                         req_dead_reg;
+  reg                         req_skip;
+  reg                         slot_free;
+  reg                         store_want;
+  reg                         pick_index;
+  reg                         prefer_index_reg;
+  reg                         rsp_index_reg;
   reg                         req_valid_next;
   reg  [           CTX_W-1:0] req_ctx_reg;
   reg  [          PREG_W-1:0] req_pd_reg;
@@ -157,7 +189,11 @@ module jv_vmem_store (
 
       store_oldest = rob_head_valid[ctx] & (rob_head[ctx*ROB_W+:ROB_W] == stq_head_rob);
       store_follows = chain_live[ctx] & (stq_head_rob == chain_rob + 1'b1);
-      issue_eligible[ctx] = ~stq_empty[ctx] & ~flush[ctx] & (store_oldest | store_follows);
+      // a store reads only after its own clean check, and one with a faulting check
+      // completes at once so that it traps when oldest
+      issue_eligible[ctx] = ~stq_empty[ctx] & ~flush[ctx] & (store_oldest | store_follows) &
+          chk_valid[ctx] & ~chk_fault[ctx];
+      fault_ready[ctx] = ~stq_empty[ctx] & ~flush[ctx] & chk_valid[ctx] & chk_fault[ctx];
 
       if (flush[ctx]) begin
         stq_wptr_next[ctx*STQ_PTR_W+:STQ_PTR_W] = {STQ_PTR_W{1'b0}};
@@ -166,7 +202,7 @@ module jv_vmem_store (
         if (disp_store && disp_ctx == ctx[CTX_W-1:0]) begin
           stq_wptr_next[ctx*STQ_PTR_W+:STQ_PTR_W] = stq_wptr_reg[ctx*STQ_PTR_W+:STQ_PTR_W] + 1'b1;
         end
-        if (issue_fire && issue_ctx == ctx[CTX_W-1:0]) begin
+        if (pop_vec[ctx]) begin
           stq_rptr_next[ctx*STQ_PTR_W+:STQ_PTR_W] = stq_rptr_reg[ctx*STQ_PTR_W+:STQ_PTR_W] + 1'b1;
         end
       end
@@ -201,17 +237,25 @@ module jv_vmem_store (
     issue_slot  = {issue_ctx, stq_rptr_reg[issue_ctx*STQ_PTR_W+:STQ_IDX_W]};
     issue_rob   = stq_rob_reg[issue_slot*ROB_W+:ROB_W];
 
-    req_granted = req_valid_reg & st_rd_gnt;
-    req_advance = ~req_valid_reg | st_rd_gnt;
-    req_second  = req_valid_reg & ~req_half_reg;
+    // an index read of a flushed context takes its turn without reading
+    req_skip    = req_valid_reg & req_index_reg & (req_dead_reg | flush[req_ctx_reg]);
+    req_granted = req_valid_reg & (st_rd_gnt | req_skip);
+    req_advance = ~req_valid_reg | req_granted;
+    req_second  = req_valid_reg & ~req_index_reg & ~req_half_reg;
 
     // both beats of a store are reserved in the output buffer before its first read
     resv_left   = resv_reg - {{(RESV_W - 1) {1'b0}}, out_pop};
     issue_room  = resv_left <= OUT_DEPTH[RESV_W-1:0] - BEATS[RESV_W-1:0];
-    issue_fire  = req_advance & ~req_second & issue_found & issue_room;
+
+    // stores and index reads take turns at the request register
+    slot_free   = req_advance & ~req_second;
+    store_want  = issue_found & issue_room;
+    pick_index  = ix_req_valid & (~store_want | prefer_index_reg);
+    issue_fire  = slot_free & store_want & ~pick_index;
+    ix_take     = slot_free & pick_index;
 
     if (req_advance) begin
-      req_valid_next = req_second | issue_fire;
+      req_valid_next = req_second | issue_fire | ix_take;
     end else begin
       req_valid_next = req_valid_reg;
     end
@@ -233,14 +277,18 @@ module jv_vmem_store (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      issue_rr_reg  <= {CTX_W{1'b0}};
-      req_valid_reg <= 1'b0;
-      rsp_valid_reg <= 1'b0;
-      resv_reg      <= {RESV_W{1'b0}};
-      age_reg       <= {AGE_W{1'b0}};
+      issue_rr_reg     <= {CTX_W{1'b0}};
+      req_valid_reg    <= 1'b0;
+      rsp_valid_reg    <= 1'b0;
+      resv_reg         <= {RESV_W{1'b0}};
+      age_reg          <= {AGE_W{1'b0}};
+      prefer_index_reg <= 1'b0;
     end else begin
       if (issue_fire) begin
         issue_rr_reg <= issue_ctx;
+      end
+      if (issue_fire || ix_take) begin
+        prefer_index_reg <= issue_fire;
       end
       req_valid_reg <= req_valid_next;
       rsp_valid_reg <= req_granted;
@@ -253,17 +301,69 @@ module jv_vmem_store (
     if (req_advance && req_second) begin
       req_half_reg <= 1'b1;
     end else if (issue_fire) begin
-      req_ctx_reg  <= issue_ctx;
-      req_pd_reg   <= stq_pd_reg[issue_slot*PREG_W+:PREG_W];
-      req_half_reg <= 1'b0;
-      req_rob_reg  <= issue_rob;
+      req_ctx_reg   <= issue_ctx;
+      req_pd_reg    <= stq_pd_reg[issue_slot*PREG_W+:PREG_W];
+      req_half_reg  <= 1'b0;
+      req_rob_reg   <= issue_rob;
+      req_index_reg <= 1'b0;
+      req_dead_reg  <= 1'b0;
+    end else if (ix_take) begin
+      req_ctx_reg   <= ix_req_ctx;
+      req_pd_reg    <= ix_req_pd;
+      req_half_reg  <= ix_req_half;
+      req_index_reg <= 1'b1;
+      req_dead_reg  <= ix_req_dead;
+    end else if (req_skip) begin
+      req_dead_reg <= 1'b1;
     end
     if (req_granted) begin
-      rsp_ctx_reg  <= req_ctx_reg;
-      rsp_half_reg <= req_half_reg;
-      rsp_rob_reg  <= req_rob_reg;
+      rsp_ctx_reg   <= req_ctx_reg;
+      rsp_half_reg  <= req_half_reg;
+      rsp_rob_reg   <= req_rob_reg;
+      rsp_index_reg <= req_index_reg;
     end
   end
+
+  // faulting checks, lowest context first, in a cycle that leaves the done port free
+  always @* begin : b_fault
+    integer ctx;
+
+    fault_found = 1'b0;
+    fault_ctx   = {CTX_W{1'b0}};
+    for (ctx = CTX_N - 1; ctx >= 0; ctx = ctx - 1) begin
+      if (fault_ready[ctx]) begin
+        fault_found = 1'b1;
+        fault_ctx   = ctx[CTX_W-1:0];
+      end
+    end
+    fault_slot = {fault_ctx, stq_rptr_reg[fault_ctx*STQ_PTR_W+:STQ_IDX_W]};
+    fault_fire = fault_found & ~(req_granted & req_half_reg & ~req_index_reg);
+
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      pop_vec[ctx] = (issue_fire & (issue_ctx == ctx[CTX_W-1:0])) |
+          (fault_fire & (fault_ctx == ctx[CTX_W-1:0]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_valid_reg <= 1'b0;
+    end else begin
+      fault_valid_reg <= fault_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fault_fire) begin
+      fault_ctx_reg  <= fault_ctx;
+      fault_rob_reg  <= stq_rob_reg[fault_slot*ROB_W+:ROB_W];
+      fault_elem_reg <= chk_slot[fault_ctx*ELEM_W+:ELEM_W];
+    end
+  end
+
+  assign chk_pop = pop_vec;
+  assign ix_req_take = ix_take;
+  assign ix_rsp_valid = rsp_valid_reg & rsp_index_reg;
 
   // last issued store per context
   always @* begin : b_chain
@@ -295,16 +395,16 @@ module jv_vmem_store (
     end
   end
 
-  assign st_rd_req  = req_valid_reg;
+  assign st_rd_req  = req_valid_reg & ~req_skip;
   assign st_rd_pd   = req_pd_reg;
   assign st_rd_half = req_half_reg;
-  assign st_rd_aged = req_valid_reg & (age_reg == AGE_LIMIT[AGE_W-1:0]);
+  assign st_rd_aged = st_rd_req & (age_reg == AGE_LIMIT[AGE_W-1:0]);
 
   // output buffer
   always @* begin : b_out
     integer slot;
 
-    out_push = rsp_valid_reg;
+    out_push = rsp_valid_reg & ~rsp_index_reg;
     out_pop  = m_axis_store_tvalid & m_axis_store_tready;
 
     if (out_pop) begin
@@ -351,15 +451,23 @@ module jv_vmem_store (
   assign m_axis_store_tid    = out_tid_reg[0+:CTX_W];
   assign m_axis_store_tlast  = out_last_reg[0];
 
-  // store done once its second half is captured
+  // store done once its second half is captured, or with its faulting slot
   always @* begin
     done_bus = {`JV_DONE_W{1'b0}};
-    done_bus[`JV_DONE_CTX] = rsp_ctx_reg;
-    done_bus[`JV_DONE_ROB] = rsp_rob_reg;
-    done_bus[`JV_DONE_GRP] = 1'b1;
+    if (fault_valid_reg) begin
+      done_bus[`JV_DONE_CTX]  = fault_ctx_reg;
+      done_bus[`JV_DONE_ROB]  = fault_rob_reg;
+      done_bus[`JV_DONE_GRP]  = fault_elem_reg[ELEM_W-1];
+      done_bus[`JV_DONE_EXC]  = 1'b1;
+      done_bus[`JV_DONE_LANE] = fault_elem_reg[LANE_W-1:0];
+    end else begin
+      done_bus[`JV_DONE_CTX] = rsp_ctx_reg;
+      done_bus[`JV_DONE_ROB] = rsp_rob_reg;
+      done_bus[`JV_DONE_GRP] = 1'b1;
+    end
   end
 
-  assign st_done_valid = rsp_valid_reg & rsp_half_reg;
+  assign st_done_valid = (rsp_valid_reg & rsp_half_reg & ~rsp_index_reg) | fault_valid_reg;
   assign st_done       = done_bus;
 
 endmodule
