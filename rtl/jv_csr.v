@@ -35,7 +35,8 @@ module jv_csr (
     input  wire [             `JV_CTX_N-1:0] ev_fma_slot,
     input  wire [             `JV_CTX_N-1:0] ev_cvt_group,
     input  wire [             `JV_CTX_N-1:0] ev_fma_lost,
-    input  wire [             `JV_CTX_N-1:0] err_ldproto
+    input  wire [             `JV_CTX_N-1:0] err_ldproto,
+    input  wire [             `JV_CTX_N-1:0] err_chkproto
 );
 
   localparam CTX_N = `JV_CTX_N;
@@ -83,9 +84,10 @@ module jv_csr (
   localparam CTRL_WEIGHT_LSB = 0;
   localparam CTRL_TRAP_EN_BIT = 8;
   localparam CTRL_RM_LSB = 16;
-  localparam ERROR_W = 2;
+  localparam ERROR_W = 3;
   localparam ERROR_OVERFLOW_BIT = 0;
   localparam ERROR_LDPROTO_BIT = 1;
+  localparam ERROR_CHKPROTO_BIT = 2;
   localparam INFO_CAUSE_LSB = 0;
   localparam INFO_TAG_LSB = 8;
   localparam INFO_ELEMENT_LSB = 16;
@@ -228,6 +230,8 @@ module jv_csr (
           err_overflow[ctx];
       error_next[ctx*ERROR_W+ERROR_LDPROTO_BIT] = error_next[ctx*ERROR_W+ERROR_LDPROTO_BIT] ||
           err_ldproto[ctx];
+      error_next[ctx*ERROR_W+ERROR_CHKPROTO_BIT] = error_next[ctx*ERROR_W+ERROR_CHKPROTO_BIT] ||
+          err_chkproto[ctx];
 
       // the record is on the trap port from the flush cycle
       info_cause_next[ctx*CAUSE_W+:CAUSE_W] = info_cause_reg[ctx*CAUSE_W+:CAUSE_W];

@@ -4,9 +4,10 @@ module jv_top (
     input wire clk,
     input wire rst_n,
 
-    input  wire [         `JV_CTX_N-1:0] issue_wr_en,
-    input  wire [`JV_CTX_N*`JV_OP_W-1:0] issue_op,
-    output wire [         `JV_CTX_N-1:0] issue_afull,
+    input  wire [           `JV_CTX_N-1:0] issue_wr_en,
+    input  wire [  `JV_CTX_N*`JV_OP_W-1:0] issue_op,
+    output wire [           `JV_CTX_N-1:0] issue_afull,
+    output wire [`JV_CTX_N*`JV_MARK_W-1:0] issue_mark,
 
     output wire [            `JV_CTX_N-1:0] trap_valid,
     output wire [`JV_CTX_N*`JV_CAUSE_W-1:0] trap_cause,
@@ -18,6 +19,7 @@ module jv_top (
     output wire [           `JV_CTX_N-1:0] retire_valid,
     output wire [ `JV_CTX_N*`JV_TAG_W-1:0] retire_tag,
     output wire [`JV_CTX_N*`JV_FLAG_W-1:0] retire_flags,
+    output wire [           `JV_CTX_N-1:0] retire_store,
 
     input  wire                  s_axis_load_tvalid,
     output wire                  s_axis_load_tready,
@@ -31,6 +33,19 @@ module jv_top (
     output wire [`JV_HALF_W-1:0] m_axis_store_tdata,
     output wire [ `JV_CTX_W-1:0] m_axis_store_tid,
     output wire                  m_axis_store_tlast,
+
+    output wire                  m_axis_index_tvalid,
+    input  wire                  m_axis_index_tready,
+    output wire [`JV_HALF_W-1:0] m_axis_index_tdata,
+    output wire [ `JV_CTX_W-1:0] m_axis_index_tid,
+    output wire                  m_axis_index_tlast,
+    output wire                  m_axis_index_tuser,
+    input  wire [ `JV_CTX_N-1:0] index_credit,
+
+    input  wire                   s_axis_check_tvalid,
+    output wire                   s_axis_check_tready,
+    input  wire [`JV_CHECK_W-1:0] s_axis_check_tdata,
+    input  wire [  `JV_CTX_W-1:0] s_axis_check_tid,
 
     input  wire                      s_apb_psel,
     input  wire                      s_apb_penable,
@@ -58,6 +73,10 @@ module jv_top (
   wire [             `JV_CTX_N-1:0] ld_note_valid;
   wire [ `JV_CTX_N*`JV_LDSEQ_W-1:0] ld_note_seq;
   wire [             `JV_CTX_N-1:0] ld_note_live;
+  wire [             `JV_CTX_N-1:0] st_note_valid;
+  wire [             `JV_CTX_N-1:0] st_note_live;
+  wire [             `JV_CTX_N-1:0] ix_note_valid;
+  wire [             `JV_CTX_N-1:0] ix_note_live;
 
   // dispatch
   wire                              disp_valid;
@@ -66,6 +85,7 @@ module jv_top (
   wire [             `JV_CTX_N-1:0] cvt_room;
   wire [             `JV_CTX_N-1:0] ld_room;
   wire [             `JV_CTX_N-1:0] st_room;
+  wire [             `JV_CTX_N-1:0] ix_room;
 
   // completion
   wire                              fma_done_valid;
@@ -82,6 +102,8 @@ module jv_top (
   wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head;
   wire [             `JV_CTX_N-1:0] rob_head_valid;
   wire [             `JV_CTX_N-1:0] rob_empty;
+  wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_wait;
+  wire [             `JV_CTX_N-1:0] rob_wait_valid;
   wire [             `JV_CTX_N-1:0] flush;
 
   // register file ports
@@ -144,6 +166,7 @@ module jv_top (
   wire [             `JV_CTX_N-1:0] ev_cvt_group;
   wire [             `JV_CTX_N-1:0] ev_fma_lost;
   wire [             `JV_CTX_N-1:0] err_ldproto;
+  wire [             `JV_CTX_N-1:0] err_chkproto;
   wire [             `JV_CTX_N-1:0] ctx_idle;
 
   assign ctx_idle = rob_empty & ~iq_valid & ~trap_valid;
@@ -154,6 +177,7 @@ module jv_top (
       .issue_wr_en  (issue_wr_en),
       .issue_op     (issue_op),
       .issue_afull  (issue_afull),
+      .issue_mark   (issue_mark),
       .csr_rm       (csr_rm),
       .csr_trap_en  (csr_trap_en),
       .trap_valid   (trap_valid),
@@ -165,6 +189,10 @@ module jv_top (
       .ld_note_valid(ld_note_valid),
       .ld_note_seq  (ld_note_seq),
       .ld_note_live (ld_note_live),
+      .st_note_valid(st_note_valid),
+      .st_note_live (st_note_live),
+      .ix_note_valid(ix_note_valid),
+      .ix_note_live (ix_note_live),
       .ev_accept    (ev_accept),
       .ev_discard   (ev_discard),
       .ev_afull     (ev_afull),
@@ -182,6 +210,7 @@ module jv_top (
       .cvt_room      (cvt_room),
       .ld_room       (ld_room),
       .st_room       (st_room),
+      .ix_room       (ix_room),
       .disp_valid    (disp_valid),
       .disp_bus      (disp_bus),
       .fma_done_valid(fma_done_valid),
@@ -196,6 +225,8 @@ module jv_top (
       .rob_head      (rob_head),
       .rob_head_valid(rob_head_valid),
       .rob_empty     (rob_empty),
+      .rob_wait      (rob_wait),
+      .rob_wait_valid(rob_wait_valid),
       .flush         (flush),
       .trap_valid    (trap_valid),
       .trap_cause    (trap_cause),
@@ -204,6 +235,7 @@ module jv_top (
       .trap_flags    (trap_flags),
       .trap_ack      (trap_ack),
       .retire_valid  (retire_valid),
+      .retire_store  (retire_store),
       .retire_tag    (retire_tag),
       .retire_flags  (retire_flags)
   );
@@ -333,16 +365,35 @@ module jv_top (
       .m_axis_store_tdata (m_axis_store_tdata),
       .m_axis_store_tid   (m_axis_store_tid),
       .m_axis_store_tlast (m_axis_store_tlast),
+      .m_axis_index_tvalid(m_axis_index_tvalid),
+      .m_axis_index_tready(m_axis_index_tready),
+      .m_axis_index_tdata (m_axis_index_tdata),
+      .m_axis_index_tid   (m_axis_index_tid),
+      .m_axis_index_tlast (m_axis_index_tlast),
+      .m_axis_index_tuser (m_axis_index_tuser),
+      .index_credit       (index_credit),
+      .s_axis_check_tvalid(s_axis_check_tvalid),
+      .s_axis_check_tready(s_axis_check_tready),
+      .s_axis_check_tdata (s_axis_check_tdata),
+      .s_axis_check_tid   (s_axis_check_tid),
       .ld_note_valid      (ld_note_valid),
       .ld_note_seq        (ld_note_seq),
       .ld_note_live       (ld_note_live),
+      .st_note_valid      (st_note_valid),
+      .st_note_live       (st_note_live),
+      .ix_note_valid      (ix_note_valid),
+      .ix_note_live       (ix_note_live),
       .disp_valid         (disp_valid),
       .disp_bus           (disp_bus),
       .ld_room            (ld_room),
       .st_room            (st_room),
+      .ix_room            (ix_room),
       .flush              (flush),
       .rob_head           (rob_head),
       .rob_head_valid     (rob_head_valid),
+      .rob_wait           (rob_wait),
+      .rob_wait_valid     (rob_wait_valid),
+      .cvt_pending        (cvt_pending),
       .ld_wr_req          (ld_wr_req),
       .ld_wr_pd           (ld_wr_pd),
       .ld_wr_half         (ld_wr_half),
@@ -359,7 +410,8 @@ module jv_top (
       .ld_done            (ld_done),
       .st_done_valid      (st_done_valid),
       .st_done            (st_done),
-      .err_ldproto        (err_ldproto)
+      .err_ldproto        (err_ldproto),
+      .err_chkproto       (err_chkproto)
   );
 
   jv_csr u_csr (
@@ -394,7 +446,8 @@ module jv_top (
       .ev_fma_slot  (ev_fma_slot),
       .ev_cvt_group (ev_cvt_group),
       .ev_fma_lost  (ev_fma_lost),
-      .err_ldproto  (err_ldproto)
+      .err_ldproto  (err_ldproto),
+      .err_chkproto (err_chkproto)
   );
 
 endmodule
