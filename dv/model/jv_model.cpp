@@ -22,6 +22,11 @@ constexpr unsigned kOpCvtW = 4;
 constexpr unsigned kOpMov = 5;
 constexpr unsigned kOpLd = 6;
 constexpr unsigned kOpSt = 7;
+constexpr unsigned kOpMemFirst = 8;   // LDS, STS, LDX, STX in .H and .W forms
+constexpr unsigned kOpMemLast = 15;
+constexpr unsigned kOpStoreBit = 2;
+constexpr unsigned kOpIndexedBit = 4;
+constexpr unsigned kOpWordBit = 1;
 constexpr unsigned kRmDyn = 7;
 constexpr unsigned kRmLast = 4;
 
@@ -48,8 +53,16 @@ uint16_t bf16_element(const Reg& reg, int element) {
 
 bool bf16_known(const Reg& reg, int element) { return word_known(reg, element / 2); }
 
+// strided and indexed ops execute as LD and ST in the vector unit
+unsigned base_opcode(unsigned opcode) {
+  if (opcode < kOpMemFirst || opcode > kOpMemLast) return opcode;
+  return (opcode & kOpStoreBit) ? kOpSt : kOpLd;
+}
+
 bool is_illegal(const Op& op) {
-  if (op.opcode > kOpSt) return true;
+  if (op.opcode > kOpMemLast) return true;
+  if (op.opcode >= kOpMemFirst && (op.opcode & kOpIndexedBit) && !(op.opcode & kOpWordBit) && (op.vb & 1u))
+    return true;
   if (op.rm == 5 || op.rm == 6) return true;
   switch (op.opcode) {
     case kOpFmawVv:
@@ -83,22 +96,22 @@ struct Lanes {
 }  // namespace
 
 uint64_t op_encode(const Op& op) {
-  return (uint64_t{op.opcode & 0xFu} << 0) | (uint64_t{op.rm & 0x7u} << 4) |
-         (uint64_t{op.vd & 0x1Fu} << 7) | (uint64_t{op.va & 0x1Fu} << 12) |
-         (uint64_t{op.vb & 0x1Fu} << 17) | (uint64_t{op.vc & 0x1Fu} << 22) |
-         (uint64_t{op.scalar & 0xFFFFu} << 27) | (uint64_t{op.tag & 0xFFu} << 43);
+  return (uint64_t{op.opcode & 0x1Fu} << 0) | (uint64_t{op.rm & 0x7u} << 5) |
+         (uint64_t{op.vd & 0x1Fu} << 8) | (uint64_t{op.va & 0x1Fu} << 13) |
+         (uint64_t{op.vb & 0x1Fu} << 18) | (uint64_t{op.vc & 0x1Fu} << 23) |
+         (uint64_t{op.scalar & 0xFFFFu} << 28) | (uint64_t{op.tag & 0xFFu} << 44);
 }
 
 Op op_decode(uint64_t word) {
   Op op{};
-  op.opcode = static_cast<unsigned>(field(word, 0, 4));
-  op.rm = static_cast<unsigned>(field(word, 4, 3));
-  op.vd = static_cast<unsigned>(field(word, 7, 5));
-  op.va = static_cast<unsigned>(field(word, 12, 5));
-  op.vb = static_cast<unsigned>(field(word, 17, 5));
-  op.vc = static_cast<unsigned>(field(word, 22, 5));
-  op.scalar = static_cast<unsigned>(field(word, 27, 16));
-  op.tag = static_cast<unsigned>(field(word, 43, 8));
+  op.opcode = static_cast<unsigned>(field(word, 0, 5));
+  op.rm = static_cast<unsigned>(field(word, 5, 3));
+  op.vd = static_cast<unsigned>(field(word, 8, 5));
+  op.va = static_cast<unsigned>(field(word, 13, 5));
+  op.vb = static_cast<unsigned>(field(word, 18, 5));
+  op.vc = static_cast<unsigned>(field(word, 23, 5));
+  op.scalar = static_cast<unsigned>(field(word, 28, 16));
+  op.tag = static_cast<unsigned>(field(word, 44, 8));
   return op;
 }
 
@@ -113,7 +126,7 @@ void Model::reset() {
   }
 }
 
-void Model::accept(int ctx, const Op& op, unsigned rm_csr, bool trap_en, const Beat* ld) {
+void Model::accept(int ctx, const Op& op, unsigned rm_csr, bool trap_en, const Beat* ld, uint32_t check) {
   if (ctx < 0 || ctx >= kContexts) fail("context out of range");
   Entry entry{};
   entry.op = op;
@@ -125,6 +138,7 @@ void Model::accept(int ctx, const Op& op, unsigned rm_csr, bool trap_en, const B
   }
   entry.trap_en = trap_en;
   entry.has_load = ld != nullptr;
+  entry.check = check;
   if (ld) {
     entry.load[0] = ld[0];
     entry.load[1] = ld[1];
@@ -181,7 +195,7 @@ Outcome Model::step(int ctx) {
   for (int r = 0; r < kRegisters; ++r) result[r] = source[r];
   Lanes lanes;
 
-  switch (op.opcode) {
+  switch (base_opcode(op.opcode)) {
     case kOpFmawVv:
     case kOpFmawVf:
       for (int group = 0; group < 2; ++group) {
@@ -271,7 +285,7 @@ Outcome Model::step(int ctx) {
           }
         }
       }
-      if (fault) return trap(CAUSE_LDFAULT, fault_element, 0);
+      if (fault) return trap(CAUSE_MEMFAULT, fault_element, 0);
       Reg& vd = result[op.vd];
       for (int beat = 0; beat < 2; ++beat) {
         for (int word = 0; word < kHalfWords; ++word) {
@@ -283,6 +297,9 @@ Outcome Model::step(int ctx) {
     }
 
     case kOpSt: {
+      // a store whose check faults writes nothing and traps at its lowest faulting slot
+      for (unsigned slot = 0; slot < 2 * kSlots; ++slot)
+        if ((entry.check >> slot) & 1u) return trap(CAUSE_MEMFAULT, slot, 0);
       const Reg& va = source[op.va];
       outcome.is_store = true;
       outcome.store_known = va.known;

@@ -3,11 +3,11 @@
 #include <vector>
 namespace jv {
 struct Op { unsigned opcode, rm, vd, va, vb, vc, scalar, tag; };  // raw op-word fields
-uint64_t op_encode(const Op& op);                                   // 51-bit op word
+uint64_t op_encode(const Op& op);                                   // 52-bit op word
 Op op_decode(uint64_t word);
 struct Reg { uint32_t word[16]; uint16_t known; };                  // word i = bits 32i+31:32i; known bit i = word i defined
 struct Beat { uint32_t word[8]; uint16_t fault; bool last; };       // one 256-bit load or store beat; fault = TUSER
-enum Cause { CAUSE_NONE = 0, CAUSE_OVERFLOW = 1, CAUSE_ILLEGAL = 2, CAUSE_LDFAULT = 3 };
+enum Cause { CAUSE_NONE = 0, CAUSE_OVERFLOW = 1, CAUSE_ILLEGAL = 2, CAUSE_MEMFAULT = 3 };
 struct Outcome {
   bool trap;                 // false: the op retires; true: it traps and every later accepted op of the context is squashed
   unsigned tag;
@@ -23,8 +23,9 @@ class Model {
   Model();                   // reset state: every register unknown, accrued flags 0, no pending ops
   void reset();
   // An op the block accepted into context ctx's issue queue, in port order. rm_csr and trap_en are the
-  // CTRL values in force in the write cycle. ld: the two beats the load-store unit delivers for this LD.
-  void accept(int ctx, const Op& op, unsigned rm_csr, bool trap_en, const Beat* ld = nullptr);
+  // CTRL values in force in the write cycle. ld: the two beats the load-store unit delivers for a load op
+  // (LD, LDS, LDX). check: the fault mask of the store check of a store op (ST, STS, STX).
+  void accept(int ctx, const Op& op, unsigned rm_csr, bool trap_en, const Beat* ld = nullptr, uint32_t check = 0);
   bool pending(int ctx) const;             // accepted ops not yet stepped
   Outcome step(int ctx);                   // execute the oldest pending op in program order
   unsigned accrued_flags(int ctx) const;   // OR over retired ops' flags
@@ -39,6 +40,7 @@ class Model {
     bool illegal;
     bool has_load;
     Beat load[2];
+    uint32_t check;
   };
   struct Context {
     Reg reg[32];

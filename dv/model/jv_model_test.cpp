@@ -53,7 +53,7 @@ Image bf16_fill(uint16_t value, std::initializer_list<std::pair<int, uint16_t>> 
 }
 
 void load(jv::Model* model, int ctx, unsigned vd, const Image& image, unsigned tag,
-          uint16_t fault0 = 0, uint16_t fault1 = 0, unsigned rm = RNE) {
+          uint16_t fault0 = 0, uint16_t fault1 = 0, unsigned rm = RNE, unsigned opcode = LD) {
   jv::Beat beats[2]{};
   for (int beat = 0; beat < 2; ++beat) {
     for (int word = 0; word < 8; ++word) beats[beat].word[word] = image.word[8 * beat + word];
@@ -61,7 +61,7 @@ void load(jv::Model* model, int ctx, unsigned vd, const Image& image, unsigned t
   }
   beats[0].fault = fault0;
   beats[1].fault = fault1;
-  model->accept(ctx, op(LD, rm, vd, 0, 0, 0, tag), RNE, false, beats);
+  model->accept(ctx, op(opcode, rm, vd, 0, 0, 0, tag), RNE, false, beats);
 }
 
 bool retires(jv::Model* model, int ctx, unsigned tag, unsigned flags) {
@@ -88,12 +88,12 @@ bool holds(const jv::Model& model, int ctx, int r, const Image& image) {
 void test_encoding() {
   jv::Op in = op(CVT_N, DYN, 2, 4, 0, 0, 0xAB);
   uint64_t word = jv::op_encode(in);
-  CHECK(word == (3ull | 7ull << 4 | 2ull << 7 | 4ull << 12 | 0xABull << 43));
+  CHECK(word == (3ull | 7ull << 5 | 2ull << 8 | 4ull << 13 | 0xABull << 44));
   jv::Op full = op(FMAW_VF, RMM, 30, 17, 9, 28, 0x5C, 0xBEEF);
   jv::Op out = jv::op_decode(jv::op_encode(full));
   CHECK(out.opcode == FMAW_VF && out.rm == RMM && out.vd == 30 && out.va == 17 && out.vb == 9 &&
         out.vc == 28 && out.scalar == 0xBEEF && out.tag == 0x5C);
-  CHECK(jv::op_encode(full) >> 51 == 0);
+  CHECK(jv::op_encode(full) >> 52 == 0);
 }
 
 // 1.5 x 2 + 0.25 = 3.25 everywhere except (1 + 2^-7)^2 = 1 + 2^-6 + 2^-14 at elements 5 and 20
@@ -195,7 +195,8 @@ void test_illegal() {
   CHECK(retires(&model, ctx, 1, 0));
 
   const jv::Op illegal[] = {
-      op(9, RNE, 0, 0, 0, 0, 40),      op(15, RNE, 0, 0, 0, 0, 41),
+      op(16, RNE, 0, 0, 0, 0, 40),     op(31, RNE, 0, 0, 0, 0, 41),
+      op(12, RNE, 0, 0, 3, 0, 48),     op(14, RNE, 0, 0, 5, 0, 49),
       op(MOV, 5, 2, 0, 0, 0, 42),      op(ST, 6, 0, 0, 0, 0, 43),
       op(FMAW_VV, RNE, 3, 0, 0, 0, 44), op(FMAW_VF, RNE, 2, 0, 0, 1, 45),
       op(CVT_N, RNE, 2, 1, 0, 0, 46),  op(CVT_W, RNE, 1, 0, 0, 0, 47),
@@ -232,17 +233,44 @@ void test_load_fault() {
   load(&model, ctx, 7, fp32_fill(0x22222222), 2, 0x0000, 0x0104);
   model.accept(ctx, op(MOV, RNE, 8, 7, 0, 0, 3), RNE, true);
   CHECK(retires(&model, ctx, 1, 0));
-  CHECK(traps(&model, ctx, 2, jv::CAUSE_LDFAULT, 18, 0));
+  CHECK(traps(&model, ctx, 2, jv::CAUSE_MEMFAULT, 18, 0));
   CHECK(!model.pending(ctx));
   CHECK(holds(model, ctx, 7, fp32_fill(0x11111111)));
 
   load(&model, ctx, 7, fp32_fill(0x33333333), 4, 0x8000, 0x0001);
-  CHECK(traps(&model, ctx, 4, jv::CAUSE_LDFAULT, 15, 0));
+  CHECK(traps(&model, ctx, 4, jv::CAUSE_MEMFAULT, 15, 0));
   load(&model, ctx, 7, fp32_fill(0x44444444), 5, 0x0001, 0x0000, 5);
   CHECK(traps(&model, ctx, 5, jv::CAUSE_ILLEGAL, 0, 0));
   load(&model, ctx, 7, fp32_fill(0x55555555), 6);
   CHECK(retires(&model, ctx, 6, 0));
   CHECK(holds(model, ctx, 7, fp32_fill(0x55555555)));
+}
+
+// the strided and indexed ops act as LD and ST; a store check fault traps at its lowest slot
+void test_memory_ops() {
+  jv::Model model;
+  const int ctx = 1;
+  load(&model, ctx, 3, fp32_fill(0x3F800000), 1, 0, 0, RNE, 9);
+  load(&model, ctx, 4, fp32_fill(0x40000000), 2, 0, 0, RNE, 12);
+  CHECK(retires(&model, ctx, 1, 0));
+  CHECK(retires(&model, ctx, 2, 0));
+  CHECK(holds(model, ctx, 3, fp32_fill(0x3F800000)));
+  CHECK(holds(model, ctx, 4, fp32_fill(0x40000000)));
+
+  model.accept(ctx, op(10, RNE, 0, 3, 0, 0, 3), RNE, true);
+  jv::Outcome store = model.step(ctx);
+  CHECK(!store.trap && store.is_store && store.tag == 3 && store.store_beats[1].word[7] == 0x3F800000);
+
+  model.accept(ctx, op(15, RNE, 0, 4, 6, 0, 4), RNE, true, nullptr, 0x00300000);
+  model.accept(ctx, op(MOV, RNE, 5, 4, 0, 0, 5), RNE, true);
+  CHECK(traps(&model, ctx, 4, jv::CAUSE_MEMFAULT, 20, 0));
+  CHECK(!model.pending(ctx));
+  CHECK(model.reg(ctx, 5).known == 0);
+
+  model.accept(ctx, op(ST, RNE, 0, 3, 0, 0, 6), RNE, true, nullptr, 0x80000000);
+  CHECK(traps(&model, ctx, 6, jv::CAUSE_MEMFAULT, 31, 0));
+  load(&model, ctx, 6, fp32_fill(0x22222222), 7, 0x0000, 0x0400, RNE, 13);
+  CHECK(traps(&model, ctx, 7, jv::CAUSE_MEMFAULT, 26, 0));
 }
 
 // CVT.N with vd = va + 1 reads the old va + 1 for group 1
@@ -304,6 +332,7 @@ int main() {
   test_overflow();
   test_illegal();
   test_load_fault();
+  test_memory_ops();
   test_overlap();
   test_unknown_and_reset();
   std::printf("%ld passed, %ld failed\n", passed, failed);
