@@ -25,15 +25,16 @@ module jv_csr_chk (
     input wire [             `JV_CTX_N-1:0] ev_cvt_group,
     input wire [             `JV_CTX_N-1:0] ev_fma_lost,
     input wire [             `JV_CTX_N-1:0] err_ldproto,
+    input wire [             `JV_CTX_N-1:0] err_chkproto,
     input wire [  `JV_CTX_N*`JV_FLAG_W-1:0] flags_reg,
-    input wire [           `JV_CTX_N*2-1:0] error_reg,
+    input wire [           `JV_CTX_N*3-1:0] error_reg,
     input wire [        `JV_CTX_N*7*32-1:0] counter_reg
 );
 
   localparam CTX_N = `JV_CTX_N;
   localparam ADDR_W = `JV_APB_ADDR_W;
   localparam FLAG_W = `JV_FLAG_W;
-  localparam ERROR_W = 2;
+  localparam ERROR_W = 3;
   localparam COUNTER_N = 7;
   localparam COUNTER_W = 32;
   localparam [ADDR_W-1:0] CTX_STRIDE = `JV_REG_CTX_STRIDE;
@@ -138,7 +139,7 @@ module jv_csr_chk (
         flags_floor_reg <= (flags_write ? {FLAG_W{1'b0}} : flags) |
             (retire_valid[c] ? merged : {FLAG_W{1'b0}});
         error_floor_reg <= (error_write ? {ERROR_W{1'b0}} : error) |
-            {err_ldproto[c], err_overflow[c]};
+            {err_chkproto[c], err_ldproto[c], err_overflow[c]};
       end
 
       a_flags_floor :
@@ -195,6 +196,7 @@ bind jv_csr jv_csr_chk u_csr_chk (
     .ev_cvt_group (ev_cvt_group),
     .ev_fma_lost  (ev_fma_lost),
     .err_ldproto  (err_ldproto),
+    .err_chkproto (err_chkproto),
     .flags_reg    (flags_reg),
     .error_reg    (error_reg),
     .counter_reg  (counter_reg)

@@ -39,16 +39,19 @@ module jv_issue_twin (
   generate
     for (c = 0; c < CTX_N; c = c + 1) begin : g_ctx
       wire    [      OP_W-1:0] op = issue_op[c*OP_W+:OP_W];
-      wire    [           3:0] opcode = op[`JV_OP_OPC];
+      wire    [ `JV_OPC_W-1:0] opcode = op[`JV_OP_OPC];
       wire    [      RM_W-1:0] rm_field = op[`JV_OP_RM];
       // a pair base is checked on its low bit only
       /* verilator lint_off UNUSEDSIGNAL */
       wire    [`JV_AREG_W-1:0] vd = op[`JV_OP_VD];
       wire    [`JV_AREG_W-1:0] va = op[`JV_OP_VA];
+      wire    [`JV_AREG_W-1:0] vb = op[`JV_OP_VB];
       wire    [`JV_AREG_W-1:0] vc = op[`JV_OP_VC];
       /* verilator lint_on UNUSEDSIGNAL */
       wire                     write = rst_n && issue_wr_en[c];
-      wire                     is_load = opcode == `JV_OPC_LD;
+      wire                     mem_ext = opcode >= 5'd8 && opcode <= 5'd15;
+      wire                     is_load = opcode == `JV_OPC_LD || (mem_ext && !opcode[1]);
+      wire                     is_pair = mem_ext && opcode[2] && !opcode[0];
       wire                     pair_odd;
       wire                     illegal;
       wire                     accepted;
@@ -67,12 +70,12 @@ module jv_issue_twin (
       // op word decode from the opcode table
       assign pair_odd = (((opcode == `JV_OPC_FMAW_VV) || (opcode == `JV_OPC_FMAW_VF)) &&
                          (vd[0] || vc[0])) || ((opcode == `JV_OPC_CVT_N) && va[0]) ||
-          ((opcode == `JV_OPC_CVT_W) && vd[0]);
-      assign illegal = (opcode >= 4'd8) || (rm_field == 3'd5) || (rm_field == 3'd6) || pair_odd;
+          ((opcode == `JV_OPC_CVT_W) && vd[0]) || (is_pair && vb[0]);
+      assign illegal = (opcode >= 5'd16) || (rm_field == 3'd5) || (rm_field == 3'd6) || pair_odd;
 
       always @* begin
         uop                  = {UOP_W{1'b0}};
-        uop[`JV_UOP_OPC]     = opcode[2:0];
+        uop[`JV_UOP_OPC]     = !mem_ext ? opcode[2:0] : opcode[1] ? `JV_UOPC_ST : `JV_UOPC_LD;
         uop[`JV_UOP_ILLEGAL] = illegal;
         uop[`JV_UOP_RM]      = (rm_field == `JV_RM_DYN) ? csr_rm[c*RM_W+:RM_W] : rm_field;
         uop[`JV_UOP_TRAP_EN] = csr_trap_en[c];
@@ -83,6 +86,8 @@ module jv_issue_twin (
         uop[`JV_UOP_SCALAR]  = op[`JV_OP_SCALAR];
         uop[`JV_UOP_TAG]     = op[`JV_OP_TAG];
         uop[`JV_UOP_LDSEQ]   = seq_reg;
+        uop[`JV_UOP_INDEXED] = mem_ext && opcode[2];
+        uop[`JV_UOP_PAIR]    = is_pair;
         mask                 = {UOP_W{1'b1}};
         if (!is_load) mask[`JV_UOP_LDSEQ] = {LDSEQ_W{1'b0}};
       end
@@ -468,7 +473,11 @@ module jv_vmem_store_twin (
     input wire [         `JV_HALF_W-1:0] st_rd_data,
     input wire                           st_done_valid,
     input wire [          `JV_CTX_W-1:0] req_ctx,
-    input wire [          `JV_ROB_W-1:0] req_rob
+    input wire [          `JV_ROB_W-1:0] req_rob,
+    input wire                           req_index,
+    input wire                           ix_take,
+    input wire [          `JV_CTX_N-1:0] chk_valid,
+    input wire [          `JV_CTX_N-1:0] chk_fault
 );
 
   localparam CTX_N = `JV_CTX_N;
@@ -490,6 +499,7 @@ module jv_vmem_store_twin (
   logic [ROB_N-1:0] store_reg[CTX_N];
   logic [ROB_N-1:0] read0_reg[CTX_N];
   logic [ROB_N-1:0] read1_reg[CTX_N];
+  logic [ROB_N-1:0] faulted_reg[CTX_N];
   logic [PREG_W-1:0] pd_reg[CTX_N][ROB_N];
   logic [ROB_W-1:0] head_prev_reg[CTX_N];
   logic [CTX_N-1:0] head_prev_valid_reg;
@@ -500,7 +510,10 @@ module jv_vmem_store_twin (
   wire [CTX_W-1:0] disp_ctx = disp_bus[`JV_DISP_CTX];
   wire [ROB_W-1:0] disp_rob = disp_bus[`JV_DISP_ROB];
   wire disp_store = disp_valid && disp_bus[`JV_DISP_OPC] == `JV_UOPC_ST;
-  wire read_fire = st_rd_req && st_rd_gnt;
+  // index reads share the request register and are checked by the stream checker
+  wire store_req = st_rd_req && !req_index;
+  wire read_fire = store_req && st_rd_gnt;
+  wire fault_done = st_done_valid && st_done[`JV_DONE_EXC];
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CTX_N; c++) begin
@@ -519,7 +532,11 @@ module jv_vmem_store_twin (
           store_reg[c][disp_rob] <= disp_store;
           read0_reg[c][disp_rob] <= 1'b0;
           read1_reg[c][disp_rob] <= 1'b0;
+          faulted_reg[c][disp_rob] <= 1'b0;
           pd_reg[c][disp_rob]    <= disp_bus[`JV_DISP_PA0];
+        end
+        if (fault_done && st_done[`JV_DONE_CTX] == c[CTX_W-1:0]) begin
+          faulted_reg[c][st_done[`JV_DONE_ROB]] <= 1'b1;
         end
         if (read_fire && req_ctx == c[CTX_W-1:0]) begin
           if (st_rd_half) read1_reg[c][req_rob] <= 1'b1;
@@ -553,17 +570,18 @@ module jv_vmem_store_twin (
 
   // reads: the next half of a store whose older entries are all stores that have read both
   a_read_entry :
-  assert property (disable iff (!rst_n) st_rd_req |->
+  assert property (disable iff (!rst_n) store_req |->
       valid_reg[req_ctx][req_rob] && store_reg[req_ctx][req_rob] && !flush[req_ctx] &&
+      !faulted_reg[req_ctx][req_rob] &&
       st_rd_pd == pd_reg[req_ctx][req_rob]);
   a_read_half :
-  assert property (disable iff (!rst_n) st_rd_req |->
+  assert property (disable iff (!rst_n) store_req |->
       st_rd_half == read0_reg[req_ctx][req_rob] && !read1_reg[req_ctx][req_rob]);
   a_read_older :
-  assert property (disable iff (!rst_n) st_rd_req |-> (older & ~read_both) == '0);
+  assert property (disable iff (!rst_n) store_req |-> (older & ~read_both) == '0);
   a_read_pair :
   assert property (disable iff (!rst_n) read_fire && !st_rd_half |=>
-      st_rd_req && st_rd_half && $stable(
+      store_req && st_rd_half && $stable(
       st_rd_pd
   ) && $stable(
       req_ctx
@@ -571,9 +589,9 @@ module jv_vmem_store_twin (
       req_rob
   ));
   a_done :
-  assert property (disable iff (!rst_n) st_done_valid == $past(
+  assert property (disable iff (!rst_n) (st_done_valid && !fault_done) == $past(
       rst_n && read_fire && st_rd_half
-  ) && (!st_done_valid || (st_done[`JV_DONE_CTX] == $past(
+  ) && (!st_done_valid || fault_done || (st_done[`JV_DONE_CTX] == $past(
       req_ctx
   ) && st_done[`JV_DONE_ROB] == $past(
       req_rob
@@ -631,7 +649,7 @@ module jv_vmem_store_twin (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ideal_reg <= 1'b1;
-    end else if (!m_axis_store_tready || (st_rd_req && !st_rd_gnt)) begin
+    end else if (!m_axis_store_tready || (st_rd_req && !st_rd_gnt) || ix_take) begin
       ideal_reg <= 1'b0;
     end
   end
@@ -651,10 +669,12 @@ module jv_vmem_store_twin (
       for (int k = 0; k < ROB_N; k++) begin
         e = head + ROB_W'(k);
         prev = e - 1'b1;
-        if (!found && rob_head_valid[c] && valid_reg[c][e] && store_reg[c][e] && !read0_reg[c][e]) begin
+        if (!found && rob_head_valid[c] && valid_reg[c][e] && store_reg[c][e] && !read0_reg[c][e] &&
+            !faulted_reg[c][e]) begin
           found = 1'b1;
-          store_eligible[c] = k == 0 || (valid_reg[c][prev] && store_reg[c][prev] &&
-                                         read0_reg[c][prev] && read1_reg[c][prev]);
+          store_eligible[c] = (k == 0 || (valid_reg[c][prev] && store_reg[c][prev] &&
+                                          read0_reg[c][prev] && read1_reg[c][prev])) &&
+              chk_valid[c] && !chk_fault[c];
         end
       end
     end
@@ -1232,7 +1252,11 @@ bind jv_vmem_store jv_vmem_store_twin u_vmem_store_twin (
     .st_rd_data         (st_rd_data),
     .st_done_valid      (st_done_valid),
     .req_ctx            (req_ctx_reg),
-    .req_rob            (req_rob_reg)
+    .req_rob            (req_rob_reg),
+    .req_index          (req_index_reg),
+    .ix_take            (ix_take),
+    .chk_valid          (chk_valid),
+    .chk_fault          (chk_fault)
 );
 
 bind jv_sched_fma jv_sched_fma_arb_twin u_sched_fma_arb_twin (

@@ -123,16 +123,26 @@ ScriptOp load(unsigned vd, const Vec512& data) {
   return s;
 }
 ScriptOp store(unsigned va) { return wrap(make_op(OPC_ST, 0, va, 0, 0)); }
+ScriptOp mem_op(unsigned opcode, unsigned reg, unsigned vb) {
+  bool store = (opcode & 2) != 0;
+  return wrap(make_op(opcode, store ? 0 : reg, store ? reg : 0, vb, 0));
+}
+
+unsigned base_opcode(unsigned opcode) {
+  if (opcode < OPC_LDS_H || opcode > OPC_STX_W) return opcode;
+  return (opcode & 2) ? OPC_ST : OPC_LD;
+}
 
 uint64_t encode_op(const jv::Op& op) {
-  return uint64_t(op.opcode & 0xf) | uint64_t(op.rm & 0x7) << 4 | uint64_t(op.vd & 0x1f) << 7 |
-         uint64_t(op.va & 0x1f) << 12 | uint64_t(op.vb & 0x1f) << 17 | uint64_t(op.vc & 0x1f) << 22 |
-         uint64_t(op.scalar & 0xffff) << 27 | uint64_t(op.tag & 0xff) << 43;
+  return uint64_t(op.opcode & 0x1f) | uint64_t(op.rm & 0x7) << 5 | uint64_t(op.vd & 0x1f) << 8 |
+         uint64_t(op.va & 0x1f) << 13 | uint64_t(op.vb & 0x1f) << 18 | uint64_t(op.vc & 0x1f) << 23 |
+         uint64_t(op.scalar & 0xffff) << 28 | uint64_t(op.tag & 0xff) << 44;
 }
 
 bool op_illegal(const jv::Op& op) {
-  if (op.opcode > OPC_ST) return true;
+  if (op.opcode > OPC_STX_W) return true;
   if (op.rm == 5 || op.rm == 6) return true;
+  if (is_pair_op(op.opcode) && (op.vb & 1)) return true;
   switch (op.opcode) {
     case OPC_FMAW_VV:
     case OPC_FMAW_VF:
@@ -147,7 +157,7 @@ bool op_illegal(const jv::Op& op) {
 }
 
 static int dest_count(unsigned opcode) {
-  switch (opcode) {
+  switch (base_opcode(opcode)) {
     case OPC_FMAW_VV:
     case OPC_FMAW_VF:
     case OPC_CVT_W:
@@ -284,6 +294,14 @@ void Env::reset_agents() {
     load_count_[c] = 0;
     store_expect_[c].clear();
     store_got_[c].clear();
+    check_owed_[c].clear();
+    index_owed_[c].clear();
+    index_live_[c].clear();
+    index_log[c].clear();
+    check_log[c].clear();
+    index_beat_[c] = 0;
+    credit_mirror_[c] = kIndexCredit;
+    credit_due_[c].clear();
     ctrl_weight[c] = 1;
     ctrl_trap_en[c] = false;
     ctrl_rm[c] = 0;
@@ -314,6 +332,7 @@ void Env::reset_agents() {
   }
   cvt_selected = cvt_squashed = load_requests = committed_words = 0;
   load_valid_ = false;
+  check_valid_ = false;
   store_beat0_valid_ = -1;
   apb_phase_ = 0;
   prev_trap_valid_ = 0;
@@ -384,13 +403,15 @@ void Env::drive() {
   top_->rst_n = rst_n_;
   drive_cores();
   drive_load();
+  drive_check();
+  drive_index();
   store_ready_ = rst_n_ && rng.chance(store_ready_prob);
   top_->m_axis_store_tready = store_ready_;
   drive_apb();
 }
 
 void Env::drive_cores() {
-  uint32_t words[(51 * kCtx + 31) / 32] = {};
+  uint32_t words[(kOpBits * kCtx + 31) / 32] = {};
   unsigned wr_mask = 0;
   unsigned ack_mask = 0;
   for (int c = 0; c < kCtx; c++) {
@@ -431,7 +452,7 @@ void Env::drive_cores() {
           if (seen) may = false;
         }
         if (!k.cfg.break_contract && af && k.afull_writes >= 3) may = false;
-        if (s.op.opcode == OPC_LD && loads_owed(c) >= size_t(kMaxLoadsOwed)) may = false;
+        if (is_load_op(s.op.opcode) && loads_owed(c) >= size_t(kMaxLoadsOwed)) may = false;
         if (may && s.at < 0 && !rng.chance(k.cfg.write_prob)) may = false;
         if (may) {
           wr_en_[c] = true;
@@ -450,20 +471,20 @@ void Env::drive_cores() {
         }
       }
     }
-    uint64_t word = wr_en_[c] ? encode_op(wr_op_[c].op) : (mix_hash(cycle, c) & ((1ull << 51) - 1));
+    uint64_t word = wr_en_[c] ? encode_op(wr_op_[c].op) : (mix_hash(cycle, c) & ((1ull << kOpBits) - 1));
     if (wr_en_[c]) {
       uint64_t reference = jv::op_encode(wr_op_[c].op);
       if (reference != word)
         error("op word encodings differ: testbench %013llx, model %013llx", (unsigned long long)word,
               (unsigned long long)reference);
     }
-    set_wide_bits(words, 51 * c, 51, word);
+    set_wide_bits(words, kOpBits * c, kOpBits, word);
     if (wr_en_[c]) wr_mask |= 1u << c;
     if (ack_[c]) ack_mask |= 1u << c;
     if (ack_[c] && rst_n_ && trap_valid(c)) ack_log[c].push_back(cycle);
   }
   top_->issue_wr_en = wr_mask;
-  for (int i = 0; i < (51 * kCtx + 31) / 32; i++) top_->issue_op[i] = words[i];
+  for (int i = 0; i < (kOpBits * kCtx + 31) / 32; i++) top_->issue_op[i] = words[i];
   top_->trap_ack = ack_mask;
 }
 
@@ -494,6 +515,7 @@ void Env::drive_load() {
     for (int c = 0; c < kCtx; c++) {
       if (owed_[c].empty() || load_hold[c]) continue;
       if (owed_[c].front().next == 0 && owed_[c].front().earliest > cycle) continue;
+      if (owed_[c].front().index && !owed_[c].front().index->got) continue;
       candidates[n++] = c;
     }
     if (n) {
@@ -528,6 +550,132 @@ void Env::drive_load() {
   }
 }
 
+// store checks: one per store op written, in write order per context, contexts in random order
+void Env::drive_check() {
+  if (!rst_n_) check_valid_ = false;
+  if (rst_n_ && !check_valid_) {
+    int candidates[kCtx];
+    int n = 0;
+    for (int c = 0; c < kCtx; c++) {
+      if (check_owed_[c].empty() || check_hold[c]) continue;
+      const CheckOwed& k = check_owed_[c].front();
+      if (k.earliest > cycle || (k.index && !k.index->got)) continue;
+      candidates[n++] = c;
+    }
+    if (n) {
+      check_valid_ = true;
+      check_ctx_ = candidates[rng.below(unsigned(n))];
+    }
+  }
+  top_->s_axis_check_tvalid = check_valid_;
+  if (check_valid_) {
+    top_->s_axis_check_tdata = check_owed_[check_ctx_].front().mask;
+    top_->s_axis_check_tid = check_ctx_;
+  } else {
+    top_->s_axis_check_tdata = uint32_t(mix_hash(cycle, 7));
+    top_->s_axis_check_tid = (cycle >> 1) & (kCtx - 1);
+  }
+}
+
+// index packets are always accepted; each beat returns its credit after a random delay
+void Env::drive_index() {
+  top_->m_axis_index_tready = rst_n_;
+  unsigned pulses = 0;
+  for (int c = 0; c < kCtx && rst_n_; c++) {
+    if (index_hold[c] || credit_due_[c].empty() || credit_due_[c].front() > cycle) continue;
+    credit_due_[c].pop_front();
+    credit_mirror_[c]++;
+    pulses |= 1u << c;
+  }
+  top_->index_credit = pulses;
+}
+
+void Env::handle_check_beat() {
+  if (!(check_valid_ && check_ready_)) return;
+  progress_ = cycle;
+  CheckOwed k = check_owed_[check_ctx_].front();
+  check_owed_[check_ctx_].pop_front();
+  check_log[check_ctx_].push_back({cycle, k.mask});
+  checks_sent++;
+  check_valid_ = false;
+}
+
+void Env::handle_index_beat() {
+  if (!(index_valid_ && rst_n_)) return;
+  progress_ = cycle;
+  index_beats++;
+  int c = index_tid_;
+  if (index_owed_[c].empty()) {
+    error("ctx %d: index beat with no indexed op owed a packet", c);
+    return;
+  }
+  IndexOwed& x = *index_owed_[c].front();
+  int k = index_beat_[c];
+  if (k == 0) {
+    x.first_cycle = cycle;
+    x.is_void = index_void_;
+    int len = x.is_void ? 1 : x.pair ? 4 : 2;
+    credit_low = std::min(credit_low, credit_mirror_[c]);
+    if (credit_mirror_[c] < len)
+      error("ctx %d: index packet of tag %02x (%d beats) started with %d credits", c, x.tag, len, credit_mirror_[c]);
+    if (!x.is_void && !x.taken)
+      error("ctx %d: index packet of tag %02x is not void, but the op was not taken", c, x.tag);
+    index_packets++;
+    if (x.is_void) void_packets++;
+  } else if (index_void_) {
+    error("ctx %d: index beat %d of tag %02x has TUSER (void) set", c, k, x.tag);
+  }
+  credit_mirror_[c]--;
+  if (credit_mirror_[c] < 0) error("ctx %d: index beat sent with no credit", c);
+  credit_due_[c].push_back(cycle + 1 + rng.range(0, credit_delay_max));
+  if (x.is_void) {
+    for (int i = 0; i < 8; i++)
+      if (index_word_[i] != 0) error("ctx %d: void index packet of tag %02x carries data", c, x.tag);
+  } else if (k < 4) {
+    std::memcpy(x.data[k], index_word_, sizeof x.data[k]);
+  }
+  int len = x.is_void ? 1 : x.pair ? 4 : 2;
+  bool last = k == len - 1;
+  if (index_last_ != last)
+    error("ctx %d: index beat %d of %d of tag %02x has TLAST %d", c, k, len, x.tag, int(index_last_));
+  index_beat_[c]++;
+  if (last) {
+    x.got = true;
+    x.beats = len;
+    x.last_cycle = cycle;
+    index_owed_[c].pop_front();
+    index_beat_[c] = 0;
+  }
+}
+
+// a retiring indexed op sent its index register as it stood before the op in program order
+void Env::check_index_retire(int c, const jv::Op& op) {
+  if (index_live_[c].empty()) {
+    error("ctx %d: indexed op tag %02x retired with no index packet recorded", c, op.tag & 0xff);
+    return;
+  }
+  std::shared_ptr<IndexOwed> x = index_live_[c].front();
+  index_live_[c].pop_front();
+  if (x->tag != (op.tag & 0xff)) error("ctx %d: indexed op tag %02x retired, packet of tag %02x", c, op.tag & 0xff, x->tag);
+  if (!x->got || x->is_void) {
+    error("ctx %d: indexed op tag %02x retired without its index packet", c, x->tag);
+    return;
+  }
+  for (int k = 0; k < x->beats; k++) {
+    const jv::Reg& r = model.reg(c, int((x->vb + unsigned(k / 2)) & 31));
+    for (int i = 0; i < 8; i++) {
+      int word = 8 * (k % 2) + i;
+      if (!((r.known >> word) & 1)) continue;
+      if (r.word[word] != x->data[k][i]) {
+        error("ctx %d: index packet of tag %02x beat %d word %d = %08x, model %08x", c, x->tag, k, i,
+              x->data[k][i], r.word[word]);
+        return;
+      }
+    }
+  }
+  index_checked++;
+}
+
 void Env::drive_apb() {
   bool may_start = rst_n_ || apb_setup_now_;
   if (apb_phase_ == 0 && !apb_queue_.empty() && may_start) {
@@ -552,6 +700,14 @@ void Env::sample() {
   for (int i = 0; i < 8; i++) store_word_[i] = top_->m_axis_store_tdata[i];
   store_tid_ = top_->m_axis_store_tid;
   store_last_ = top_->m_axis_store_tlast;
+  retire_store_ = top_->retire_store;
+  issue_mark_ = top_->issue_mark;
+  check_ready_ = top_->s_axis_check_tready;
+  index_valid_ = top_->m_axis_index_tvalid;
+  for (int i = 0; i < 8; i++) index_word_[i] = top_->m_axis_index_tdata[i];
+  index_tid_ = top_->m_axis_index_tid;
+  index_last_ = top_->m_axis_index_tlast;
+  index_void_ = top_->m_axis_index_tuser;
   apb_ready_ = top_->s_apb_pready;
   apb_rdata_ = top_->s_apb_prdata;
   apb_slverr_ = top_->s_apb_pslverr;
@@ -568,8 +724,9 @@ bool Env::quiet() const {
   for (int c = 0; c < kCtx; c++) {
     if (!core[c].script.empty() || pending_[c].valid || model.pending(c) || trap_valid(c)) return false;
     if (!owed_[c].empty() || !store_expect_[c].empty() || !rob_order_[c].empty()) return false;
+    if (!check_owed_[c].empty() || !index_owed_[c].empty() || !credit_due_[c].empty()) return false;
   }
-  return apb_idle() && store_beat0_valid_ < 0 && !load_valid_;
+  return apb_idle() && store_beat0_valid_ < 0 && !load_valid_ && !check_valid_;
 }
 
 // trap_valid changes in this cycle or did so within the last two
@@ -679,6 +836,8 @@ void Env::process() {
 
   handle_store_beat();
   handle_load_beat();
+  handle_check_beat();
+  handle_index_beat();
   record_writes();
   if (ctrl_write_pending_) {
     apply_ctrl(ctrl_write_);
@@ -695,9 +854,11 @@ void Env::process() {
   if (!quiet() && cycle - progress_ > hang_cycles) {
     error("hang: no retire, trap, beat or write for %lld cycles", (long long)hang_cycles);
     for (int c = 0; c < kCtx; c++)
-      printf("  ctx %d: script %zu, model pending %d, renamable %zu, rob %zu, loads owed %zu, stores expected %zu, trap %d, afull %d\n",
+      printf("  ctx %d: script %zu, model pending %d, renamable %zu, rob %zu, loads owed %zu, stores expected %zu, "
+             "checks owed %zu, index packets owed %zu, credit %d, trap %d, afull %d\n",
              c, core[c].script.size(), int(model.pending(c)), renamable_[c].size(), rob_order_[c].size(),
-             owed_[c].size(), store_expect_[c].size(), int(trap_valid(c)), int(afull(c)));
+             owed_[c].size(), store_expect_[c].size(), check_owed_[c].size(), index_owed_[c].size(),
+             credit_mirror_[c], int(trap_valid(c)), int(afull(c)));
     throw Abort();
   }
 }
@@ -759,16 +920,27 @@ void Env::resolve_writes() {
       if (!p.ev_accept && !ports_only_)
         error("ctx %d: op tag %02x from a core that keeps the contract was not accepted", c, p.op.op.tag);
     }
+
+    // the write-cycle mark that the load-store unit keeps with the request
+    if (!ports_only_ || p.trap_valid) {
+      unsigned want = p.trap_valid ? 2u : !p.ev_accept ? 1u : op_illegal(p.op.op) ? 3u : 0u;
+      marks_checked++;
+      mark_counts[p.mark & 3]++;
+      if (p.mark != want)
+        error("ctx %d: issue_mark %u for tag %02x, expected %u", c, p.mark, p.op.op.tag & 0xff, want);
+    }
     if (!take) continue;
     if (p.owed && !op_illegal(p.op.op)) p.owed->live = true;
     accepted[c]++;
-    model.accept(c, p.op.op, p.rm_csr, p.trap_en, p.op.op.opcode == OPC_LD ? p.beat : nullptr);
+    model.accept(c, p.op.op, p.rm_csr, p.trap_en, is_load_op(p.op.op.opcode) ? p.beat : nullptr,
+                 is_store_op(p.op.op.opcode) ? p.op.check : 0);
+    if (p.index && !op_illegal(p.op.op)) index_live_[c].push_back(p.index);
     if (!op_illegal(p.op.op) && !ports_only_) {
       Renamable r;
       r.op = p.op;
       r.rm = p.op.op.rm == RM_DYN ? p.rm_csr : p.op.op.rm;
       r.ldseq = p.ldseq;
-      if (p.op.op.opcode == OPC_LD)
+      if (is_load_op(p.op.op.opcode))
         for (int b = 0; b < 2; b++) std::memcpy(r.ld_data[b], p.beat[b].word, sizeof r.ld_data[b]);
       renamable_[c].push_back(r);
     }
@@ -816,7 +988,8 @@ void Env::handle_trap(int c) {
   const char* base = "oldest";
   if (rec.cause == 3) {
     if (e.live && e.last_beat > from) from = e.last_beat;
-    base = "last beat";
+    if (e.live && is_store_op(e.op.opcode) && e.last_done > from) from = e.last_done;
+    base = "last beat or store check";
   } else if (!(equal || weighted) && e.live && e.last_done > from) {
     from = e.last_done;
     base = "last writeback";
@@ -848,6 +1021,8 @@ void Env::handle_flush(int c) {
   renamable_[c].clear();
   for (int r = 0; r < kArchRegs; r++) smap_[c][r] = cmap_[c][r];
   for (auto& l : owed_[c]) l.live = false;
+  for (auto& x : index_live_[c]) x->squashed = true;
+  index_live_[c].clear();
   beats_queued_at_flush[c] = int(beat_times_[c].size());
   beat_times_[c].clear();
   for (auto& pending : cvt_writes_)
@@ -867,10 +1042,20 @@ void Env::handle_retire(int c, unsigned tag, unsigned flags) {
   retire_log[c].push_back({cycle, tag});
   jv::Outcome o{};
   bool have = model.pending(c);
+  if (!ports_only_) {
+    const RobEntry* next = committing_valid_[c] ? &committing_[c]
+                           : !rob_order_[c].empty() ? &rob_[c][rob_order_[c].front()] : nullptr;
+    if (next && is_indexed_op(next->op.opcode)) check_index_retire(c, next->op);
+  }
+  bool retire_store = (retire_store_ >> c) & 1;
+  if (retire_store) retire_stores++;
   if (!have) {
     error("ctx %d: retire of tag %02x with no accepted op pending", c, tag);
   } else {
     o = model.step(c);
+    if (!o.trap && retire_store != o.is_store)
+      error("ctx %d: retire of tag %02x with retire_store %d, model store %d", c, tag, int(retire_store),
+            int(o.is_store));
     if (o.trap) {
       error("ctx %d: block retired tag %02x flags %02x but the model traps tag %02x (cause %u element %u)", c, tag,
             flags, o.tag, o.cause, o.element);
@@ -968,7 +1153,7 @@ void Env::handle_disp(const Disp& d) {
   Renamable r = renamable_[c].front();
   renamable_[c].pop_front();
   const jv::Op& op = r.op.op;
-  if (unsigned(d.tag) != (op.tag & 0xff) || unsigned(d.opcode) != op.opcode)
+  if (unsigned(d.tag) != (op.tag & 0xff) || unsigned(d.opcode) != base_opcode(op.opcode))
     error("ctx %d: dispatch tag %02x opcode %d, expected tag %02x opcode %u", c, d.tag, d.opcode, op.tag & 0xff,
           op.opcode);
   if (is_fma(op.opcode) || is_cvt(op.opcode)) {
@@ -976,7 +1161,7 @@ void Env::handle_disp(const Disp& d) {
   }
   if (op.opcode == OPC_FMAW_VF && unsigned(d.scalar) != op.scalar)
     error("ctx %d: dispatch FMAW.VF tag %02x scalar %04x, expected %04x", c, d.tag, d.scalar, op.scalar);
-  if (op.opcode == OPC_LD && unsigned(d.ldseq) != r.ldseq)
+  if (is_load_op(op.opcode) && unsigned(d.ldseq) != r.ldseq)
     error("ctx %d: dispatch LD tag %02x load number %d, expected %u", c, d.tag, d.ldseq, r.ldseq);
   RobEntry& e = rob_[c][d.rob];
   bool reuse = false;
@@ -993,7 +1178,11 @@ void Env::handle_disp(const Disp& d) {
     int want = smap_[c][arch & 31];
     if (got != want) error("ctx %d: dispatch tag %02x %s = p%d, v%u maps to p%d", c, d.tag, field, got, arch, want);
   };
-  switch (op.opcode) {
+  if (is_indexed_op(op.opcode)) {
+    check_src("pc0", d.pc0, op.vb);
+    if (is_pair_op(op.opcode)) check_src("pc1", d.pc1, op.vb + 1);
+  }
+  switch (base_opcode(op.opcode)) {
     case OPC_FMAW_VV:
       check_src("pa0", d.pa0, op.va);
       check_src("pb", d.pb, op.vb);
@@ -1113,7 +1302,7 @@ void Env::handle_load_requests() {
     if (p >= 0 && p < kPhysRegs && phys_[p] == PHYS_PENDING) {
       int c = phys_owner_[p];
       for (int index : rob_order_[c])
-        if (rob_[c][index].live && rob_[c][index].op.opcode == OPC_LD && rob_[c][index].pd[0] == p)
+        if (rob_[c][index].live && is_load_op(rob_[c][index].op.opcode) && rob_[c][index].pd[0] == p)
           owner = &rob_[c][index];
     }
     if (!owner)
@@ -1351,7 +1540,7 @@ void Env::handle_done(const Done& d) {
     error("ctx %d: %s for reorder entry %d, which holds no live op", d.ctx, port_name[d.port], d.rob);
     return;
   }
-  unsigned opc = e.op.opcode;
+  unsigned opc = base_opcode(e.op.opcode);
   bool ok = (d.port == 0 && is_fma(opc)) || (d.port == 1 && is_cvt(opc)) || (d.port == 2 && opc == OPC_LD) ||
             (d.port == 3 && opc == OPC_ST);
   if (!ok) error("ctx %d: %s for reorder entry %d holding opcode %u", d.ctx, port_name[d.port], d.rob, opc);
@@ -1478,7 +1667,29 @@ void Env::record_writes() {
     p.trap_valid = trap_valid(c);
     p.ev_accept = (accept_mask_ >> c) & 1;
     p.ldseq = unsigned(load_count_[c] & 31);
-    if (p.op.op.opcode == OPC_LD) {
+    p.mark = (issue_mark_ >> (2 * c)) & 3;
+    p.index = nullptr;
+    bool taken = p.mark == 0;
+    if (is_indexed_op(p.op.op.opcode)) {
+      auto owed = std::make_shared<IndexOwed>();
+      owed->tag = p.op.op.tag & 0xff;
+      owed->vb = p.op.op.vb;
+      owed->pair = is_pair_op(p.op.op.opcode);
+      owed->taken = taken;
+      index_owed_[c].push_back(owed);
+      index_log[c].push_back(owed);
+      p.index = owed;
+    }
+    if (is_store_op(p.op.op.opcode)) {
+      // a store that was not taken is answered with a clean check
+      CheckOwed k;
+      k.mask = taken ? p.op.check : 0;
+      k.earliest = std::max(cycle + 1 + rng.range(0, check_delay_max), p.op.check_at);
+      k.tag = p.op.op.tag & 0xff;
+      k.index = p.index;
+      check_owed_[c].push_back(k);
+    }
+    if (is_load_op(p.op.op.opcode)) {
       make_beats(c, p.op, p.beat);
       LoadOwed l;
       l.ctx = c;
@@ -1489,6 +1700,7 @@ void Env::record_writes() {
       l.wrong_last = p.op.wrong_last;
       l.live = false;
       l.tag = p.op.op.tag & 0xff;
+      l.index = p.index;
       owed_[c].push_back(l);
       p.owed = &owed_[c].back();
       load_count_[c]++;
@@ -1768,6 +1980,16 @@ void Env::final_checks() {
           "words compared with the model; store packets %lld",
           (long long)disp_count_, (long long)group_events.size(), (long long)done_count_, (long long)vrf_write_count_,
           (long long)committed_words, (long long)store_packets_);
+  measure("load-store streams: store checks %lld, index packets %lld (%lld void, %lld beats), indexed ops whose "
+          "packet was compared %lld, lowest index credit at a packet start %d, retire_store pulses %lld, write-cycle "
+          "marks checked %lld (taken %lld, dropped %lld, discarded %lld, illegal %lld)",
+          (long long)checks_sent, (long long)index_packets, (long long)void_packets, (long long)index_beats,
+          (long long)index_checked, credit_low, (long long)retire_stores, (long long)marks_checked,
+          (long long)mark_counts[0], (long long)mark_counts[1], (long long)mark_counts[2], (long long)mark_counts[3]);
+  for (int c = 0; c < kCtx; c++) {
+    if (!check_owed_[c].empty()) error("ctx %d: %zu store checks never sent", c, check_owed_[c].size());
+    if (!index_owed_[c].empty()) error("ctx %d: %zu index packets never received", c, index_owed_[c].size());
+  }
   if ((disp_count_ == 0 || done_count_ == 0) && !ports_only_)
     error("the observation points reported no dispatch or completion");
 }

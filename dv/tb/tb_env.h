@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <memory>
 #include <random>
 #include <string>
 #include <vector>
@@ -26,6 +27,8 @@ constexpr int kPhysRegs = JV_PREG_N;
 constexpr int kSharedRegs = kPhysRegs - kCtx * kArchRegs - 2 * kCtx;  // free at reset less the reserves
 constexpr int kRobEntries = 16;
 constexpr int kMaxLoadsOwed = 31;
+constexpr int kOpBits = 52;
+constexpr int kIndexCredit = 4;
 
 enum Opcode {
   OPC_FMAW_VV = 0,
@@ -35,8 +38,23 @@ enum Opcode {
   OPC_CVT_W = 4,
   OPC_MOV = 5,
   OPC_LD = 6,
-  OPC_ST = 7
+  OPC_ST = 7,
+  OPC_LDS_H = 8,
+  OPC_LDS_W = 9,
+  OPC_STS_H = 10,
+  OPC_STS_W = 11,
+  OPC_LDX_H = 12,
+  OPC_LDX_W = 13,
+  OPC_STX_H = 14,
+  OPC_STX_W = 15
 };
+
+// strided and indexed ops run as LD and ST in the vector unit
+unsigned base_opcode(unsigned opcode);
+inline bool is_load_op(unsigned opcode) { return base_opcode(opcode) == OPC_LD; }
+inline bool is_store_op(unsigned opcode) { return base_opcode(opcode) == OPC_ST; }
+inline bool is_indexed_op(unsigned opcode) { return opcode >= OPC_LDX_H && opcode <= OPC_STX_W; }
+inline bool is_pair_op(unsigned opcode) { return is_indexed_op(opcode) && !(opcode & 1); }
 
 enum RoundingMode { RM_RNE = 0, RM_RTZ = 1, RM_RDN = 2, RM_RUP = 3, RM_RMM = 4, RM_DYN = 7 };
 
@@ -83,6 +101,8 @@ struct ScriptOp {
   uint16_t fault[2] = {0, 0};
   bool wrong_last = false;  // LD: TLAST on beat 0 instead of beat 1
   int64_t beat_at = -1;     // LD: earliest cycle of its first beat
+  uint32_t check = 0;       // store: fault mask of its store check, sent only when the op is taken
+  int64_t check_at = -1;    // store: earliest cycle of its check
 };
 
 jv::Op make_op(unsigned opcode, unsigned vd, unsigned va, unsigned vb, unsigned vc,
@@ -96,6 +116,8 @@ ScriptOp mov(unsigned vd, unsigned va);
 ScriptOp load(unsigned vd);
 ScriptOp load(unsigned vd, const Vec512& data);
 ScriptOp store(unsigned va);
+// LDS, STS, LDX, STX: reg is vd of a load and va of a store, vb the index register
+ScriptOp mem_op(unsigned opcode, unsigned reg, unsigned vb = 0);
 uint64_t encode_op(const jv::Op& op);
 bool op_illegal(const jv::Op& op);
 
@@ -131,6 +153,21 @@ struct GroupEvent {
   int group;
 };
 
+// the index packet owed for an indexed op written on the issue port
+struct IndexOwed {
+  unsigned tag = 0;
+  unsigned vb = 0;
+  bool pair = false;
+  bool taken = false;     // issue_mark said taken, legal
+  bool squashed = false;  // flushed before it retired
+  bool got = false;       // the whole packet arrived
+  bool is_void = false;
+  int beats = 0;
+  int64_t first_cycle = -1;
+  int64_t last_cycle = -1;
+  uint32_t data[4][8] = {};
+};
+
 struct LoadOwed {
   int ctx;
   jv::Beat beat[2];
@@ -139,6 +176,14 @@ struct LoadOwed {
   bool wrong_last;
   bool live;  // accepted and not squashed, so its beats are written to the register file
   unsigned tag;
+  std::shared_ptr<IndexOwed> index;  // LDX: its beats follow its index packet
+};
+
+struct CheckOwed {
+  uint32_t mask;
+  int64_t earliest;
+  unsigned tag;
+  std::shared_ptr<IndexOwed> index;  // STX: its check follows its index packet
 };
 
 struct StoreExpect {
@@ -243,6 +288,12 @@ class Env {
   double store_ready_prob = 1.0;
   bool load_random_order = true;
   bool load_hold[kCtx] = {};
+  bool check_hold[kCtx] = {};   // hold the context's store checks
+  int check_delay_max = 6;      // extra random cycles before each check may be sent
+  bool index_hold[kCtx] = {};   // return no index credit for the context
+  int credit_delay_max = 6;     // cycles from an index beat to its credit pulse
+  size_t checks_owed(int ctx) const { return check_owed_[ctx].size(); }
+  int index_credit_mirror(int ctx) const { return credit_mirror_[ctx]; }
   Profile load_profile[kCtx] = {};
   size_t loads_owed(int ctx) const { return owed_[ctx].size(); }
   int beats_owed(int ctx) const;
@@ -305,6 +356,17 @@ class Env {
   int64_t afull_cycles[kCtx] = {};
   int64_t load_beats_accepted = 0;
   int64_t store_beats_sent = 0;
+  int64_t checks_sent = 0;
+  int64_t index_beats = 0;
+  int64_t index_packets = 0;
+  int64_t void_packets = 0;
+  int64_t index_checked = 0;     // retired indexed ops whose packet data was compared with the model
+  int64_t retire_stores = 0;
+  int64_t marks_checked = 0;
+  int64_t mark_counts[4] = {};   // write-cycle marks seen: taken, dropped, discarded, illegal
+  int credit_low = 4;            // lowest credit mirror at a packet's first beat
+  std::vector<std::shared_ptr<IndexOwed>> index_log[kCtx];  // every index packet owed, in write order
+  std::vector<std::pair<int64_t, uint32_t>> check_log[kCtx];  // every check sent: cycle, mask
 
   // per-op logs of cycle and tag, cleared at reset
   std::vector<std::pair<int64_t, unsigned>> write_log[kCtx];   // every write on the issue port
@@ -346,6 +408,8 @@ class Env {
     unsigned ldseq = 0;
     LoadOwed* owed = nullptr;
     jv::Beat beat[2];
+    unsigned mark = 0;
+    std::shared_ptr<IndexOwed> index;
   };
   struct Xtag {
     int unit, ctx, rob, group, pd;
@@ -364,6 +428,11 @@ class Env {
   void init_mirror();
   void drive_cores();
   void drive_load();
+  void drive_check();
+  void drive_index();
+  void handle_check_beat();
+  void handle_index_beat();
+  void check_index_retire(int ctx, const jv::Op& op);
   void replay(int ctx);
   void drive_apb();
   void resolve_writes();
@@ -422,6 +491,17 @@ class Env {
   uint32_t trap_element_ = 0;
   uint32_t trap_flags_ = 0;
   uint32_t store_word_[8] = {};
+  unsigned retire_store_ = 0;
+  unsigned issue_mark_ = 0;
+  bool check_valid_ = false;
+  bool check_ready_ = false;
+  int check_ctx_ = 0;
+  bool index_valid_ = false;
+  bool index_ready_ = false;
+  uint32_t index_word_[8] = {};
+  int index_tid_ = 0;
+  bool index_last_ = false;
+  bool index_void_ = false;
   int store_tid_ = 0;
   bool store_last_ = false;
 
@@ -457,6 +537,12 @@ class Env {
   uint32_t store_beat0_[8] = {};
   std::deque<StoreExpect> store_expect_[kCtx];
   std::deque<Packet> store_got_[kCtx];
+  std::deque<CheckOwed> check_owed_[kCtx];
+  std::deque<std::shared_ptr<IndexOwed>> index_owed_[kCtx];  // packets not yet complete, in write order
+  std::deque<std::shared_ptr<IndexOwed>> index_live_[kCtx];  // taken indexed ops not yet retired
+  int index_beat_[kCtx] = {};                                // beats of the current packet so far
+  int credit_mirror_[kCtx] = {};
+  std::deque<int64_t> credit_due_[kCtx];
 
   // apb
   std::deque<ApbTxn> apb_queue_;

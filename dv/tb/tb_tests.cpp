@@ -107,7 +107,7 @@ ScriptOp random_op(Rng& r, const Mix& mix, bool allow_illegal) {
   if (allow_illegal && r.chance(mix.illegal)) {
     switch (r.below(3)) {
       case 0:
-        s.op.opcode = 8 + r.below(8);
+        s.op.opcode = 16 + r.below(16);
         break;
       case 1:
         s.op.rm = 5 + r.below(2);

@@ -216,7 +216,7 @@ ScriptOp stress_op(Rng& r, const OpMix& mix) {
   if (r.chance(mix.illegal)) {
     switch (r.below(3)) {
       case 0:
-        s.op.opcode = 8 + r.below(8);
+        s.op.opcode = 16 + r.below(16);
         break;
       case 1:
         s.op.rm = 5 + r.below(2);
@@ -834,7 +834,7 @@ void test_stress_backpressure(Env& e) {
   int64_t traps = 0, faults = 0;
   for (int c = 0; c < kCtx; c++) {
     traps += e.traps[c];
-    for (const auto& t : e.trap_records[c]) faults += t.cause == jv::CAUSE_LDFAULT;
+    for (const auto& t : e.trap_records[c]) faults += t.cause == jv::CAUSE_MEMFAULT;
   }
   e.measure("weights %u:%u:%u:%u, %lld cycles, traps %lld (load faults %lld), long store stalls %lld", w[0], w[1],
             w[2], w[3], (long long)e.cycle, (long long)traps, (long long)faults, (long long)b.streams.long_stalls);
