@@ -467,7 +467,9 @@ module jv_vmem_store (
     end
   end
 
-  assign st_done_valid = (rsp_valid_reg & rsp_half_reg & ~rsp_index_reg) | fault_valid_reg;
-  assign st_done       = done_bus;
+  // a flush of its context withdraws a fault report, as every done report of that cycle
+  assign st_done_valid = (rsp_valid_reg & rsp_half_reg & ~rsp_index_reg) |
+      (fault_valid_reg & ~flush[fault_ctx_reg]);
+  assign st_done = done_bus;
 
 endmodule

@@ -49,9 +49,14 @@ module jv_issue_chk (
       wire [CNT_W-1:0] count = count_reg[c*CNT_W+:CNT_W];
       wire [LDSEQ_W-1:0] seq = ld_note_seq[c*LDSEQ_W+:LDSEQ_W];
       wire write = rst_n && issue_wr_en[c];
-      wire is_load = issue_op[c*OP_W+:`JV_OPC_W] == `JV_OPC_LD;
-      wire [`JV_RM_W-1:0] op_rm = issue_op[c*OP_W+4+:`JV_RM_W];
-      wire illegal = (op_rm == 3'd5) || (op_rm == 3'd6);
+      wire [`JV_OPC_W-1:0] opcode = issue_op[c*OP_W+`JV_OP_OPC_LSB+:`JV_OPC_W];
+      wire mem_ext = opcode >= `JV_OPC_LDS_H && opcode <= `JV_OPC_STX_W;
+      wire is_load = opcode == `JV_OPC_LD || (mem_ext && !opcode[`JV_OPC_STORE_BIT]);
+      wire [`JV_RM_W-1:0] op_rm = issue_op[c*OP_W+`JV_OP_RM_LSB+:`JV_RM_W];
+      // the only illegal loads: a reserved rounding mode, or an odd index pair
+      wire illegal = (op_rm == 3'd5) || (op_rm == 3'd6) ||
+          (mem_ext && opcode[`JV_OPC_INDEXED_BIT] && !opcode[`JV_OPC_WORD_BIT] &&
+           issue_op[c*OP_W+`JV_OP_VB_LSB]);
       wire pop = iq_pop[c] && iq_valid[c];
       wire violation;
       reg [2:0] afull_writes_reg;

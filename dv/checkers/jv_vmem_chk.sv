@@ -40,6 +40,8 @@ module jv_vmem_chk (
     input wire                           st_rd_aged,
     input wire                           st_rd_gnt,
     input wire [          `JV_CTX_W-1:0] st_rd_ctx,
+    input wire                           st_rd_index,
+    input wire                           st_rd_skip,
     input wire                           ld_done_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [         `JV_DONE_W-1:0] ld_done,
@@ -167,10 +169,11 @@ module jv_vmem_chk (
       ld_done[`JV_DONE_FLAGS] == '0 && !flush[ld_done[`JV_DONE_CTX]]);
 
   // store read request
+  // an index read of a flushed context is withdrawn
   a_strd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       st_rd_req && !st_rd_gnt |=>
-      st_rd_req && $stable(
+      (st_rd_index && !st_rd_req && st_rd_skip) || st_rd_req && $stable(
       st_rd_pd
   ) && $stable(
       st_rd_half
@@ -181,7 +184,7 @@ module jv_vmem_chk (
   assert property (@(posedge clk) disable iff (!rst_n) st_rd_req |-> !flush[st_rd_ctx]);
   a_strd_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      st_rd_req && st_rd_gnt && !st_rd_half |=> st_rd_req && st_rd_half && $stable(
+      st_rd_req && st_rd_gnt && !st_rd_half && !st_rd_index |=> st_rd_req && st_rd_half && $stable(
       st_rd_pd
   ));
   a_strd_aged :
@@ -190,12 +193,13 @@ module jv_vmem_chk (
   a_strd_aged_req :
   assert property (@(posedge clk) disable iff (!rst_n) st_rd_aged |-> st_rd_req);
   a_stdone_read :
-  assert property (@(posedge clk) disable iff (!rst_n) st_done_valid == $past(
-      rst_n && st_rd_req && st_rd_gnt && st_rd_half
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (st_done_valid && !st_done[`JV_DONE_EXC]) == $past(
+      rst_n && st_rd_req && st_rd_gnt && st_rd_half && !st_rd_index
   ));
   a_stdone_bundle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      st_done_valid |-> st_done[`JV_DONE_CTX] == $past(
+      st_done_valid && !st_done[`JV_DONE_EXC] |-> st_done[`JV_DONE_CTX] == $past(
       st_rd_ctx
   ) && st_done[`JV_DONE_GRP] && st_done[`JV_DONE_FLAGS] == '0 && !st_done[`JV_DONE_EXC]);
 
@@ -336,6 +340,8 @@ bind jv_vmem jv_vmem_chk u_vmem_chk (
     .st_rd_aged         (st_rd_aged),
     .st_rd_gnt          (st_rd_gnt),
     .st_rd_ctx          (u_store.req_ctx_reg),
+    .st_rd_index        (u_store.req_index_reg),
+    .st_rd_skip         (u_store.req_skip),
     .ld_done_valid      (ld_done_valid),
     .ld_done            (ld_done),
     .st_done_valid      (st_done_valid),

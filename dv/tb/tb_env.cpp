@@ -299,6 +299,7 @@ void Env::reset_agents() {
     index_live_[c].clear();
     index_log[c].clear();
     check_log[c].clear();
+    check_tag_log[c].clear();
     index_beat_[c] = 0;
     credit_mirror_[c] = kIndexCredit;
     credit_due_[c].clear();
@@ -596,6 +597,7 @@ void Env::handle_check_beat() {
   CheckOwed k = check_owed_[check_ctx_].front();
   check_owed_[check_ctx_].pop_front();
   check_log[check_ctx_].push_back({cycle, k.mask});
+  check_tag_log[check_ctx_].push_back(k.tag);
   checks_sent++;
   check_valid_ = false;
 }

@@ -367,6 +367,7 @@ class Env {
   int credit_low = 4;            // lowest credit mirror at a packet's first beat
   std::vector<std::shared_ptr<IndexOwed>> index_log[kCtx];  // every index packet owed, in write order
   std::vector<std::pair<int64_t, uint32_t>> check_log[kCtx];  // every check sent: cycle, mask
+  std::vector<unsigned> check_tag_log[kCtx];                   // the tag of its store, beside check_log
 
   // per-op logs of cycle and tag, cleared at reset
   std::vector<std::pair<int64_t, unsigned>> write_log[kCtx];   // every write on the issue port
