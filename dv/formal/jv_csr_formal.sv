@@ -26,7 +26,8 @@ module jv_csr_formal (
     input wire [            `JV_CTX_N-1:0] ev_fma_slot,
     input wire [            `JV_CTX_N-1:0] ev_cvt_group,
     input wire [            `JV_CTX_N-1:0] ev_fma_lost,
-    input wire [            `JV_CTX_N-1:0] err_ldproto
+    input wire [            `JV_CTX_N-1:0] err_ldproto,
+    input wire [            `JV_CTX_N-1:0] err_chkproto
 );
 
   localparam CTX_N = `JV_CTX_N;
@@ -74,7 +75,8 @@ module jv_csr_formal (
       .ev_fma_slot  (ev_fma_slot),
       .ev_cvt_group (ev_cvt_group),
       .ev_fma_lost  (ev_fma_lost),
-      .err_ldproto  (err_ldproto)
+      .err_ldproto  (err_ldproto),
+      .err_chkproto (err_chkproto)
   );
 
   // the solver starts from this value, and the harness is never synthesized

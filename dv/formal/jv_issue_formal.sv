@@ -36,6 +36,14 @@ module jv_issue_formal (
   wire [        CTX_N-1:0] ev_discard;
   wire [        CTX_N-1:0] ev_afull;
   wire [        CTX_N-1:0] err_overflow;
+  // the mark and the store and index notes are checked in simulation
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CTX_N*`JV_MARK_W-1:0] issue_mark;
+  wire [        CTX_N-1:0] st_note_valid;
+  wire [        CTX_N-1:0] st_note_live;
+  wire [        CTX_N-1:0] ix_note_valid;
+  wire [        CTX_N-1:0] ix_note_live;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   jv_issue u_issue (
       .clk          (clk),
@@ -43,6 +51,7 @@ module jv_issue_formal (
       .issue_wr_en  (issue_wr_en),
       .issue_op     (issue_op),
       .issue_afull  (issue_afull),
+      .issue_mark   (issue_mark),
       .csr_rm       (csr_rm),
       .csr_trap_en  (csr_trap_en),
       .trap_valid   (trap_valid),
@@ -54,6 +63,10 @@ module jv_issue_formal (
       .ld_note_valid(ld_note_valid),
       .ld_note_seq  (ld_note_seq),
       .ld_note_live (ld_note_live),
+      .st_note_valid(st_note_valid),
+      .st_note_live (st_note_live),
+      .ix_note_valid(ix_note_valid),
+      .ix_note_live (ix_note_live),
       .ev_accept    (ev_accept),
       .ev_discard   (ev_discard),
       .ev_afull     (ev_afull),
@@ -92,16 +105,19 @@ module jv_issue_formal (
   generate
     for (c = 0; c < CTX_N; c = c + 1) begin : g_ctx
       wire [      OP_W-1:0] op = issue_op[c*OP_W+:OP_W];
-      wire [           3:0] opcode = op[`JV_OP_OPC];
+      wire [ `JV_OPC_W-1:0] opcode = op[`JV_OP_OPC];
       wire [      RM_W-1:0] rm_field = op[`JV_OP_RM];
       // a pair base is checked on its low bit only
       /* verilator lint_off UNUSEDSIGNAL */
       wire [`JV_AREG_W-1:0] vd = op[`JV_OP_VD];
       wire [`JV_AREG_W-1:0] va = op[`JV_OP_VA];
+      wire [`JV_AREG_W-1:0] vb = op[`JV_OP_VB];
       wire [`JV_AREG_W-1:0] vc = op[`JV_OP_VC];
       /* verilator lint_on UNUSEDSIGNAL */
       wire                  write = rst_n && issue_wr_en[c];
-      wire                  is_load = opcode == `JV_OPC_LD;
+      wire                  mem_ext = opcode >= 5'd8 && opcode <= 5'd15;
+      wire                  is_load = opcode == `JV_OPC_LD || (mem_ext && !opcode[1]);
+      wire                  is_pair = mem_ext && opcode[2] && !opcode[0];
       wire                  pair_odd;
       wire                  illegal;
       reg  [     CNT_W-1:0] count_reg;
@@ -140,12 +156,12 @@ module jv_issue_formal (
       // op word decode from the opcode table
       assign pair_odd = (((opcode == `JV_OPC_FMAW_VV) || (opcode == `JV_OPC_FMAW_VF)) &&
                          (vd[0] || vc[0])) || ((opcode == `JV_OPC_CVT_N) && va[0]) ||
-          ((opcode == `JV_OPC_CVT_W) && vd[0]);
-      assign illegal = (opcode >= 4'd8) || (rm_field == 3'd5) || (rm_field == 3'd6) || pair_odd;
+          ((opcode == `JV_OPC_CVT_W) && vd[0]) || (is_pair && vb[0]);
+      assign illegal = (opcode >= 5'd16) || (rm_field == 3'd5) || (rm_field == 3'd6) || pair_odd;
 
       always @* begin
         uop                  = {UOP_W{1'b0}};
-        uop[`JV_UOP_OPC]     = opcode[2:0];
+        uop[`JV_UOP_OPC]     = !mem_ext ? opcode[2:0] : opcode[1] ? `JV_UOPC_ST : `JV_UOPC_LD;
         uop[`JV_UOP_ILLEGAL] = illegal;
         uop[`JV_UOP_RM]      = (rm_field == `JV_RM_DYN) ? csr_rm[c*RM_W+:RM_W] : rm_field;
         uop[`JV_UOP_TRAP_EN] = csr_trap_en[c];
@@ -156,6 +172,8 @@ module jv_issue_formal (
         uop[`JV_UOP_SCALAR]  = op[`JV_OP_SCALAR];
         uop[`JV_UOP_TAG]     = op[`JV_OP_TAG];
         uop[`JV_UOP_LDSEQ]   = seq_reg;
+        uop[`JV_UOP_INDEXED] = mem_ext && opcode[2];
+        uop[`JV_UOP_PAIR]    = is_pair;
         mask                 = {UOP_W{1'b1}};
         if (!is_load) mask[`JV_UOP_LDSEQ] = {LDSEQ_W{1'b0}};
       end

@@ -46,6 +46,13 @@ module jv_vmem_store_formal (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ `JV_DONE_W-1:0] st_done;
   /* verilator lint_on UNUSEDSIGNAL */
+  // every store's check is present and clean and no index read waits, so the proofs keep the
+  // store rule they were written for; the check gating and index reads are not covered here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      CTX_N-1:0] chk_pop;
+  wire                   ix_req_take;
+  wire                   ix_rsp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   jv_vmem_store u_store (
       .clk                (clk),
@@ -68,7 +75,18 @@ module jv_vmem_store_formal (
       .st_rd_gnt          (st_rd_gnt),
       .st_rd_data         (st_rd_data),
       .st_done_valid      (st_done_valid),
-      .st_done            (st_done)
+      .st_done            (st_done),
+      .chk_valid          ({CTX_N{1'b1}}),
+      .chk_fault          ({CTX_N{1'b0}}),
+      .chk_slot           ({(CTX_N * `JV_ELEM_W) {1'b0}}),
+      .chk_pop            (chk_pop),
+      .ix_req_valid       (1'b0),
+      .ix_req_ctx         ({CTX_W{1'b0}}),
+      .ix_req_pd          ({PREG_W{1'b0}}),
+      .ix_req_half        (1'b0),
+      .ix_req_dead        (1'b0),
+      .ix_req_take        (ix_req_take),
+      .ix_rsp_valid       (ix_rsp_valid)
   );
 
   // start in reset

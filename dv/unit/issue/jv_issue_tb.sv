@@ -6,6 +6,7 @@ module jv_issue_tb (
     input  wire [             `JV_CTX_N-1:0] issue_wr_en,
     input  wire [    `JV_CTX_N*`JV_OP_W-1:0] issue_op,
     output wire [             `JV_CTX_N-1:0] issue_afull,
+    output wire [ `JV_CTX_N*`JV_MARK_W-1:0] issue_mark,
     input  wire [             `JV_CTX_N-1:0] trap_valid,
     input  wire [ `JV_CTX_N*`JV_CAUSE_W-1:0] trap_cause,
     input  wire [   `JV_CTX_N*`JV_TAG_W-1:0] trap_tag,
@@ -22,6 +23,10 @@ module jv_issue_tb (
     output wire [             `JV_CTX_N-1:0] ld_note_valid,
     output wire [ `JV_CTX_N*`JV_LDSEQ_W-1:0] ld_note_seq,
     output wire [             `JV_CTX_N-1:0] ld_note_live,
+    output wire [             `JV_CTX_N-1:0] st_note_valid,
+    output wire [             `JV_CTX_N-1:0] st_note_live,
+    output wire [             `JV_CTX_N-1:0] ix_note_valid,
+    output wire [             `JV_CTX_N-1:0] ix_note_live,
     output wire [             `JV_CTX_N-1:0] ev_accept,
     output wire [             `JV_CTX_N-1:0] ev_discard,
     output wire [             `JV_CTX_N-1:0] ev_afull,
@@ -30,6 +35,7 @@ module jv_issue_tb (
     input  wire [             `JV_CTX_N-1:0] ev_cvt_group,
     input  wire [             `JV_CTX_N-1:0] ev_fma_lost,
     input  wire [             `JV_CTX_N-1:0] err_ldproto,
+    input  wire [             `JV_CTX_N-1:0] err_chkproto,
     output wire [    `JV_CTX_N*`JV_RM_W-1:0] csr_rm,
     output wire [             `JV_CTX_N-1:0] csr_trap_en,
     output wire [`JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight,
@@ -55,6 +61,7 @@ module jv_issue_tb (
       .issue_wr_en  (issue_wr_en),
       .issue_op     (issue_op),
       .issue_afull  (issue_afull),
+      .issue_mark   (issue_mark),
       .csr_rm       (csr_rm),
       .csr_trap_en  (csr_trap_en),
       .trap_valid   (trap_valid),
@@ -66,6 +73,10 @@ module jv_issue_tb (
       .ld_note_valid(ld_note_valid),
       .ld_note_seq  (ld_note_seq),
       .ld_note_live (ld_note_live),
+      .st_note_valid(st_note_valid),
+      .st_note_live (st_note_live),
+      .ix_note_valid(ix_note_valid),
+      .ix_note_live (ix_note_live),
       .ev_accept    (ev_accept),
       .ev_discard   (ev_discard),
       .ev_afull     (ev_afull),
@@ -104,7 +115,8 @@ module jv_issue_tb (
       .ev_fma_slot  (ev_fma_slot),
       .ev_cvt_group (ev_cvt_group),
       .ev_fma_lost  (ev_fma_lost),
-      .err_ldproto  (err_ldproto)
+      .err_ldproto  (err_ldproto),
+      .err_chkproto (err_chkproto)
   );
 
 endmodule

@@ -17,28 +17,36 @@ constexpr int kCtx = JV_CTX_N;
 constexpr int kDepth = 8;
 constexpr int kAfullCount = 5;
 constexpr int kContractWrites = 3;
-constexpr int kOpW = 51;
-constexpr int kUopW = 57;
+constexpr int kOpW = 52;
+constexpr int kUopW = 59;
 constexpr int kCounters = 7;
 
 // opcodes of the op word
-enum Opcode : unsigned { FMAW_VV = 0, FMAW_VF, FMA_VV, CVT_N, CVT_W, MOV, LD, ST };
+enum Opcode : unsigned { FMAW_VV = 0, FMAW_VF, FMA_VV, CVT_N, CVT_W, MOV, LD, ST, LDS_H, LDS_W, STS_H, STS_W,
+                         LDX_H, LDX_W, STX_H, STX_W };
+
+// opcodes 8 to 15 are built from their bits: bit 2 indexed, bit 1 store, bit 0 32-bit elements
+bool mem_ext(unsigned opc) { return opc >= LDS_H && opc <= STX_W; }
+bool is_load(unsigned opc) { return opc == LD || (mem_ext(opc) && !(opc & 2)); }
+bool is_store(unsigned opc) { return opc == ST || (mem_ext(opc) && (opc & 2)); }
+bool is_indexed(unsigned opc) { return mem_ext(opc) && (opc & 4); }
 
 struct Op {
   unsigned opc = MOV, rm = JV_RM_RNE, vd = 0, va = 0, vb = 0, vc = 0, scalar = 0, tag = 0;
   uint64_t word() const {
-    return uint64_t(opc & 15) | uint64_t(rm & 7) << 4 | uint64_t(vd & 31) << 7 |
-           uint64_t(va & 31) << 12 | uint64_t(vb & 31) << 17 | uint64_t(vc & 31) << 22 |
-           uint64_t(scalar & 0xffff) << 27 | uint64_t(tag & 0xff) << 43;
+    return uint64_t(opc & 31) | uint64_t(rm & 7) << 5 | uint64_t(vd & 31) << 8 |
+           uint64_t(va & 31) << 13 | uint64_t(vb & 31) << 18 | uint64_t(vc & 31) << 23 |
+           uint64_t(scalar & 0xffff) << 28 | uint64_t(tag & 0xff) << 44;
   }
 };
 
 struct Uop {
-  unsigned opc, illegal, rm, trap_en, vd, va, vb, vc, scalar, tag, ldseq;
+  unsigned opc, illegal, rm, trap_en, vd, va, vb, vc, scalar, tag, ldseq, indexed, pair;
   uint64_t word() const {
     return uint64_t(opc) | uint64_t(illegal) << 3 | uint64_t(rm) << 4 | uint64_t(trap_en) << 7 |
            uint64_t(vd) << 8 | uint64_t(va) << 13 | uint64_t(vb) << 18 | uint64_t(vc) << 23 |
-           uint64_t(scalar) << 28 | uint64_t(tag) << 44 | uint64_t(ldseq) << 52;
+           uint64_t(scalar) << 28 | uint64_t(tag) << 44 | uint64_t(ldseq) << 52 | uint64_t(indexed) << 57 |
+           uint64_t(pair) << 58;
   }
 };
 
@@ -102,16 +110,26 @@ struct Model {
   bool accept(const In& in, int c) const {
     return write(in, c) && !trapped(in, c) && queue[c].size() < kDepth;
   }
-  bool ld_note(const In& in, int c) const { return write(in, c) && in.op[c].opc == LD; }
+  bool ld_note(const In& in, int c) const { return write(in, c) && is_load(in.op[c].opc); }
+  bool st_note(const In& in, int c) const { return write(in, c) && is_store(in.op[c].opc); }
+  bool ix_note(const In& in, int c) const { return write(in, c) && is_indexed(in.op[c].opc); }
+  unsigned mark(const In& in, int c) const {
+    if (discard(in, c)) return 2;
+    if (drop(in, c)) return 1;
+    return decode(in, c).illegal ? 3 : 0;
+  }
 
   Uop decode(const In& in, int c) const {
     const Op& op = in.op[c];
     bool fmaw = op.opc == FMAW_VV || op.opc == FMAW_VF;
+    bool pair = is_indexed(op.opc) && !(op.opc & 1);
     bool pair_odd = (fmaw && ((op.vd | op.vc) & 1)) || (op.opc == CVT_N && (op.va & 1)) ||
-                    (op.opc == CVT_W && (op.vd & 1));
-    bool illegal = op.opc >= 8 || op.rm == 5 || op.rm == 6 || pair_odd;
+                    (op.opc == CVT_W && (op.vd & 1)) || (pair && (op.vb & 1));
+    bool illegal = op.opc >= 16 || op.rm == 5 || op.rm == 6 || pair_odd;
     Uop u;
-    u.opc = op.opc & 7;
+    u.opc = !mem_ext(op.opc) ? op.opc & 7 : is_store(op.opc) ? unsigned(ST) : unsigned(LD);
+    u.indexed = is_indexed(op.opc);
+    u.pair = pair;
     u.illegal = illegal;
     u.rm = op.rm == JV_RM_DYN ? rm[c] : op.rm;
     u.trap_en = trap_en[c];
@@ -390,6 +408,16 @@ class Bench {
         if (bit(d.ld_note_live, c) != live)
           mismatch("ld_note_live", c, bit(d.ld_note_live, c), live);
       }
+      bool written = model.write(in, c);
+      unsigned mark = (d.issue_mark >> (2 * c)) & 3;
+      if (written && mark != model.mark(in, c)) mismatch("issue_mark", c, mark, model.mark(in, c));
+      bool live = model.accept(in, c) && !model.decode(in, c).illegal;
+      bool st = model.st_note(in, c);
+      bool ix = model.ix_note(in, c);
+      if (bit(d.st_note_valid, c) != st) mismatch("st_note_valid", c, bit(d.st_note_valid, c), st);
+      if (bit(d.st_note_live, c) != (st && live)) mismatch("st_note_live", c, bit(d.st_note_live, c), st && live);
+      if (bit(d.ix_note_valid, c) != ix) mismatch("ix_note_valid", c, bit(d.ix_note_valid, c), ix);
+      if (bit(d.ix_note_live, c) != (ix && live)) mismatch("ix_note_live", c, bit(d.ix_note_live, c), ix && live);
       if (in.rst_n) {
         unsigned rm = (d.csr_rm >> (3 * c)) & 7;
         unsigned weight = (d.csr_weight >> (4 * c)) & 15;
@@ -1049,13 +1077,19 @@ bool test_illegal(Bench& b) {
   struct Case {
     unsigned opc, rm, vd, va, vc;
     bool illegal;
+    unsigned vb = 0;
+    unsigned uopc = 8;
   };
   const Case cases[] = {
       {FMAW_VV, 0, 2, 1, 4, false}, {FMAW_VV, 0, 3, 0, 4, true},  {FMAW_VF, 0, 2, 0, 5, true},
       {FMAW_VF, 4, 30, 7, 0, false}, {FMA_VV, 0, 3, 5, 7, false}, {CVT_N, 0, 3, 2, 1, false},
       {CVT_N, 0, 2, 3, 0, true},    {CVT_W, 0, 1, 2, 0, true},   {CVT_W, 0, 2, 3, 1, false},
       {MOV, 5, 0, 0, 0, true},      {LD, 6, 0, 0, 0, true},      {ST, 7, 1, 1, 1, false},
-      {8, 0, 0, 0, 0, true},        {15, 0, 0, 0, 0, true},      {MOV, 3, 1, 1, 1, false},
+      {16, 0, 0, 0, 0, true},       {31, 0, 0, 0, 0, true},      {MOV, 3, 1, 1, 1, false},
+      {LDS_H, 0, 3, 0, 0, false, 0, LD}, {LDS_W, 2, 1, 0, 0, false, 0, LD}, {STS_H, 0, 0, 5, 0, false, 0, ST},
+      {STS_W, 0, 0, 5, 0, false, 0, ST}, {LDX_H, 0, 1, 0, 0, false, 4, LD}, {LDX_H, 0, 1, 0, 0, true, 5, LD},
+      {LDX_W, 0, 1, 0, 0, false, 5, LD}, {STX_H, 0, 0, 3, 0, true, 7, ST},  {STX_H, 0, 0, 3, 0, false, 6, ST},
+      {STX_W, 0, 0, 3, 0, false, 7, ST}, {STS_W, 5, 0, 3, 0, true, 0, ST},
   };
   for (const Case& t : cases) {
     Op op;
@@ -1064,12 +1098,14 @@ bool test_illegal(Bench& b) {
     op.vd = t.vd;
     op.va = t.va;
     op.vc = t.vc;
+    op.vb = t.vb;
     In in;
     in.wr_en = 1;
     in.op[0] = op;
     b.cycle(in);
     k.equal(uop_field(b.head(0), 3, 1), t.illegal, "illegal bit");
-    k.equal(uop_field(b.head(0), 0, 3), t.opc & 7, "decoded opcode");
+    k.equal(uop_field(b.head(0), 0, 3), t.uopc == 8 ? t.opc & 7 : t.uopc, "decoded opcode");
+    k.equal(uop_field(b.head(0), 57, 1), is_indexed(t.opc), "indexed bit");
     In p;
     p.pop = 1;
     b.cycle(p);
@@ -1116,7 +1152,7 @@ bool test_random(Bench& b, uint32_t seed, int cycles, bool resets) {
       if ((b.may_write(c) || reckless) && chance(write_rate[c])) {
         in.wr_en |= 1u << c;
         Op& op = in.op[c];
-        op.opc = chance(5) ? 8 + rng() % 8 : rng() % 8;
+        op.opc = chance(5) ? 16 + rng() % 16 : chance(30) ? 8 + rng() % 8 : rng() % 8;
         op.rm = chance(30) ? JV_RM_DYN : rng() % 8;
         op.vd = rng() % 32;
         op.va = rng() % 32;

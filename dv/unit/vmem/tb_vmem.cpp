@@ -227,6 +227,9 @@ class Bench {
   std::deque<Op> iq_[kCtxN];
   std::deque<RobEntry> rob_[kCtxN];
   std::deque<std::shared_ptr<Load>> owed_[kCtxN];
+  // a clean store check is owed for every store op written, whatever became of it
+  std::deque<uint64_t> checks_owed_[kCtxN];
+  int check_ctx_ = -1;
   int rob_tail_[kCtxN] = {};
   size_t pattern_pos_[kCtxN] = {};
   int last_store_rob_[kCtxN] = {};
@@ -294,6 +297,7 @@ class Bench {
       iq_[ctx].clear();
       rob_[ctx].clear();
       owed_[ctx].clear();
+      checks_owed_[ctx].clear();
       next_seq_[ctx] = 0;
       rob_tail_[ctx] = 0;
       pattern_pos_[ctx] = 0;
@@ -322,6 +326,11 @@ class Bench {
       top_->ld_note_valid = pick(16);
       top_->ld_note_live = pick(16);
       top_->ld_note_seq = static_cast<uint32_t>(rng_()) & 0xfffff;
+      top_->st_note_valid = pick(16);
+      top_->st_note_live = pick(16);
+      top_->s_axis_check_tvalid = chance(0.5);
+      top_->s_axis_check_tid = pick(4);
+      top_->m_axis_index_tready = chance(0.5);
       top_->disp_valid = 0;
       top_->rob_head_valid = pick(16);
       top_->rob_head = static_cast<uint32_t>(rng_()) & 0xffff;
@@ -336,6 +345,7 @@ class Bench {
       top_->eval();
       if (top_->s_axis_load_tready) fail("load tready high in reset");
       if (top_->m_axis_store_tvalid) fail("store tvalid high in reset");
+      if (top_->s_axis_check_tready) fail("check tready high in reset");
       clock();
     }
     top_->s_axis_load_tvalid = 0;
@@ -391,7 +401,25 @@ class Bench {
       if (accepted) top_->ld_note_live |= 1u << ctx;
       if (!accepted) ++stats_.dead_loads;
     }
+    if (op.kind == Kind::kStore) {
+      checks_owed_[ctx].push_back(cycle_);
+      top_->st_note_valid |= 1u << ctx;
+      if (accepted) top_->st_note_live |= 1u << ctx;
+    }
     if (accepted) iq_[ctx].push_back(op);
+  }
+
+  // one clean check per cycle, round the contexts from a random start
+  void drive_check_stream() {
+    check_ctx_ = -1;
+    const int first = pick(kCtxN);
+    for (int k = 0; k < kCtxN && check_ctx_ < 0; ++k) {
+      const int ctx = (first + k) % kCtxN;
+      if (!checks_owed_[ctx].empty() && checks_owed_[ctx].front() < cycle_) check_ctx_ = ctx;
+    }
+    top_->s_axis_check_tvalid = check_ctx_ >= 0;
+    top_->s_axis_check_tid = check_ctx_ >= 0 ? check_ctx_ : pick(4);
+    top_->s_axis_check_tdata = check_ctx_ >= 0 ? 0 : static_cast<uint32_t>(rng_());
   }
 
   const std::string& pattern_of(int ctx) const {
@@ -736,6 +764,9 @@ class Bench {
     top_->ld_note_valid = 0;
     top_->ld_note_live = 0;
     top_->ld_note_seq = 0;
+    top_->st_note_valid = 0;
+    top_->st_note_live = 0;
+    top_->m_axis_index_tready = 1;
     for (int ctx = 0; ctx < kCtxN; ++ctx) {
       if (allow_write && may_write(ctx)) generate_op(ctx, flush_now[ctx]);
     }
@@ -743,6 +774,7 @@ class Bench {
 
     drive_rename(trap_now, flush_now);
     drive_load_stream();
+    drive_check_stream();
     top_->m_axis_store_tready = chance(cfg_.p_tready);
     if (st_rsp_valid_) {
       set_half(top_->st_rd_data, regs_[st_rsp_pd_][st_rsp_half_]);
@@ -795,6 +827,8 @@ class Bench {
     for (int ctx = 0; ctx < kCtxN; ++ctx) {
       if ((top_->err_ldproto >> ctx) & 1) ++proto_seen_[ctx];
     }
+    if (check_ctx_ >= 0 && top_->s_axis_check_tready) checks_owed_[check_ctx_].pop_front();
+    if (top_->m_axis_index_tvalid) fail("index beat with no indexed op");
 
     clock();
 
