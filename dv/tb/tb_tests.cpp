@@ -348,7 +348,7 @@ void test_corner_two_traps(Env& e) {
   e.drain();
   ScriptOp overflow = fmaw_vv(0, 2, 4, 6);
   ScriptOp illegal;
-  illegal.op = make_op(9, 0, 0, 0, 0);
+  illegal.op = make_op(25, 0, 0, 0, 0);
   int stream = 0;
   auto feed = [&] {
     while (e.core[2].script.size() < 40) {
@@ -451,7 +451,7 @@ void test_corner_trap_next_op(Env& e) {
   e.drain();
   for (int kind = 0; kind < 2; kind++) {
     ScriptOp trap_op = fmaw_vv(0, 2, 4, 6);
-    if (kind == 1) trap_op.op = make_op(12, 0, 0, 0, 0);
+    if (kind == 1) trap_op.op = make_op(28, 0, 0, 0, 0);
     // probe the trap latency from the write
     int64_t s = e.cycle + 3;
     e.push(0, at(trap_op, s));
@@ -518,7 +518,7 @@ void test_corner_illegal(Env& e) {
   init_regs(e, 2, PROF_NORMAL);
   e.drain();
   std::vector<jv::Op> bad;
-  for (unsigned opc = 8; opc < 16; opc++) bad.push_back(make_op(opc, 2, 4, 6, 8));
+  for (unsigned opc = 16; opc < 32; opc++) bad.push_back(make_op(opc, 2, 4, 6, 8));
   for (unsigned opc = 0; opc < 8; opc++) {
     bad.push_back(make_op(opc, 2, 4, 6, 8, 5));
     bad.push_back(make_op(opc, 2, 4, 6, 8, 6));
@@ -1255,7 +1255,7 @@ void test_reset_mid_traffic(Env& e) {
     if (phase == 2) {
       e.core[2].cfg.manual_ack = true;
       ScriptOp bad;
-      bad.op = make_op(13, 0, 0, 0, 0);
+      bad.op = make_op(29, 0, 0, 0, 0);
       e.push(2, bad);
     }
     bool hit = e.run_until(
@@ -1281,7 +1281,7 @@ void test_reset_mid_traffic(Env& e) {
   // a trap after the ignored acknowledges still works
   e.set_ctrl(2, 1, false, RM_RNE);
   ScriptOp bad;
-  bad.op = make_op(14, 0, 0, 0, 0);
+  bad.op = make_op(30, 0, 0, 0, 0);
   e.push(2, bad);
   e.push(2, store(3));
   e.drain();

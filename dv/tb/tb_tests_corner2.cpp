@@ -90,7 +90,7 @@ ScriptOp illegal_op(Rng& r) {
   ScriptOp s;
   switch (r.below(3)) {
     case 0:
-      s.op = make_op(8 + r.below(8), 24, 16, 17, 0);
+      s.op = make_op(16 + r.below(16), 24, 16, 17, 0);
       break;
     case 1:
       s.op = make_op(r.below(8), 24, 16, 17, 0, 5 + r.below(2));

@@ -565,7 +565,7 @@ struct ResetDriver {
             s = fmaw_vv(2 * r.below(16), r.below(32), r.below(32), 2 * r.below(16), kAllModes[r.below(6)]);
             break;
           default:
-            s.op = make_op(8 + r.below(8), 0, 0, 0, 0);
+            s.op = make_op(16 + r.below(16), 0, 0, 0, 0);
             break;
         }
       }
@@ -676,7 +676,7 @@ void test_stress_reset_points(Env& e) {
         for (int c = 0; c < kCtx; c++)
           for (int i = 0; i < 300; i++) {
             ScriptOp s = stress_op(r, kStressMix);
-            if (trap_point && c == trap_ctx && r.chance(0.04)) s.op = make_op(8 + r.below(8), 0, 0, 0, 0);
+            if (trap_point && c == trap_ctx && r.chance(0.04)) s.op = make_op(16 + r.below(16), 0, 0, 0, 0);
             e.push(c, s);
           }
       }
