@@ -305,7 +305,7 @@ Memory path
 
 Load beats pass a registered skid stage and land in a 64 x 256 landing RAM, sixteen beats per context, behind the RAM wrapper. Each LD written on an issue port gets the next number in its context's load order, whether it is accepted, dropped or discarded. Beats are counted per context in arrival order, two to an LD, so every beat belongs to one number. Beats of LDs that will never execute (dropped, discarded or squashed) are dropped on arrival, and a trap empties the context's landing area, so older accepted LDs always receive their own data. Landed beats are matched to the context's renamed LDs in order and written, one half per beat, into free write slots. Each write sets its half's ready bit, so an FMA can chain on beat 0. A flushing context takes no landing read, and its entries leave the three-entry write-request buffer in the flush cycle while the others close up behind the head, so a trap costs the other contexts no load-write cycle.
 
-The strided and indexed ops are memory ops of the load-store unit, which computes their addresses (load-store document, section Memory ops). Inside the memory path an LDS or LDX is an LD and an STS or STX is an ST, and LD in this section stands for every load op and ST for every store op. An LDX or STX also reads its index register, vb or the pair vb:vb+1, once it is ready and sends it as an index packet on ``m_axis_index`` in the order of the context's indexed ops, while its context holds index credit for the whole packet. Every indexed op written on an issue port is owed a packet, so an op that was dropped, discarded or illegal, or was squashed before its packet started, is sent a one-beat void packet, and a packet that has started is finished through a rollback. Every store op written on an issue port is owed a store check on ``s_axis_check``. Checks arrive in the order of the context's store ops, are held until their store is renamed, and are dropped at their position for stores that will never execute, as load beats are.
+The strided and indexed ops are memory ops of the load-store unit, which computes their addresses (load-store document, section Memory ops). Inside the memory path an LDS or LDX is an LD and an STS or STX is an ST, and LD in this section stands for every load op and ST for every store op. An LDX or STX also reads its index register, vb or the pair vb:vb+1, and sends it as an index packet on ``m_axis_index`` in the order of the context's indexed ops. Its packet starts when every older entry of its context is done and no convert result of the context waits in a write buffer, so that its index registers hold their values, and when its context holds index credit for the whole packet. One packet is read at a time, and its two or four reads take turns with store reads at the store read port. The load-store unit answers an indexed op only after its packet, so the op itself is never done before its packet starts. Every indexed op written on an issue port is owed a packet, so an op that was dropped, discarded or illegal, or was squashed before its packet started, is sent a one-beat void packet, and a packet that has started is finished through a rollback. Every store op written on an issue port is owed a store check on ``s_axis_check``. Checks arrive in the order of the context's store ops, are held until their store is renamed, and are dropped at their position for stores that will never execute, as load beats are.
 
 An ST waits until its check has arrived with no fault bit and it is the oldest entry of its context, or until its check has arrived clean and the entry just older than it is an ST that has already read its register, then reads its two halves through the store read port and places both beats in the output buffer, which drives ``m_axis_store``. In both cases every older op of the context is done and can no longer trap, and the store itself cannot trap, so every ST that reaches the stream retires and no store of a squashed or faulting op reaches it, and back-to-back stores of one context stream without waiting for each commit. Back-to-back loads and back-to-back stores each sustain one beat per cycle while the other side is ready.
 
@@ -380,9 +380,9 @@ The block is sized by a few primary counts in ``rtl/jv_defs.vh``: contexts, arch
      - 16, 512 bits
      - 4, 128 bits
    * - dispatch bus, execution tag, completion event
-     - 97, 15 and 17 bits
-     - 89, 13 and 16 bits
-     - 89, 13 and 14 bits
+     - 100, 15 and 17 bits
+     - 92, 13 and 16 bits
+     - 92, 13 and 14 bits
    * - landing RAM rows
      - 64
      - 32

@@ -198,7 +198,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The row gives the outcomes and points to Pipeline and budgets.
      - Top-level tests ``convert_buffer_flood`` and ``load_write_starvation``.
 
-The load-store unit and the cluster were reviewed the same way before their design started, by a reviewer who had no part in their plan and who received the requirements, that plan and the vector unit's interface and architecture. The fixes are in the load-store document and the interface document. The tests named below are planned with the cluster testbench and do not exist yet.
+The load-store unit and the cluster were reviewed the same way before their design started, by a reviewer who had no part in their plan and who received the requirements, that plan and the vector unit's interface and architecture. The fixes are in the load-store document and the interface document. The cluster tests named below are planned with the cluster testbench and do not exist yet. Rows L1 and L5 also have tests of the vector unit's side at ``jv_top``, which run in ``make test``.
 
 .. list-table:: Review of the load-store unit and cluster plan
    :header-rows: 1
@@ -213,7 +213,7 @@ The load-store unit and the cluster were reviewed the same way before their desi
      - An STS whose element 3 has no mapping becomes oldest at once and, under the former ST rule, sends its data before its check has arrived. It then traps and is cancelled, so the next retired ST receives its beats and every later store of the context writes another store's data. A younger ST issued behind a store whose check is still outstanding leaks its data the same way.
      - high
      - A store reads its register and sends its data only after its own check has arrived with no fault bit, and it issues behind an older store only when that store has sent its data. Every store that sends data therefore retires.
-     - Cluster test ``lsu_faulting_sts_then_st`` (a faulting STS followed by STs, walks of random latency, memory image checked against the model) and a checker assertion in ``jv_top`` that no store beat leaves for an op without a clean check. Planned.
+     - At ``jv_top``: ``lsu_store_late_check`` (a store and a younger one wait for a check up to 140 cycles late), ``lsu_store_behind_store`` (a store behind an older store whose check is outstanding, clean or faulting) and ``lsu_store_fault``, with the stream checker's ``a_store_clean`` and ``a_store_after_clean`` (no store packet of a context without a clean check of its own live store). Cluster test ``lsu_faulting_sts_then_st`` (a faulting STS followed by STs, walks of random latency, memory image checked against the model) planned.
    * - L2
      - One context streams aligned STs at a write latency of 24 cycles. A pending entry then lives about 30 cycles from check to write response, so eight entries give 0.53 W beats per cycle, short of the 0.9 target.
      - high
@@ -233,4 +233,4 @@ The load-store unit and the cluster were reviewed the same way before their desi
      - An LDX.H packet has sent two of its four beats when its context traps. Rollback drops the other two, and the next void beat and the following packet fill the gap, so every later LDX and STX of the context uses another op's indices, or the unit waits forever for TLAST.
      - high
      - A packet starts only when its context's index credit covers all of it and, once started, is completed even through rollback. The load-store unit takes packets by position and raises the index-protocol error when TLAST or void does not match.
-     - Cluster test ``lsu_trap_mid_index_packet`` (a trap in the middle of an LDX.H packet with index credit short) and a checker assertion on the packet length of the index stream. Planned.
+     - At ``jv_top``: ``lsu_index_trap`` (an LDX.H packet that starts in its context's trap cycle is completed after the flush, and an LDX.H held back by short credit is squashed and sent void) and ``lsu_index_credit``, with the stream checker's ``a_packet_length``, ``a_void_packet``, ``a_packet_credit``, ``a_credit_held`` and ``a_packet_completes``. Cluster test ``lsu_trap_mid_index_packet`` planned.

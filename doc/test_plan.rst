@@ -3,6 +3,8 @@ Test plan
 
 Joinville-VPU is verified at the top level by one Verilator testbench. A C++ harness drives the four core models, the load-store model and the APB driver, and a transaction-level reference model written from the specification predicts every retire, trap record, register dump, store packet and register read, and the value of every committed destination register, taken from the register-file writes. Bound SystemVerilog checkers carry the handshake, queue and invariant assertions, and a bound monitor passes the observation points of the unit interfaces to the harness. The hardest units also have their own unit tests, and the model's arithmetic is checked against softfloatpy and ml-dtypes. Every test below runs from random initial state with assertions on, and the convert-latency and trap-latency monitors run in every test.
 
+In every top-level test the load-store model sends one store check for every store op written, in the order of the context's store ops and clean unless the test injects fault bits. It holds back a check or a load beat of an indexed op until that op's index packet has arrived, takes every index packet and returns one credit per beat after a random delay. It checks each packet's position, length, void bit, TLAST and credit, compares the write-cycle mark of every write with its own classification and ``retire_store`` with the model, and compares every retired indexed op's packet with the model's index register.
+
 The convert-latency monitor follows the groups that enter the convert unit (``cvt_in_valid``), and it checks every group whose source was written back by the FMA no earlier than the convert's dispatch. It also takes every convert select from the scheduler's group count event, which is high the cycle after the select. Each select must be followed by its group entering the unit one cycle after that event, unless a flush of its context comes first, so no group is lost and no squashed select is checked. A late group is excused only for the cycles in which it waited behind an older convert of its context, the unit selected another group (squashed ones included), a write buffer it needs could be full, or its source's read port was busy after the bypass window. The lane-utilization tests allow none of these. Every load-write request of the memory path (``ld_wr_req`` and ``ld_wr_pd``) must name the destination of a renamed LD that is still live, except in the flush cycle of its context.
 
 ``make test`` runs every suite. ``make coverage`` builds the same testbench twice, once with line and user coverage and once with toggle coverage, runs the whole top-level list on both and checks the figures and cover points below.
@@ -272,6 +274,46 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 1 to 8, 9, 31
      - cores that write three ops after almost-full rises, at once or with pauses, while both streams stall the block; no op is dropped and the issue-overflow bit stays clear. Seed 31 (``a_oldest_granted``) is an expected failure.
      - 4
+   * - ``lsu_new_ops``
+     - 1
+     - every LDS, STS, LDX and STX in both sizes in two contexts, acting as LD and ST at ``jv_top``; each indexed op's packet is compared with the model's index register at its retire
+     -
+   * - ``lsu_index_pair_illegal``
+     - 1
+     - LDX.H and STX.H with an odd index pair trap as illegal and are sent a void packet; the .W forms with an odd vb are legal
+     -
+   * - ``lsu_store_fault``
+     - 1
+     - ST, STS and STX whose check carries fault bits trap as memory fault at the lowest set slot and send no data, while another context's stores stream
+     - L1
+   * - ``lsu_store_late_check``
+     - 1
+     - a store whose check comes 40 to 140 cycles after it becomes oldest, and younger stores behind it, send nothing before that check
+     - L1
+   * - ``lsu_store_behind_store``
+     - 1
+     - a store behind an older store whose check is outstanding, clean or faulting, waits for the older store to issue or trap
+     - L1
+   * - ``lsu_index_credit``
+     - 1
+     - with no credit returned, an LDX.H or STX.H behind a two-beat packet waits until its four credits are back
+     - L5
+   * - ``lsu_index_trap``
+     - 1
+     - an overflow trap in the cycle in which an LDX.H packet starts: the packet is completed after the flush; with short credit the squashed LDX.H is sent void; a replaying handler and another context's indexed loads continue
+     - L5
+   * - ``lsu_check_early``
+     - 1
+     - store checks that arrive while their stores wait in the issue queue behind a full convert queue are held, one of them faulting
+     -
+   * - ``lsu_marks``
+     - 1
+     - the write-cycle mark of dropped (a core breaking the contract), discarded (written while a trap is pending) and illegal memory ops, and their checks and packets at their positions
+     - 4
+   * - ``lsu_random``
+     - 1 to 4
+     - random mixes of every memory op with load faults, store check faults, odd index pairs, late checks, slow credit and overflow traps in four contexts
+     -
 
 Invariants and corner cases
 ---------------------------
@@ -411,7 +453,7 @@ The points are ``cover property`` statements in ``dv/checkers/jv_cov_points.sv``
      - an LD written to a full issue queue
    * - ``cp_illegal_opcode``, ``cp_illegal_rm``, ``cp_illegal_odd``
      - 1
-     - an op with opcode 8 to 15, with rounding mode 5 or 6, and with an odd pair base written
+     - an op with a reserved opcode (16 to 31), with rounding mode 5 or 6, and with an odd pair base written
    * - ``cp_first_cycle_write``
      - 1
      - an issue write in the first cycle after reset

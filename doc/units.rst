@@ -8,7 +8,11 @@ Issue to rename
 
 ``iq_valid[c]`` and ``iq_uop[c]`` present the head entry of context c's issue queue, already decoded: opcode, illegal bit, resolved rounding mode, captured trap enable, register numbers, scalar, tag and load number. Rename pulses ``iq_pop[c]`` (combinational) in the cycle it renames that entry, and the next entry is presented from the next cycle. An op written on the port in cycle t is at the head in cycle t+1 when the queue was empty.
 
-``ld_note_valid[c]``, ``ld_note_seq[c]`` and ``ld_note_live[c]`` are combinational in the cycle t in which an LD is written on context c's port. ``ld_note_seq`` is the LD's number in the context's load order (five bits, wrapping), and ``ld_note_live`` is high when the LD entered the queue and is legal, and low when it is illegal (it is never dispatched), was dropped at a full queue or was discarded during a trap. Accepted LDs carry the same number in ``iq_uop`` and on the dispatch bus.
+``ld_note_valid[c]``, ``ld_note_seq[c]`` and ``ld_note_live[c]`` are combinational in the cycle t in which a load op (LD, LDS or LDX) is written on context c's port. ``ld_note_seq`` is the op's number in the context's load order (five bits, wrapping), and ``ld_note_live`` is high when the op entered the queue and is legal, and low when it is illegal (it is never dispatched), was dropped at a full queue or was discarded during a trap. Accepted load ops carry the same number in ``iq_uop`` and on the dispatch bus.
+
+``st_note_valid[c]`` and ``st_note_live[c]`` do the same for every store op (ST, STS, STX) and ``ix_note_valid[c]`` and ``ix_note_live[c]`` for every indexed op (LDX, STX), with the same meaning of live. The memory path counts them to place store checks and index packets. ``issue_mark[c]`` is the port's write-cycle mark, combinational from the same classification.
+
+The decoder turns LDS and LDX into LD and STS and STX into ST (``JV_UOP_OPC``), and it marks indexed ops (``JV_UOP_INDEXED``) and the .H forms among them (``JV_UOP_PAIR``). Rename reads the map of an indexed op's vb and vb+1 through the accumulator reads, which memory ops do not use otherwise, and dispatches them as ``pc0`` and ``pc1``. ``ix_room[c]`` is high when the memory path's index queue of context c (four entries) has room, and rename dispatches an indexed op only then.
 
 Dispatch
 --------
@@ -39,12 +43,18 @@ Dispatch
    * - MOV
      - vd
      - pa0 = va
-   * - LD
+   * - LD, LDS
      - vd
      - load number
-   * - ST
+   * - LDX
+     - vd
+     - load number, pc0 = vb, pc1 = vb+1 (.H)
+   * - ST, STS
      - 
      - pa0 = va
+   * - STX
+     - 
+     - pa0 = va, pc0 = vb, pc1 = vb+1 (.H)
 
 ``fma_room[c]``, ``cvt_room[c]``, ``ld_room[c]`` and ``st_room[c]`` are high when the named per-context queue has at least one free entry, counting every op captured up to the previous cycle. Rename dispatches an op only when its queue has room. The destination halves of a dispatched op become not ready when the op is captured.
 
@@ -56,14 +66,14 @@ Four ports report element groups done to the reorder buffers: ``fma_done`` and `
 - ``fma_done`` is high in the FMA writeback cycle.
 - ``cvt_done`` is high in the cycle the group leaves the convert unit.
 - ``ld_done`` is high in the cycle the beat is written to the register file.
-- ``st_done`` is high in the cycle the second half of the store has been read (both beats are then in the output buffer). It reports group 1 only, and rename treats an ST as done on its group-1 event.
+- ``st_done`` is high in the cycle the second half of the store has been read (both beats are then in the output buffer), or the cycle after the store's check arrived at the head of its context with a fault bit. Rename treats an ST as done on any event. A fault report has the exception bit set, and its group bit and lane give the lowest faulting 16-bit slot (slot = 16 x group + lane). A flush of the store's context withdraws a fault report in the flush cycle.
 
 ``cvt_pending[c]`` is high while a convert result of context c waits in a write buffer. Rename does not commit context c while it is high.
 
 Reorder state and rollback
 --------------------------
 
-``rob_head[c]`` and ``rob_head_valid[c]`` give the reorder index of the oldest entry of context c. ``rob_empty[c]`` is high when the buffer holds no entry.
+``rob_head[c]`` and ``rob_head_valid[c]`` give the reorder index of the oldest entry of context c. ``rob_empty[c]`` is high when the buffer holds no entry. ``rob_wait[c]`` and ``rob_wait_valid[c]`` give, from a register, the oldest entry of context c that is not yet done, so every entry older than it is done. ``retire_store[c]`` is high with ``retire_valid[c]`` when the committed op is a store.
 
 A trap of context c is decided in cycle T. ``flush[c]`` pulses in cycle T+1. In T+1 every unit suppresses every register write, ready-bit set, done report, store read and landing-RAM write of context c, and at the end of T+1 it drops every queue entry, pipeline stage and buffer entry of context c. Rename itself rolls back at the end of T and ignores done events for entries it no longer holds. The trap record is on the trap port from T+1.
 
@@ -84,12 +94,14 @@ Memory path and scheduler
 
 ``ld_wr_req``, ``ld_wr_pd``, ``ld_wr_half``, ``ld_wr_data`` and ``ld_wr_aged`` ask for one load-beat write, held until ``ld_wr_gnt`` (combinational) is high. In a cycle with request and grant the beat is written, its ready bit is set and the memory path reports ``ld_done``. ``ld_wr_aged`` is high once the request has waited eight cycles. The scheduler takes a granted load write as a readiness notice for its register half in the grant cycle, as it does for its own writes (see the architecture document, section Arbitration and isolation). This needs no other signal, but the memory path must keep driving ``ld_wr_req``, ``ld_wr_pd`` and ``ld_wr_half`` from registers, with at most a flush of the request's context gating ``ld_wr_req``.
 
-``st_rd_req``, ``st_rd_pd``, ``st_rd_half`` and ``st_rd_aged`` ask for one store read, held until ``st_rd_gnt`` (combinational). The read port is driven in the grant cycle and ``st_rd_data`` is valid the next cycle.
+``st_rd_req``, ``st_rd_pd``, ``st_rd_half`` and ``st_rd_aged`` ask for one store read, held until ``st_rd_gnt`` (combinational). The read port is driven in the grant cycle and ``st_rd_data`` is valid the next cycle. Index reads share this port. A store and an index read take the request register in turn when both wait, and the two halves of a store follow each other. An index read whose context is flushed while it waits for its grant is withdrawn, and its beat is sent without a read.
+
+Inside the memory path, ``jv_vmem_check`` takes the check stream and holds the checks of live stores, sixteen per context, and presents each context's oldest held check to the store unit (``chk_valid``, ``chk_fault``, ``chk_slot``), which takes it with ``chk_pop``. ``jv_vmem_index`` keeps the index order, the credit and the index queues, and hands the reads of one packet at a time to the store unit's request register (``ix_req_*``, taken with ``ix_req_take``, answered with ``ix_rsp_valid``).
 
 Counter events
 --------------
 
-``ev_accept``, ``ev_discard``, ``ev_afull`` and ``err_overflow`` come from ``jv_issue``, ``ev_fma_slot``, ``ev_cvt_group`` and ``ev_fma_lost`` from ``jv_sched``, and ``err_ldproto`` from ``jv_vmem``. Each is one bit per context, high for one cycle per counted event. ``jv_csr`` also takes the retire and trap ports and ``flush``.
+``ev_accept``, ``ev_discard``, ``ev_afull`` and ``err_overflow`` come from ``jv_issue``, ``ev_fma_slot``, ``ev_cvt_group`` and ``ev_fma_lost`` from ``jv_sched``, and ``err_ldproto`` and ``err_chkproto`` from ``jv_vmem``. Each is one bit per context, high for one cycle per counted event. ``jv_csr`` also takes the retire and trap ports and ``flush``.
 
 Observation points
 ------------------
