@@ -32,7 +32,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``random_mix``
      - 1 to 17, 29, 54, 58, 142, 148, 197, 233, 254, 266, 572, 581, 704, 885, 913
-     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seeds 197 and 254 fail the trap-latency bound (25 and 48 cycles) because the urgent grant is withheld while the oldest op's context leads by a whole op, and seed 581 fails it (28 cycles) in a case outside the scheduler checker's ten-cycle wait. Seeds 572, 704 and 885 fire that wait (``a_oldest_granted``), with seed 572 because a convert read claims the waiting op's first ports in the cycle before its urgent flag is registered. With seed 913 a CVT.N group 1 kept off its bank by two urgent ops is selected 10 cycles after its source's writeback. All are expected failures.
+     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seeds 197 and 254 fail the trap-latency bound (25 and 48 cycles) because the urgent grant is withheld while the oldest op's context leads by a whole op, and seed 581 fails it (28 cycles) in a case outside the scheduler checker's ten-cycle wait. Seeds 572 and 885 fire that wait (``a_oldest_granted``), with seed 572 because a convert read claims the waiting op's first ports in the cycle before its urgent flag is registered. Seed 704 fired it too until stores waited for their store checks. With seed 913 a CVT.N group 1 kept off its bank by two urgent ops is selected 10 cycles after its source's writeback. All are expected failures.
      - 22
    * - ``corner_group1_overflow``
      - 1
@@ -264,7 +264,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 8
    * - ``stress_backpressure``
      - 1 to 40, 146, 194, 218
-     - random traffic in all four contexts with bursty store TREADY, bursty load TVALID, held load contexts, a move and load burst that fills a landing area, load faults, wrong TLAST, traps with replaying handlers and all rounding modes. Seeds 194 and 218 (``a_oldest_granted`` at 1:3:7:15) are expected failures, with every data check passing.
+     - random traffic in all four contexts with bursty store TREADY, bursty load TVALID, held load contexts, a move and load burst that fills a landing area, load faults, wrong TLAST, traps with replaying handlers and all rounding modes. Seed 194 (``a_oldest_granted`` at 1:3:7:15) is an expected failure, with every data check passing. Seed 218 failed the same way until stores waited for their store checks.
      -
    * - ``stress_apb``
      - 1 to 8, 24

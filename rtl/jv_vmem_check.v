@@ -29,74 +29,63 @@ module jv_vmem_check (
   localparam HOLD_N = CTX_N * HOLD_DEPTH;
   localparam ENTRY_W = 1 + ELEM_W;
 
-  // input register
-  reg                        in_valid_reg;
-  reg [           CTX_W-1:0] in_ctx_reg;
-  reg [         CHECK_W-1:0] in_mask_reg;
+  // check at the port
+  wire                        in_valid;
+  wire [           CTX_W-1:0] in_ctx;
+  wire [         CHECK_W-1:0] in_mask;
 
   // store order
-  reg [     CTX_N*SEQ_W-1:0] written_reg;
-  reg [     CTX_N*SEQ_W-1:0] written_next;
-  reg [     CTX_N*SEQ_W-1:0] arrive_reg;
-  reg [     CTX_N*SEQ_W-1:0] arrive_next;
-  reg [     CTX_N*SEQ_N-1:0] live_mask_reg;
-  reg [     CTX_N*SEQ_N-1:0] live_mask_next;
-  reg [           SEQ_N-1:0] live_set;
-  reg [           SEQ_N-1:0] live_clear;
-  reg [           CTX_N-1:0] err_chkproto_reg;
-  reg [           CTX_N-1:0] err_chkproto_next;
-  reg [           SEQ_W-1:0] in_seq;
-  reg                        in_waiting;
-  reg                        in_live;
-  reg                        in_take;
-  reg                        in_fault;
-  reg [          ELEM_W-1:0] in_slot;
+  reg  [     CTX_N*SEQ_W-1:0] written_reg;
+  reg  [     CTX_N*SEQ_W-1:0] written_next;
+  reg  [     CTX_N*SEQ_W-1:0] arrive_reg;
+  reg  [     CTX_N*SEQ_W-1:0] arrive_next;
+  reg  [     CTX_N*SEQ_N-1:0] live_mask_reg;
+  reg  [     CTX_N*SEQ_N-1:0] live_mask_next;
+  reg  [           SEQ_N-1:0] live_set;
+  reg  [           SEQ_N-1:0] live_clear;
+  reg  [           CTX_N-1:0] err_chkproto_reg;
+  reg  [           CTX_N-1:0] err_chkproto_next;
+  reg  [           SEQ_W-1:0] in_seq;
+  reg                         in_waiting;
+  reg                         in_live;
+  reg                         in_take;
+  reg                         in_fault;
+  reg  [          ELEM_W-1:0] in_slot;
 
   // held checks of live stores
-  reg [  HOLD_N*ENTRY_W-1:0] hold_reg;
-  reg [CTX_N*HOLD_PTR_W-1:0] hold_wptr_reg;
-  reg [CTX_N*HOLD_PTR_W-1:0] hold_wptr_next;
-  reg [CTX_N*HOLD_PTR_W-1:0] hold_rptr_reg;
-  reg [CTX_N*HOLD_PTR_W-1:0] hold_rptr_next;
-  reg [           CTX_N-1:0] hold_empty;
-  reg [           CTX_N-1:0] hold_full;
-  reg [HOLD_IDX_W+CTX_W-1:0] hold_wr_slot;
-  reg [HOLD_IDX_W+CTX_W-1:0] hold_rd_slot;
-  reg [         ENTRY_W-1:0] hold_head;
-  reg [           CTX_N-1:0] head_valid;
-  reg [           CTX_N-1:0] head_fault;
-  reg [    CTX_N*ELEM_W-1:0] head_slot;
+  reg  [  HOLD_N*ENTRY_W-1:0] hold_reg;
+  reg  [CTX_N*HOLD_PTR_W-1:0] hold_wptr_reg;
+  reg  [CTX_N*HOLD_PTR_W-1:0] hold_wptr_next;
+  reg  [CTX_N*HOLD_PTR_W-1:0] hold_rptr_reg;
+  reg  [CTX_N*HOLD_PTR_W-1:0] hold_rptr_next;
+  reg  [           CTX_N-1:0] hold_empty;
+  reg  [           CTX_N-1:0] hold_full;
+  reg  [HOLD_IDX_W+CTX_W-1:0] hold_wr_slot;
+  reg  [HOLD_IDX_W+CTX_W-1:0] hold_rd_slot;
+  reg  [         ENTRY_W-1:0] hold_head;
+  reg  [           CTX_N-1:0] head_valid;
+  reg  [           CTX_N-1:0] head_fault;
+  reg  [    CTX_N*ELEM_W-1:0] head_slot;
 
-  // the stream is always ready, so a check is registered before it is placed
+  // the stream is always ready, and a check is placed in its arrival cycle, so that a store
+  // whose check comes the cycle after its write may issue as early as without checks
   assign s_axis_check_tready = rst_n;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_valid_reg <= 1'b0;
-    end else begin
-      in_valid_reg <= s_axis_check_tvalid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_axis_check_tvalid) begin
-      in_ctx_reg  <= s_axis_check_tid;
-      in_mask_reg <= s_axis_check_tdata;
-    end
-  end
+  assign in_valid = s_axis_check_tvalid & rst_n;
+  assign in_ctx = s_axis_check_tid;
+  assign in_mask = s_axis_check_tdata;
 
   // position, liveness and lowest faulting slot
   always @* begin : b_in
     integer slot;
 
-    in_seq = arrive_reg[in_ctx_reg*SEQ_W+:SEQ_W];
-    in_waiting = in_seq != written_reg[in_ctx_reg*SEQ_W+:SEQ_W];
-    in_live = live_mask_reg[in_ctx_reg*SEQ_N+in_seq] & ~flush[in_ctx_reg];
-    in_take = in_valid_reg & in_waiting;
-    in_fault = |in_mask_reg;
+    in_seq = arrive_reg[in_ctx*SEQ_W+:SEQ_W];
+    in_waiting = in_seq != written_reg[in_ctx*SEQ_W+:SEQ_W];
+    in_live = live_mask_reg[in_ctx*SEQ_N+in_seq] & ~flush[in_ctx];
+    in_take = in_valid & in_waiting;
+    in_fault = |in_mask;
     in_slot = {ELEM_W{1'b0}};
     for (slot = CHECK_W - 1; slot >= 0; slot = slot - 1) begin
-      if (in_mask_reg[slot]) in_slot = slot[ELEM_W-1:0];
+      if (in_mask[slot]) in_slot = slot[ELEM_W-1:0];
     end
   end
 
@@ -114,7 +103,7 @@ module jv_vmem_check (
         written_next[ctx*SEQ_W+:SEQ_W] = written_reg[ctx*SEQ_W+:SEQ_W] + 1'b1;
         live_set[written_reg[ctx*SEQ_W+:SEQ_W]] = st_note_live[ctx];
       end
-      if (in_valid_reg && in_ctx_reg == ctx[CTX_W-1:0]) begin
+      if (in_valid && in_ctx == ctx[CTX_W-1:0]) begin
         if (in_waiting) begin
           arrive_next[ctx*SEQ_W+:SEQ_W] = arrive_reg[ctx*SEQ_W+:SEQ_W] + 1'b1;
           live_clear[in_seq] = 1'b1;
@@ -150,11 +139,11 @@ module jv_vmem_check (
 
   // hold queues
   always @* begin
-    hold_wr_slot = {in_ctx_reg, hold_wptr_reg[in_ctx_reg*HOLD_PTR_W+:HOLD_IDX_W]};
+    hold_wr_slot = {in_ctx, hold_wptr_reg[in_ctx*HOLD_PTR_W+:HOLD_IDX_W]};
   end
 
   always @(posedge clk) begin
-    if (in_take && in_live && !hold_full[in_ctx_reg]) begin
+    if (in_take && in_live && !hold_full[in_ctx]) begin
       hold_reg[hold_wr_slot*ENTRY_W+:ENTRY_W] <= {in_slot, in_fault};
     end
   end
@@ -181,7 +170,7 @@ module jv_vmem_check (
         hold_wptr_next[ctx*HOLD_PTR_W+:HOLD_PTR_W] = {HOLD_PTR_W{1'b0}};
         hold_rptr_next[ctx*HOLD_PTR_W+:HOLD_PTR_W] = {HOLD_PTR_W{1'b0}};
       end else begin
-        if (in_take && in_live && !hold_full[ctx] && in_ctx_reg == ctx[CTX_W-1:0]) begin
+        if (in_take && in_live && !hold_full[ctx] && in_ctx == ctx[CTX_W-1:0]) begin
           hold_wptr_next[ctx*HOLD_PTR_W+:HOLD_PTR_W] =
               hold_wptr_reg[ctx*HOLD_PTR_W+:HOLD_PTR_W] + 1'b1;
         end

@@ -197,7 +197,7 @@ bind jv_vmem jv_vmem_stream_chk u_vmem_stream_chk (
     .chk_fault          (chk_fault),
     .chk_pop            (chk_pop),
     .chk_push           (u_check.in_take && u_check.in_live),
-    .chk_push_full      (u_check.hold_full[u_check.in_ctx_reg]),
+    .chk_push_full      (u_check.hold_full[u_check.in_ctx]),
     .ix_credit          (u_index.credit_reg),
     .ix_busy            (u_index.busy_reg),
     .ix_start           (u_index.start_fire),

@@ -193,7 +193,12 @@ static void set_wide_bits(uint32_t* words, int lo, int width, uint64_t value) {
 }
 
 Env::Env(VerilatedContext* context, Vjv_top* top, const std::string& test_name, uint64_t test_seed)
-    : name(test_name), seed(test_seed), rng(mix_hash(test_seed, 0x7e57)), context_(context), top_(top) {
+    : name(test_name),
+      seed(test_seed),
+      rng(mix_hash(test_seed, 0x7e57)),
+      context_(context),
+      top_(top),
+      lsu_rng_(mix_hash(test_seed, 0x15c)) {
   g_env = this;
   trace_ = std::getenv("JV_TB_TRACE") != nullptr;
   ports_only_ = context->commandArgsPlusMatch("jv_ports_only")[0] != 0;
@@ -565,7 +570,7 @@ void Env::drive_check() {
     }
     if (n) {
       check_valid_ = true;
-      check_ctx_ = candidates[rng.below(unsigned(n))];
+      check_ctx_ = candidates[lsu_rng_.below(unsigned(n))];
     }
   }
   top_->s_axis_check_tvalid = check_valid_;
@@ -629,7 +634,7 @@ void Env::handle_index_beat() {
   }
   credit_mirror_[c]--;
   if (credit_mirror_[c] < 0) error("ctx %d: index beat sent with no credit", c);
-  credit_due_[c].push_back(cycle + 1 + rng.range(0, credit_delay_max));
+  credit_due_[c].push_back(cycle + 1 + lsu_rng_.range(0, credit_delay_max));
   if (x.is_void) {
     for (int i = 0; i < 8; i++)
       if (index_word_[i] != 0) error("ctx %d: void index packet of tag %02x carries data", c, x.tag);
@@ -1686,7 +1691,7 @@ void Env::record_writes() {
       // a store that was not taken is answered with a clean check
       CheckOwed k;
       k.mask = taken ? p.op.check : 0;
-      k.earliest = std::max(cycle + 1 + rng.range(0, check_delay_max), p.op.check_at);
+      k.earliest = std::max(cycle + 1 + lsu_rng_.range(0, check_delay_max), p.op.check_at);
       k.tag = p.op.op.tag & 0xff;
       k.index = p.index;
       check_owed_[c].push_back(k);

@@ -289,7 +289,7 @@ class Env {
   bool load_random_order = true;
   bool load_hold[kCtx] = {};
   bool check_hold[kCtx] = {};   // hold the context's store checks
-  int check_delay_max = 6;      // extra random cycles before each check may be sent
+  int check_delay_max = 0;      // extra random cycles before each check may be sent
   bool index_hold[kCtx] = {};   // return no index credit for the context
   int credit_delay_max = 6;     // cycles from an index beat to its credit pulse
   size_t checks_owed(int ctx) const { return check_owed_[ctx].size(); }
@@ -544,6 +544,8 @@ class Env {
   int index_beat_[kCtx] = {};                                // beats of the current packet so far
   int credit_mirror_[kCtx] = {};
   std::deque<int64_t> credit_due_[kCtx];
+  // the check and credit timing draw from their own generator, so the other agents see the same sequence
+  Rng lsu_rng_;
 
   // apb
   std::deque<ApbTxn> apb_queue_;

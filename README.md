@@ -21,12 +21,13 @@ Version 1.0. The targets it misses and the checks that do not pass are listed un
 - Weighted FMA arbitration by start-time fair queuing with a reserved-rate deficit counter per context, and a register allocation rule that keeps every context's reserve.
 - An early overflow mark from the FMA lanes' first stage, which stops a trap-enabled context's younger FMA selects until the marked group writes back, and readiness notices from every register-file write.
 - AXI4-Stream load and store paths, APB4 register block (`sw/jv_regs.h`).
+- Strided and indexed loads and stores (LDS, STS, LDX and STX, each with 16- and 32-bit elements) in the 5-bit opcode of the 52-bit op word. They execute as LD and ST in the vector unit, which sends the index registers of LDX and STX to the load-store unit as index packets under credit, holds the load-store unit's store checks, and sends a store's data only after its own clean check. A store check with fault bits traps as a precise memory fault.
 
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | the design, `jv.f` file list, shared definitions in `jv_defs.vh` |
+| `rtl/` | the design, `jv.f` file list of the vector unit, shared definitions in `jv_defs.vh`, and the cluster top `jv_cluster.v` with its file list `jv_cluster.f` (the vector unit's and the load-store unit's lists) |
 | `doc/` | specification: `architecture.rst`, `interface.rst` (ports, contracts, registers), `units.rst`, `lsu.rst` (load-store unit and cluster), `lsu_units.rst`, `design_review.rst`, `test_plan.rst` |
 | `dv/` | reference model, arithmetic checks, unit and top-level testbenches, bound checkers, formal proofs, coverage, mutants |
 | `syn/` | synthesis, timing, elaboration, gate-level and layout scripts |
@@ -39,6 +40,8 @@ Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, python3 with s
 ```
 make test    # closing line "N passed, N failed"
 ```
+
+The cluster top `jv_cluster` needs the load-store unit's top `jv_lsu`, which does not exist yet, so `rtl/jv_cluster.f` is kept out of `rtl/jv.f`, and the make targets build, lint and test the vector unit `jv_top` only.
 
 CI runs `.ci/run`, which installs the packages it uses and runs `make lint`, `make elab`, `make test`, `make mutants`, `make coverage` and `make formal` (see Checks below).
 
@@ -138,7 +141,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). With conflicts in every context an op can also wait behind urgent ops of two other contexts: 23 cycles with seed 16 (`target_trap_latency/16`).
 - The trap-latency bound is also missed in two random mixes: 25 cycles at 2:2:2:2 (`random_mix/197`) and 48 at 4:2:1:1 (`random_mix/254`). The urgent grant of an op that has been oldest for eight cycles is withheld while its context leads by a whole op, and that lead also counts the context's squashed ops, kept turns and grants won by the rate tier. An urgent op whose first ports a convert read claims is passed over in that cycle. Widening the urgent grant brought both mixes to 25 and 26 cycles but broke the 4:2:1:1 share with early load beats (`share_early_beats`), so it was not kept.
 - The trap-latency bound is also missed at 1:1:1:1. A CVT.N whose source is in the register file, behind three contexts that stream chained FMAW/CVT.N pairs, has its group 1 selected behind the streams' chained groups and is recorded 22 to 24 cycles after it became oldest (`corner_convert_trap_latency` seeds 1, 3, 5 and 7, `corner_multi_trap/7` and `/12`, `corner_trap_ack/6` and `/13`). With overflow traps in several contexts at once, FMAW traps are recorded 22 to 27 cycles after (`corner_multi_trap/15`, `corner_chain_memory/10`), and a general mix at 2:2:2:2 reaches 28 (`random_mix/581`).
-- The ten-cycle wait of a conflict-free oldest FMA op (specification, Trap latency), which the scheduler's wait checker asserts, is broken in ten runs: `random_mix/572`, `/704` and `/885`, `corner_load_fault_mix/60`, `corner_chain_memory/239`, `stress_backpressure/194` and `/218`, `stress_apb/24`, `stress_contract/31` and `stress_reset_random/35`. In `random_mix/572` the free slot is withheld for a context whose op enters its empty queue, and in the next cycle that op's five read cycles raise the waiting op's overrun but not yet its registered urgent flag, so a convert read claims the waiting op's first ports and the other op goes first; the waiting op is selected after 11 cycles. The other runs are not analysed apart from it. No data is lost or wrong in any of them.
+- The ten-cycle wait of a conflict-free oldest FMA op (specification, Trap latency), which the scheduler's wait checker asserts, is broken in eight runs: `random_mix/572` and `/885`, `corner_load_fault_mix/60`, `corner_chain_memory/239`, `stress_backpressure/194`, `stress_apb/24`, `stress_contract/31` and `stress_reset_random/35`. Two more runs broke it at release 1.0, `random_mix/704` and `stress_backpressure/218`. They pass since stores wait for their store checks, which changes when their reads reach the scheduler, and nothing in the scheduler was changed, so the cause is still there. In `random_mix/572` the free slot is withheld for a context whose op enters its empty queue, and in the next cycle that op's five read cycles raise the waiting op's overrun but not yet its registered urgent flag, so a convert read claims the waiting op's first ports and the other op goes first; the waiting op is selected after 11 cycles. The other runs are not analysed apart from it. No data is lost or wrong in any of them.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles. Two strict failures remain: in `random_mix/913` a CVT.N group past its bypass window is kept off its bank by the first ports and slot holds of urgent ops in two contexts and is selected 10 cycles after its source's writeback, where the specification allows the wait for one urgent op only, and in `stress_reset_random/12` group 1 of a CVT.W chained on an FMAW is selected 5 cycles after the writeback, after its group 0 took the last bypass cycle.
 - `make pnr` does not pass for two units, each after two attempts. `jv_vrf` missed: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints failing (worst -167 ps). It needs a macro placement that leaves routing channels at the pin edges. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route in its second attempt, but its detailed route was not finished (11,825 violations left at the first optimization pass after 45 minutes). The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 - The gate-level netlist runs only the `smoke` test, and only with the testbench's port-level checks.
@@ -146,4 +149,6 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
 - A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.
+- The cluster top `jv_cluster` is written against the specification's port list of `jv_lsu`, which does not exist yet, so the cluster is neither built nor tested, and none of the cluster tests of the load-store document exists. The load-store streams of `jv_top` are tested only against the testbench's load-store model.
+- The formal harness of the store path ties every store check clean and presents no index read, so the proofs of `jv_vmem_store` cover the store rule without the check gating and without index reads, which are checked in simulation only. The formal, coverage and mutant runs were not repeated after the load-store changes, so the coverage figures above are those of release 1.0.
 - The legal ranges of the primary counts (specification, Configuration) are not checked at elaboration. A depth that is not a power of two, a bank or landing RAM of more than 64 rows, or fewer than four lanes builds without a warning and does not work.
