@@ -1,0 +1,3 @@
+-f rtl/jv.f
+-f rtl/jv_lsu.f
+rtl/jv_cluster.v
