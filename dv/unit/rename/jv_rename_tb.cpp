@@ -25,7 +25,7 @@ constexpr int kRob = 16;
 constexpr int kQueue = 8;
 constexpr int kReserve = 2;
 constexpr int kShared = 24;
-constexpr int kUopBits = 57;
+constexpr int kUopBits = 59;
 constexpr int kDoneBits = 17;
 constexpr int kStallLimit = 3000;
 constexpr int kDrainCycles = 6000;
@@ -200,6 +200,7 @@ class Bench {
   void drive_idle() {
     dut_->iq_valid = 0;
     dut_->fma_room = dut_->cvt_room = dut_->ld_room = dut_->st_room = 0xf;
+    dut_->ix_room = 0xf;
     dut_->fma_done_valid = dut_->cvt_done_valid = dut_->ld_done_valid = dut_->st_done_valid = 0;
     dut_->cvt_pending = 0;
     dut_->trap_ack = 0;
@@ -335,7 +336,7 @@ class Bench {
   static int trap_cause(const Renamed& r) {
     if (r.op.illegal) return kIllegal;
     if (r.groups_left) return 0;
-    if (r.op.opcode == kLd && r.exc) return kLoadFault;
+    if ((r.op.opcode == kLd || r.op.opcode == kSt) && r.exc) return kLoadFault;
     if (r.op.opcode != kLd && r.op.opcode != kSt && r.exc && r.op.trap_enable) return kOverflow;
     return 0;
   }
@@ -541,7 +542,9 @@ class Bench {
       if (port == kLdPort) {
         e.exc = chance(s_.fault);
       } else if (port == kStPort) {
-        e.exc = chance(0.2);  // must be ignored
+        // a store completes with one event, a faulting check naming its slot in either half
+        e.exc = chance(s_.fault);
+        if (e.exc) e.group = pick(2);
       } else {
         e.exc = r.op.opcode != kCvtW && r.op.opcode != kMov && chance(s_.overflow);
         e.flags = (chance(0.3) ? 1 : 0) | (chance(0.05) ? 2 : 0) | (chance(0.03) ? 16 : 0);
@@ -557,7 +560,7 @@ class Bench {
       if (r.rob != e.rob || r.groups_left == 0 || r.op.illegal) continue;
       --r.groups_left;
       r.flags |= e.flags;
-      if (e.exc && e.port != kStPort) {
+      if (e.exc) {
         r.exc = true;
         r.element = std::min(r.element, 16 * e.group + e.lane);
       }

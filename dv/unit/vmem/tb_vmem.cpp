@@ -331,6 +331,12 @@ class Bench {
       top_->s_axis_check_tvalid = chance(0.5);
       top_->s_axis_check_tid = pick(4);
       top_->m_axis_index_tready = chance(0.5);
+      top_->ix_note_valid = pick(16);
+      top_->ix_note_live = pick(16);
+      top_->index_credit = 0;
+      top_->rob_wait = static_cast<uint32_t>(rng_()) & 0xffff;
+      top_->rob_wait_valid = pick(16);
+      top_->cvt_pending = pick(16);
       top_->disp_valid = 0;
       top_->rob_head_valid = pick(16);
       top_->rob_head = static_cast<uint32_t>(rng_()) & 0xffff;
@@ -767,6 +773,13 @@ class Bench {
     top_->st_note_valid = 0;
     top_->st_note_live = 0;
     top_->m_axis_index_tready = 1;
+    // the bench writes no indexed op, so no packet is owed and no credit returns
+    top_->ix_note_valid = 0;
+    top_->ix_note_live = 0;
+    top_->index_credit = 0;
+    top_->rob_wait = 0;
+    top_->rob_wait_valid = 0;
+    top_->cvt_pending = 0;
     for (int ctx = 0; ctx < kCtxN; ++ctx) {
       if (allow_write && may_write(ctx)) generate_op(ctx, flush_now[ctx]);
     }
