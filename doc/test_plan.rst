@@ -32,7 +32,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``random_mix``
      - 1 to 17, 29, 54, 58, 142, 148, 197, 233, 254, 266, 572, 581, 704, 885, 913
-     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seeds 197 and 254 fail the trap-latency bound (25 and 48 cycles) because the urgent grant is withheld while the oldest op's context leads by a whole op, and seed 581 fails it (28 cycles) in a case outside the scheduler checker's ten-cycle wait. Seeds 572 and 885 fire that wait (``a_oldest_granted``), with seed 572 because a convert read claims the waiting op's first ports in the cycle before its urgent flag is registered. Seed 704 fired it too until stores waited for their store checks. With seed 913 a CVT.N group 1 kept off its bank by two urgent ops is selected 10 cycles after its source's writeback. All are expected failures.
+     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seeds 197 and 254 fail the trap-latency bound (25 and 48 cycles) because the urgent grant is withheld while the oldest op's context leads by a whole op, and seed 581 fails it (29 cycles) in a case outside the scheduler checker's ten-cycle wait. Seeds 572 and 885 fire that wait (``a_oldest_granted``), with seed 572 because a convert read claims the waiting op's first ports in the cycle before its urgent flag is registered. Seed 704 fired it too until stores waited for their store checks. With seed 913 a CVT.N group 1 kept off its bank by two urgent ops is selected 10 cycles after its source's writeback. All are expected failures.
      - 22
    * - ``corner_group1_overflow``
      - 1
@@ -256,7 +256,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 8
    * - ``stress_reset_random``, ``stress_reset_short``
      - 1 to 8, 12, 35; 1
-     - the same first-cycle accesses after resets at random cycles of random traffic, of three to five cycles and of one or two cycles. Expected failures are ``stress_reset_random`` with seed 35 (``a_oldest_granted``) and seed 12 (group 1 of a chained CVT.W selected 5 cycles after its source's writeback, in a wait the testbench cannot excuse).
+     - the same first-cycle accesses after resets at random cycles of random traffic, of three to five cycles and of one or two cycles. Expected failures are ``stress_reset_random`` and ``stress_reset_short`` with seed 1 (a convert group selected 10 cycles after its source's writeback, in a wait the testbench cannot excuse). Until stores waited for their store checks, seed 35 of ``stress_reset_random`` fired ``a_oldest_granted`` and seed 12 showed the convert wait instead.
      - 8
    * - ``stress_reset_store_cut``
      - 1

@@ -56,7 +56,7 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | the same with every group carrying the early overflow mark, trap enabled | two conflict-free ops every eleven cycles (36.4%, specification, Early overflow mark) | 36.4% (`target_utilization_marked`) |
 | the same with colliding bank placement | reported | 50.0%: every group needs a second read cycle (`target_utilization_collide`) |
 | the same with every convert destination in bank 0 | at least 90%, convert within 2 cycles | 100.0%, convert worst 1 (`utilization_convert_one_bank`) |
-| convert select after its producing group's writeback, every convert group | at most 2 cycles | worst 1 in the utilization runs, where every group is checked (`target_utilization*`); in the other tests a group that waits for an older convert of its context, a busy unit or port or a full write buffer is counted but not failed, up to 34 cycles in the random mixes (`random_mix/2`); strict failures of 10 cycles (`random_mix/913`) and 5 cycles (`stress_reset_random/12`): missed |
+| convert select after its producing group's writeback, every convert group | at most 2 cycles | worst 1 in the utilization runs, where every group is checked (`target_utilization*`); in the other tests a group that waits for an older convert of its context, a busy unit or port or a full write buffer is counted but not failed, up to 34 cycles in the random mixes (`random_mix/2`); strict failures of 10 cycles (`random_mix/913`, `stress_reset_random/1`, `stress_reset_short/1`): missed |
 | FMA share, 1:1:1:1, every 1,024-cycle window | 25% plus or minus 2 | 25.00% for each context (`target_share_equal`) |
 | FMA share, 4:2:1:1 | 50/25/12.5/12.5 plus or minus 2 | 49.82-50.18 / 24.82-25.09 / 12.29-12.55 / 12.29-12.55% (`target_share_4211`) |
 | weight change 1:1:1:1 to 4:2:1:1 under full load | new shares plus or minus 2 | 49.80-50.30 / 24.77-25.20 / 12.30-12.67 / 12.29-12.65% (`weight_change`) |
@@ -67,7 +67,7 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | trap isolation, all four backlogged, acknowledge at once | at most 4 cycles | 0 at 1:1:1:1; 0 to +10 at 4:2:1:1: missed (`target_trap_isolation_backlog`) |
 | trap isolation, all four backlogged, acknowledge after 2, 16 and 64 cycles, four seeds each | at most 4 cycles | 0 to +4 at 1:1:1:1 with 2 cycles and in two runs with 16; the other 18 runs from -347 to +28: missed (`trap_isolation_*_backlog_*`) |
 | trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
-| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 20 with bank conflicts, 16 at 4:2:1:1, 20 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 11-20 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 23 with conflicts in every context, seed 16: missed (`target_trap_latency/16`); 25, 28 and 48 in three random mixes: missed (`random_mix/197`, `random_mix/581`, `random_mix/254`); 22 to 24 for a CVT.N overflow on a register-file source behind three streaming contexts at 1:1:1:1 and 22 to 27 with traps in several contexts at once: missed (`corner_convert_trap_latency`, `corner_multi_trap`, `corner_trap_ack`, `corner_chain_memory/10`) |
+| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 20 with bank conflicts, 16 at 4:2:1:1, 20 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 11-20 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 23 with conflicts in every context, seed 16: missed (`target_trap_latency/16`); 25, 29 and 48 in three random mixes: missed (`random_mix/197`, `random_mix/581`, `random_mix/254`); 22 to 24 for a CVT.N overflow on a register-file source behind three streaming contexts at 1:1:1:1 and 22 to 27 with traps in several contexts at once: missed (`corner_convert_trap_latency`, `corner_multi_trap`, `corner_trap_ack`, `corner_chain_memory/10`) |
 | flooding bound (specification, Arbitration and isolation) | at most 8 cycles added | worst +7 (`flooding`); +7 for contexts 0 to 2 while context 3 floods early-beat loads and traps (`share_early_beats`); under a move flood on shared banks 17 cycles write to retire against 12 alone (`cov_convert_flood`); a move parked in its write buffer while another context floods moves into its bank half +7 (`convert_buffer_flood`), and a paced convert stream beside an unpaced one into the same bank +1 (`convert_one_bank_two_contexts`) |
 | load beats of one context while another traps with load writes queued | no change against the trap-free run | no change in 26 run pairs per seed (`trap_load_latency`) |
 | load stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_load`) |
@@ -140,9 +140,9 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). With conflicts in every context an op can also wait behind urgent ops of two other contexts: 23 cycles with seed 16 (`target_trap_latency/16`).
 - The trap-latency bound is also missed in two random mixes: 25 cycles at 2:2:2:2 (`random_mix/197`) and 48 at 4:2:1:1 (`random_mix/254`). The urgent grant of an op that has been oldest for eight cycles is withheld while its context leads by a whole op, and that lead also counts the context's squashed ops, kept turns and grants won by the rate tier. An urgent op whose first ports a convert read claims is passed over in that cycle. Widening the urgent grant brought both mixes to 25 and 26 cycles but broke the 4:2:1:1 share with early load beats (`share_early_beats`), so it was not kept.
-- The trap-latency bound is also missed at 1:1:1:1. A CVT.N whose source is in the register file, behind three contexts that stream chained FMAW/CVT.N pairs, has its group 1 selected behind the streams' chained groups and is recorded 22 to 24 cycles after it became oldest (`corner_convert_trap_latency` seeds 1, 3, 5 and 7, `corner_multi_trap/7` and `/12`, `corner_trap_ack/6` and `/13`). With overflow traps in several contexts at once, FMAW traps are recorded 22 to 27 cycles after (`corner_multi_trap/15`, `corner_chain_memory/10`), and a general mix at 2:2:2:2 reaches 28 (`random_mix/581`).
-- The ten-cycle wait of a conflict-free oldest FMA op (specification, Trap latency), which the scheduler's wait checker asserts, is broken in eight runs: `random_mix/572` and `/885`, `corner_load_fault_mix/60`, `corner_chain_memory/239`, `stress_backpressure/194`, `stress_apb/24`, `stress_contract/31` and `stress_reset_random/35`. Two more runs broke it at release 1.0, `random_mix/704` and `stress_backpressure/218`. They pass since stores wait for their store checks, which changes when their reads reach the scheduler, and nothing in the scheduler was changed, so the cause is still there. In `random_mix/572` the free slot is withheld for a context whose op enters its empty queue, and in the next cycle that op's five read cycles raise the waiting op's overrun but not yet its registered urgent flag, so a convert read claims the waiting op's first ports and the other op goes first; the waiting op is selected after 11 cycles. The other runs are not analysed apart from it. No data is lost or wrong in any of them.
-- The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles. Two strict failures remain: in `random_mix/913` a CVT.N group past its bypass window is kept off its bank by the first ports and slot holds of urgent ops in two contexts and is selected 10 cycles after its source's writeback, where the specification allows the wait for one urgent op only, and in `stress_reset_random/12` group 1 of a CVT.W chained on an FMAW is selected 5 cycles after the writeback, after its group 0 took the last bypass cycle.
+- The trap-latency bound is also missed at 1:1:1:1. A CVT.N whose source is in the register file, behind three contexts that stream chained FMAW/CVT.N pairs, has its group 1 selected behind the streams' chained groups and is recorded 22 to 24 cycles after it became oldest (`corner_convert_trap_latency` seeds 1, 3, 5 and 7, `corner_multi_trap/7` and `/12`, `corner_trap_ack/6` and `/13`). With overflow traps in several contexts at once, FMAW traps are recorded 22 to 27 cycles after (`corner_multi_trap/15`, `corner_chain_memory/10`), and a general mix at 2:2:2:2 reaches 29 (`random_mix/581`).
+- The ten-cycle wait of a conflict-free oldest FMA op (specification, Trap latency), which the scheduler's wait checker asserts, is broken in seven runs: `random_mix/572` and `/885`, `corner_load_fault_mix/60`, `corner_chain_memory/239`, `stress_backpressure/194`, `stress_apb/24` and `stress_contract/31`. Three more runs broke it at release 1.0, `random_mix/704`, `stress_backpressure/218` and `stress_reset_random/35`. They pass since stores wait for their store checks, which changes when their reads reach the scheduler, and nothing in the scheduler was changed, so the cause is still there. In `random_mix/572` the free slot is withheld for a context whose op enters its empty queue, and in the next cycle that op's five read cycles raise the waiting op's overrun but not yet its registered urgent flag, so a convert read claims the waiting op's first ports and the other op goes first; the waiting op is selected after 11 cycles. The other runs are not analysed apart from it. No data is lost or wrong in any of them.
+- The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles. Strict failures remain in three runs. In `random_mix/913` a CVT.N group past its bypass window is kept off its bank by the first ports and slot holds of urgent ops in two contexts and is selected 10 cycles after its source's writeback, where the specification allows the wait for one urgent op only. In `stress_reset_random/1` and `stress_reset_short/1`, which share their traffic, a convert group is selected 10 cycles after its source's writeback with cycles in which the convert unit selects nothing that the testbench cannot excuse. That is the case that `stress_reset_random/12` showed at release 1.0 (group 1 of a CVT.W chained on an FMAW, 5 cycles), and it moved from seed 12 to seed 1 when stores began to wait for their store checks. The scheduler is unchanged.
 - `make pnr` does not pass for two units, each after two attempts. `jv_vrf` missed: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints failing (worst -167 ps). It needs a macro placement that leaves routing channels at the pin edges. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route in its second attempt, but its detailed route was not finished (11,825 violations left at the first optimization pass after 45 minutes). The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 - The gate-level netlist runs only the `smoke` test, and only with the testbench's port-level checks.
 - The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, and the closed bound grows by 36 cycles with every trap or hold start of another context, because no proof limits how often other contexts trap (`jv_sched_fma_arb/progress_*`). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
