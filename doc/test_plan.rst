@@ -310,6 +310,10 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 1
      - the write-cycle mark of dropped (a core breaking the contract), discarded (written while a trap is pending) and illegal memory ops, and their checks and packets at their positions
      - 4
+   * - ``lsu_check_protocol``
+     - 1
+     - a store check of a context with no store op waiting sets that context's check-protocol error bit and is dropped, and the stores written after it are unharmed
+     -
    * - ``lsu_random``
      - 1 to 4
      - random mixes of every memory op with load faults, store check faults, odd index pairs, late checks, slow credit and overflow traps in four contexts

@@ -96,7 +96,7 @@ Memory path and scheduler
 
 ``st_rd_req``, ``st_rd_pd``, ``st_rd_half`` and ``st_rd_aged`` ask for one store read, held until ``st_rd_gnt`` (combinational). The read port is driven in the grant cycle and ``st_rd_data`` is valid the next cycle. Index reads share this port. A store and an index read take the request register in turn when both wait, and the two halves of a store follow each other. An index read whose context is flushed while it waits for its grant is withdrawn, and its beat is sent without a read.
 
-Inside the memory path, ``jv_vmem_check`` takes the check stream and holds the checks of live stores, sixteen per context, and presents each context's oldest held check to the store unit (``chk_valid``, ``chk_fault``, ``chk_slot``), which takes it with ``chk_pop``. ``jv_vmem_index`` keeps the index order, the credit and the index queues, and hands the reads of one packet at a time to the store unit's request register (``ix_req_*``, taken with ``ix_req_take``, answered with ``ix_rsp_valid``).
+Inside the memory path, ``jv_vmem_check`` takes the check stream in its arrival cycle and holds the checks of live stores, sixteen per context, which is enough because the load-store unit sends the check of a live store only while the store holds one of its sixteen pending entries, and the store takes its check before it retires. It presents each context's oldest held check to the store unit (``chk_valid``, ``chk_fault``, ``chk_slot``), which takes it with ``chk_pop``. ``jv_vmem_index`` keeps the index order, the credit and the index queues, and hands the reads of one packet at a time to the store unit's request register (``ix_req_*``, taken with ``ix_req_take``, answered with ``ix_rsp_valid``).
 
 Counter events
 --------------

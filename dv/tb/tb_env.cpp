@@ -326,6 +326,8 @@ void Env::reset_agents() {
     drop_seen_[c] = false;
     ldproto_seen_[c] = false;
     ldproto_unknown_[c] = false;
+    chkproto_seen_[c] = false;
+    last_chkproto_cycle_[c] = -100;
     ctx_quiet_prev_[c] = true;
     ctx_quiet_change_[c] = cycle;
     write_log[c].clear();
@@ -596,11 +598,26 @@ void Env::drive_index() {
   top_->index_credit = pulses;
 }
 
+void Env::inject_check(int ctx, uint32_t mask) {
+  CheckOwed k;
+  k.mask = mask;
+  k.earliest = cycle + 1;
+  k.tag = 0x100;
+  check_owed_[ctx].push_back(k);
+}
+
 void Env::handle_check_beat() {
   if (!(check_valid_ && check_ready_)) return;
   progress_ = cycle;
   CheckOwed k = check_owed_[check_ctx_].front();
   check_owed_[check_ctx_].pop_front();
+  if (k.tag == 0x100) {
+    // a check with no store op waiting for it sets the check-protocol error bit and is dropped
+    chkproto_seen_[check_ctx_] = true;
+    last_chkproto_cycle_[check_ctx_] = cycle;
+    check_valid_ = false;
+    return;
+  }
   check_log[check_ctx_].push_back({cycle, k.mask});
   check_tag_log[check_ctx_].push_back(k.tag);
   checks_sent++;
@@ -1825,7 +1842,9 @@ bool Env::expected_reg(uint32_t addr, uint32_t* value, bool* slverr, std::string
       return true;
     case JV_REG_ERROR:
       if (cycle - last_drop_cycle_[c] < 4 || cycle - last_ldproto_cycle[c] < 16 || ldproto_unknown_[c]) return false;
-      *value = (drop_seen_[c] ? JV_ERROR_OVERFLOW : 0) | (ldproto_seen_[c] ? JV_ERROR_LDPROTO : 0);
+      if (cycle - last_chkproto_cycle_[c] < 4) return false;
+      *value = (drop_seen_[c] ? JV_ERROR_OVERFLOW : 0) | (ldproto_seen_[c] ? JV_ERROR_LDPROTO : 0) |
+               (chkproto_seen_[c] ? JV_ERROR_CHKPROTO : 0);
       return true;
     case JV_REG_TRAP_INFO:
       if (trap_moving(c)) return false;
@@ -1882,6 +1901,7 @@ void Env::apply_apb_write(const ApbTxn& t) {
     if (t.wdata & JV_ERROR_OVERFLOW) drop_seen_[c] = false;
     // a beat with TLAST on the wrong beat may raise its error after a clear that follows it closely, so the bit
     // stays unknown until a clear with no such beat in the 16 cycles before it
+    if (t.wdata & JV_ERROR_CHKPROTO) chkproto_seen_[c] = false;
     if (t.wdata & JV_ERROR_LDPROTO) {
       ldproto_seen_[c] = false;
       ldproto_unknown_[c] = cycle - last_ldproto_cycle[c] < 16;

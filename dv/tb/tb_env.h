@@ -293,6 +293,8 @@ class Env {
   bool index_hold[kCtx] = {};   // return no index credit for the context
   int credit_delay_max = 6;     // cycles from an index beat to its credit pulse
   size_t checks_owed(int ctx) const { return check_owed_[ctx].size(); }
+  // a check for a context with no store op waiting for one, sent after the checks owed before it
+  void inject_check(int ctx, uint32_t mask);
   int index_credit_mirror(int ctx) const { return credit_mirror_[ctx]; }
   Profile load_profile[kCtx] = {};
   size_t loads_owed(int ctx) const { return owed_[ctx].size(); }
@@ -571,6 +573,8 @@ class Env {
   bool drop_seen_[kCtx] = {};
   bool ldproto_seen_[kCtx] = {};
   bool ldproto_unknown_[kCtx] = {};
+  bool chkproto_seen_[kCtx] = {};
+  int64_t last_chkproto_cycle_[kCtx] = {};
   bool apb_setup_now_ = false;
   int sim_errors_ = 0;
   std::deque<int64_t> beat_times_[kCtx];

@@ -399,6 +399,29 @@ void test_lsu_marks(Env& e) {
   e.final_checks();
 }
 
+// a check of a context with no store op waiting sets the check-protocol error bit, and later stores are unharmed
+void test_lsu_check_protocol(Env& e) {
+  init_regs(e, 0);
+  init_regs(e, 1);
+  e.drain();
+  e.inject_check(1, 0x00000010u);
+  e.run(20);
+  uint32_t error = e.apb_read_wait(JV_CTX_REG(1, JV_REG_ERROR));
+  uint32_t other = e.apb_read_wait(JV_CTX_REG(0, JV_REG_ERROR));
+  e.measure("ERROR after a stray check: ctx 1 %02x, ctx 0 %02x", error, other);
+  if (!(error & JV_ERROR_CHKPROTO)) e.error("the stray check did not set the check-protocol bit");
+  if (other) e.error("the other context's ERROR is %02x", other);
+  for (int i = 0; i < 4; i++) {
+    e.push(1, store(unsigned(4 + i)));
+    e.push(0, mem_op(OPC_STS_W, unsigned(8 + i)));
+  }
+  e.drain();
+  e.apb_write_wait(JV_CTX_REG(1, JV_REG_ERROR), JV_ERROR_CHKPROTO);
+  e.run(4);
+  e.dump_regs(3);
+  e.final_checks();
+}
+
 // random mixes of every memory op with faults, traps and late checks in four contexts
 void test_lsu_random(Env& e) {
   Rng r(mix_hash(e.seed, 0x15a));
@@ -465,6 +488,7 @@ const TestRegistrar kLsuTests[] = {
     {"lsu_index_trap", test_lsu_index_trap},
     {"lsu_check_early", test_lsu_check_early},
     {"lsu_marks", test_lsu_marks, "+jv_contract_off=2"},
+    {"lsu_check_protocol", test_lsu_check_protocol},
     {"lsu_random", test_lsu_random},
 };
 
