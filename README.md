@@ -150,5 +150,6 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
 - A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.
 - The cluster top `jv_cluster` is written against the specification's port list of `jv_lsu`, which does not exist yet, so the cluster is neither built nor tested, and none of the cluster tests of the load-store document exists. The load-store streams of `jv_top` are tested only against the testbench's load-store model.
+- An indexed op's packet starts only when every older entry of its context is done, because the memory path has no view of the scheduler's ready bits, so back-to-back LDX or STX of one context are spaced by the load-store unit's round trip of the op ahead. Strided ops and unit-stride ops are not affected.
 - The formal harness of the store path ties every store check clean and presents no index read, so the proofs of `jv_vmem_store` cover the store rule without the check gating and without index reads, which are checked in simulation only. The formal, coverage and mutant runs were not repeated after the load-store changes, so the coverage figures above are those of release 1.0.
 - The legal ranges of the primary counts (specification, Configuration) are not checked at elaboration. A depth that is not a power of two, a bank or landing RAM of more than 64 rows, or fewer than four lanes builds without a warning and does not work.
