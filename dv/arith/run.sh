@@ -8,10 +8,11 @@ cxx="${CXX:-g++} -std=c++17 -O2 -Wall -Wextra -Werror -Idv/model"
 python3 dv/arith/gen_vectors.py "$build/vectors.txt" || { echo "0 passed, 1 failed"; exit 1; }
 $cxx -o "$build/jv_arith_check" dv/arith/jv_arith_check.cpp dv/model/jv_fp.cpp || { echo "0 passed, 1 failed"; exit 1; }
 $cxx -o "$build/jv_model_test" dv/model/jv_model_test.cpp dv/model/jv_model.cpp dv/model/jv_fp.cpp || { echo "0 passed, 1 failed"; exit 1; }
+$cxx -o "$build/jv_lsu_model_test" dv/model/jv_lsu_model_test.cpp dv/model/jv_lsu_model.cpp || { echo "0 passed, 1 failed"; exit 1; }
 
 passed=0
 failed=0
-for run in "$build/jv_arith_check $build/vectors.txt" "$build/jv_model_test"; do
+for run in "$build/jv_arith_check $build/vectors.txt" "$build/jv_model_test" "$build/jv_lsu_model_test"; do
   echo "== $run"
   $run > "$build/last.out" 2>&1
   status=$?
