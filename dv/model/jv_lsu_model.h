@@ -24,7 +24,7 @@ constexpr int kMaxBurst = 3;
 
 enum class Kind { kLoad, kStore };
 enum class Mode { kUnit, kStrided, kIndexed };
-enum class Fate { kTaken, kDropped, kDiscarded };
+enum class Fate { kTaken, kDropped, kDiscarded, kIllegal };
 enum class Fault { kNone, kUnmapped, kPermission, kMisaligned, kReadError };
 
 struct Mapping {

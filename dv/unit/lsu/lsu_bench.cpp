@@ -1,0 +1,1053 @@
+#include "lsu_bench.h"
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <cstring>
+
+namespace lsutb {
+
+namespace {
+
+constexpr int kMaxMessages = 10;
+constexpr int kArsize = 5;
+constexpr int kBurstIncr = 1;
+constexpr int kRespSlverr = 2;
+constexpr int kRespDecerr = 3;
+constexpr int kInitialIndexCredit = 4;
+constexpr int kReverseWait = 200;
+constexpr int kCache = 3;
+constexpr size_t kMaxLoadsOwed = 31;
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kBlockId = 0x4a4c0100;
+
+uint64_t page_of(uint64_t pa) { return pa >> jv::lsu::kPageBits; }
+
+bool burst_in_page(uint64_t addr, int beats) {
+  const uint64_t first = addr & ~uint64_t{jv::lsu::kBlockBytes - 1};
+  return page_of(first) == page_of(first + uint64_t{jv::lsu::kBlockBytes} * beats - 1);
+}
+
+uint8_t beat_byte(const Beat& beat, int byte) { return static_cast<uint8_t>(beat.word[byte / 4] >> (8 * (byte % 4))); }
+
+void set_beat_byte(Beat* beat, int byte, uint8_t value) {
+  uint32_t& word = beat->word[byte / 4];
+  word = (word & ~(0xFFu << (8 * (byte % 4)))) | (uint32_t{value} << (8 * (byte % 4)));
+}
+
+}  // namespace
+
+struct Bench::ReadTxn {
+  int id;
+  uint64_t addr;
+  int beats;
+  int sent = 0;
+  int64_t ready_at;
+  Beat data[jv::lsu::kMaxBurst];
+  int resp[jv::lsu::kMaxBurst];
+};
+
+struct Bench::WriteTxn {
+  int id;
+  uint64_t addr;
+  int beats;
+  int got = 0;
+  int64_t ready_at = 0;
+  Access expect;
+  OpPtr owner;
+  bool last_of_store = false;
+  Beat data[jv::lsu::kMaxBurst];
+  uint32_t strobe[jv::lsu::kMaxBurst];
+};
+
+struct Bench::Walk {
+  int ctx;
+  int port;
+  uint64_t vpn;
+  int64_t ready_at;
+  int64_t order;
+  bool mapped;
+  jv::lsu::Mapping mapping;
+};
+
+uint64_t private_ppn(int ctx, uint64_t vpn) {
+  return 0x10000 + 0x1000 * static_cast<uint64_t>(ctx) + ((vpn * 0x9E5) & 0xFFF);
+}
+
+MemOp unit_op(Kind kind, uint64_t base) {
+  MemOp op;
+  op.kind = kind;
+  op.mode = Mode::kUnit;
+  op.base = base & jv::lsu::kVaMask;
+  return op;
+}
+
+MemOp strided_op(Kind kind, bool word, uint64_t base, int32_t stride) {
+  MemOp op = unit_op(kind, base);
+  op.mode = Mode::kStrided;
+  op.word = word;
+  op.stride = stride;
+  return op;
+}
+
+MemOp indexed_op(Kind kind, bool word, uint64_t base, const std::vector<uint32_t>& index) {
+  MemOp op = unit_op(kind, base);
+  op.mode = Mode::kIndexed;
+  op.word = word;
+  for (size_t i = 0; i < index.size() && i < static_cast<size_t>(jv::lsu::kSlots); ++i) op.index[i] = index[i];
+  return op;
+}
+
+void random_data(Rng& rng, MemOp* op) {
+  for (auto& byte : op->data) byte = static_cast<uint8_t>(rng.next());
+}
+
+Bench::Bench(const Cfg& cfg) : cfg_(cfg), rng_(cfg.seed), dut_(make_dut(cfg.seed)) {
+  assertion_base_ = dut_->assertion_errors();
+  index_credit_max_ = kInitialIndexCredit;
+  if (cfg_.fixed_latency) {
+    cfg_.read_latency_min = cfg_.read_latency_max = kFixedLatency;
+    cfg_.write_latency_min = cfg_.write_latency_max = kFixedLatency;
+  }
+}
+
+Bench::~Bench() = default;
+
+void Bench::poison_read(uint64_t pa) {
+  model_.memory().poison_read(pa);
+  phys_.poison_read(pa);
+}
+
+void Bench::poison_write(uint64_t pa) {
+  model_.memory().poison_write(pa);
+  phys_.poison_write(pa);
+}
+
+int Bench::errors() const {
+  return errors_ + static_cast<int>(dut_->assertion_errors() - assertion_base_);
+}
+
+void Bench::fail(const std::string& what) {
+  ++errors_;
+  if (messages_++ < kMaxMessages) std::printf("  error at cycle %lld: %s\n", static_cast<long long>(cycle_), what.c_str());
+}
+
+void Bench::note(const char* fmt, ...) {
+  char text[256];
+  va_list args;
+  va_start(args, fmt);
+  std::vsnprintf(text, sizeof(text), fmt, args);
+  va_end(args);
+  fail(text);
+}
+
+bool Bench::in_window() const { return cycle_ >= cfg_.measure_from && cycle_ < cfg_.measure_to; }
+
+// reset and clearing
+
+void Bench::reset(int cycles) {
+  ++stats_.resets;
+  for (int n = 0; n < cycles; ++n) {
+    // every input toggles at random, and nothing may be accepted
+    in_ = Drive{};
+    in_.rst_n = false;
+    for (int ctx = 0; ctx < kCtx; ++ctx) {
+      in_.req_wr_en[ctx] = rng_.chance(0.5);
+      in_.req_mark[ctx] = rng_.below(4);
+      in_.retire_valid[ctx] = rng_.chance(0.3);
+      in_.trap_valid[ctx] = rng_.chance(0.3);
+    }
+    in_.index_valid = rng_.chance(0.5);
+    in_.store_valid = rng_.chance(0.5);
+    in_.check_ready = rng_.chance(0.5);
+    in_.load_ready = rng_.chance(0.5);
+    in_.rvalid = rng_.chance(0.5);
+    in_.bvalid = rng_.chance(0.5);
+    in_.arready = rng_.chance(0.5);
+    in_.awready = rng_.chance(0.5);
+    in_.wready = rng_.chance(0.5);
+    in_.walk_req_ready = rng_.chance(0.5);
+    in_.walk_rsp_valid = rng_.chance(0.5);
+    in_.psel = false;
+    dut_->apply(in_);
+    dut_->eval();
+    dut_->sample(&out_);
+    for (int ctx = 0; ctx < kCtx; ++ctx) {
+      if (!out_.afull[ctx]) fail("afull low in reset");
+    }
+    if (out_.check_valid || out_.load_valid || out_.arvalid || out_.awvalid || out_.wvalid || out_.walk_req_valid)
+      fail("valid output high in reset");
+    if (out_.index_ready || out_.store_ready) fail("stream ready high in reset");
+    dut_->clock();
+    ++cycle_;
+  }
+  clear_after_reset();
+  first_after_reset_ = true;
+}
+
+void Bench::clear_after_reset() {
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    program_[ctx].clear();
+    load_pos_[ctx].clear();
+    check_pos_[ctx].clear();
+    index_pos_[ctx].clear();
+    ar_loads_[ctx].clear();
+    reads_[ctx].clear();
+    writes_[ctx].clear();
+    expected_writes_[ctx].clear();
+    write_owner_[ctx].clear();
+    index_credit_[ctx] = index_credit_max_;
+    afull_writes_[ctx] = 0;
+    trap_active_[ctx] = false;
+    pending_stores_[ctx] = 0;
+    load_beat_index_[ctx] = 0;
+  }
+  index_op_.reset();
+  index_beats_.clear();
+  index_sent_ = 0;
+  store_stream_.clear();
+  store_beat_parity_ = 0;
+  index_hold_ = false;
+  store_hold_ = false;
+  r_hold_ = false;
+  b_hold_ = -1;
+  read_active_ = nullptr;
+  aw_order_.clear();
+  w_early_.clear();
+  w_early_last_.clear();
+  walks_.clear();
+  walk_active_ = nullptr;
+  apb_phase_ = 0;
+  apb_probe_ = false;
+
+  // writes in flight are lost with the memory's reset, so the image restarts from memory
+  model_.reset();
+  std::vector<uint64_t> addresses;
+  for (const auto& entry : model_.memory().written()) addresses.push_back(entry.first);
+  for (const auto& entry : phys_.written()) addresses.push_back(entry.first);
+  for (uint64_t pa : addresses) model_.memory().write(pa, phys_.read(pa));
+}
+
+// one cycle
+
+void Bench::step() {
+  for (auto& hook : hooks) hook(*this);
+
+  // registered outputs of this cycle, seen by the models before they drive
+  dut_->eval();
+  dut_->sample(&out_);
+
+  in_ = Drive{};
+  in_.rst_n = true;
+
+  drive_vector_unit();
+  drive_cores();
+  drive_memory();
+  drive_walker();
+
+  if (first_after_reset_ && cfg_.apb_after_reset && apb_phase_ == 0) {
+    apb_start(false, kRegId, 0);
+    apb_probe_ = true;
+  }
+  if (apb_phase_ != 0) {
+    in_.psel = true;
+    in_.penable = apb_phase_ == 2;
+    in_.pwrite = apb_write_;
+    in_.paddr = apb_addr_;
+    in_.pwdata = apb_wdata_;
+    in_.pstrb = 0xF;
+  }
+
+  dut_->apply(in_);
+  dut_->eval();
+  dut_->sample(&out_);
+  observe();
+  first_after_reset_ = false;
+  dut_->clock();
+  ++cycle_;
+}
+
+void Bench::run() {
+  reset(4 + rng_.below(4));
+  while (cycle_ < cfg_.max_cycles) {
+    bool scripts_left = false;
+    for (int ctx = 0; ctx < kCtx; ++ctx) scripts_left |= !script_[ctx].empty();
+    if (!scripts_left && idle()) break;
+    if (cfg_.p_reset > 0 && rng_.chance(cfg_.p_reset)) {
+      reset(1 + rng_.below(4));
+    } else {
+      step();
+    }
+  }
+  if (!idle()) {
+    fail("traffic did not drain");
+    for (int ctx = 0; ctx < kCtx; ++ctx) {
+      if (program_[ctx].empty() && load_pos_[ctx].empty() && check_pos_[ctx].empty() && index_pos_[ctx].empty())
+        continue;
+      note("ctx %d: program %zu, beats owed %zu, checks owed %zu, packets owed %zu, writes owed %zu", ctx,
+           program_[ctx].size(), load_pos_[ctx].size(), check_pos_[ctx].size(), index_pos_[ctx].size(),
+           expected_writes_[ctx].size());
+    }
+    return;
+  }
+  for (int n = 0; n < 8; ++n) step();
+  if (!idle()) fail("activity after drain");
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    if (index_credit_[ctx] != index_credit_max_) note("ctx %d holds %d index credits after drain", ctx, index_credit_[ctx]);
+  }
+
+  // memory image against the model
+  std::set<uint64_t> addresses;
+  for (const auto& entry : model_.memory().written()) addresses.insert(entry.first);
+  for (const auto& entry : phys_.written()) addresses.insert(entry.first);
+  int mismatches = 0;
+  for (uint64_t pa : addresses) {
+    ++stats_.bytes_compared;
+    if (model_.memory().read(pa) != phys_.read(pa) && mismatches++ < 4)
+      note("memory byte %#llx is %#x, model %#x", static_cast<unsigned long long>(pa), phys_.read(pa),
+           model_.memory().read(pa));
+  }
+  if (mismatches > 4) note("%d memory bytes differ from the model", mismatches);
+}
+
+bool Bench::idle() const {
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    if (!program_[ctx].empty() || !load_pos_[ctx].empty() || !check_pos_[ctx].empty() || !index_pos_[ctx].empty() ||
+        !reads_[ctx].empty() || !writes_[ctx].empty() || !expected_writes_[ctx].empty())
+      return false;
+  }
+  return !index_op_ && store_stream_.empty() && aw_order_.empty() && w_early_.empty() && walks_.empty() &&
+         apb_phase_ == 0;
+}
+
+bool Bench::drain(int64_t limit) {
+  const int64_t end = cycle_ + limit;
+  while (cycle_ < end && !idle()) step();
+  return idle();
+}
+
+// cores
+
+void Bench::drive_cores() {
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    in_.req_op[ctx] = MemOp{};
+    if (!cfg_.ctx_on[ctx] || script_[ctx].empty()) continue;
+    if (!out_.afull[ctx]) afull_writes_[ctx] = 0;
+    if (out_.afull[ctx] && afull_writes_[ctx] >= kAfullWrites) continue;
+    if (trap_active_[ctx] && cfg_.pause_in_trap) continue;
+    const ScriptOp& next = script_[ctx].front();
+    if (!first_after_reset_ && (next.at > cycle_ || !rng_.chance(cfg_.p_write))) continue;
+    if (next.memory && next.op.kind == Kind::kLoad && load_pos_[ctx].size() >= kMaxLoadsOwed) continue;
+    if (out_.afull[ctx]) ++afull_writes_[ctx];
+    const ScriptOp sop = next;
+    script_[ctx].pop_front();
+    const bool discard = trap_active_[ctx];
+
+    auto op = std::make_shared<Op>();
+    op->ctx = ctx;
+    op->memory = sop.memory;
+    op->written = cycle_;
+    if (!sop.memory) {
+      op->done_at = cycle_ + sop.other_latency;
+      op->other_trap = sop.other_trap;
+      op->held = sop.held;
+      if (!discard) program_[ctx].push_back(op);
+      continue;
+    }
+    op->op = sop.op;
+    op->fate = discard ? Fate::kDiscarded : sop.fate;
+    op->serial = model_.request(ctx, op->op, op->fate);
+    if (op->dead()) ++stats_.dead_ops;
+    op->plan = model_.find(op->serial)->plan;
+    if (op->op.kind == Kind::kLoad) {
+      load_pos_[ctx].push_back(op);
+      ar_loads_[ctx].push_back(op);
+    } else {
+      check_pos_[ctx].push_back(op);
+    }
+    if (op->indexed()) index_pos_[ctx].push_back(op);
+    if (op->fate == Fate::kTaken || op->fate == Fate::kIllegal) program_[ctx].push_back(op);
+
+    in_.req_wr_en[ctx] = true;
+    in_.req_op[ctx] = op->op;
+    in_.req_tag[ctx] = static_cast<int>(op->serial & 0xFF);
+    in_.req_mark[ctx] = static_cast<int>(op->fate);
+  }
+}
+
+// vector unit
+
+void Bench::trap(int ctx) {
+  trap_active_[ctx] = true;
+  trap_ack_at_[ctx] = cycle_ + rng_.range(0, cfg_.trap_window_max);
+  ++stats_.traps;
+  for (auto& op : program_[ctx]) {
+    op->squashed = true;
+    if (op->memory && op->op.kind == Kind::kStore && op->check_seen && op->plan.first_fault < 0 &&
+        op->check_mask == 0)
+      --pending_stores_[ctx];
+    if (index_op_ == op && index_sent_ > 0) ++stats_.squashed_mid_packet;
+  }
+  program_[ctx].clear();
+  model_.trap(ctx);
+}
+
+void Bench::release_held(int ctx, bool trap_it) {
+  for (auto& op : program_[ctx]) {
+    if (op->held) {
+      op->held = false;
+      op->other_trap = trap_it;
+      op->done_at = cycle_;
+      return;
+    }
+  }
+}
+
+void Bench::retire_and_trap(int ctx) {
+  if (program_[ctx].empty()) return;
+  OpPtr head = program_[ctx].front();
+  if (head->memory && head->fate == Fate::kIllegal) {
+    if (head->written < cycle_) trap(ctx);
+    return;
+  }
+  if (!head->memory) {
+    if (head->held || head->done_at > cycle_) return;
+    if (head->other_trap) {
+      trap(ctx);
+      return;
+    }
+    in_.retire_valid[ctx] = true;
+    program_[ctx].pop_front();
+    return;
+  }
+  if (head->op.kind == Kind::kLoad) {
+    if (head->beats < 2 || head->beat_cycle >= cycle_) return;
+    if (head->plan.first_fault >= 0) {
+      trap(ctx);
+      return;
+    }
+    check_load_data(*head);
+    model_.retire(ctx);
+    in_.retire_valid[ctx] = true;
+    program_[ctx].pop_front();
+    return;
+  }
+  if (!head->check_seen) return;
+  if (head->plan.first_fault >= 0) {
+    trap(ctx);
+    return;
+  }
+  if (!head->issued || head->retire_at > cycle_) return;
+  model_.retire(ctx);
+  ++stats_.stores_retired;
+  in_.retire_valid[ctx] = true;
+  in_.retire_store[ctx] = true;
+  for (size_t k = 0; k < head->plan.accesses.size(); ++k) {
+    expected_writes_[ctx].push_back(head->plan.accesses[k]);
+    write_owner_[ctx].push_back(k + 1 == head->plan.accesses.size() ? head : nullptr);
+  }
+  program_[ctx].pop_front();
+}
+
+void Bench::issue_stores(int ctx) {
+  for (auto& op : program_[ctx]) {
+    if (!op->memory || op->op.kind != Kind::kStore || op->fate != Fate::kTaken) return;
+    if (op->issued) continue;
+    if (!op->check_seen || op->plan.first_fault >= 0 || !rng_.chance(cfg_.p_store_issue)) return;
+    op->issued = true;
+    op->retire_at = cycle_ + 1 + rng_.range(0, cfg_.retire_delay_max);
+    for (int half = 0; half < 2; ++half) {
+      Beat beat{};
+      for (int byte = 0; byte < jv::lsu::kBlockBytes; ++byte)
+        set_beat_byte(&beat, byte, op->op.data[jv::lsu::kBlockBytes * half + byte]);
+      store_stream_.emplace_back(ctx, beat);
+    }
+    return;
+  }
+}
+
+void Bench::drive_vector_unit() {
+  // trap_valid stays high up to and including the acknowledge cycle
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    if (!trap_active_[ctx]) continue;
+    if (trap_ack_at_[ctx] < cycle_) {
+      trap_active_[ctx] = false;
+      continue;
+    }
+    in_.trap_valid[ctx] = true;
+    in_.trap_ack[ctx] = trap_ack_at_[ctx] == cycle_;
+  }
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    if (!trap_active_[ctx]) retire_and_trap(ctx);
+  }
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    if (in_.trap_valid[ctx] || !trap_active_[ctx]) continue;
+    in_.trap_valid[ctx] = true;
+    in_.trap_ack[ctx] = trap_ack_at_[ctx] == cycle_;
+  }
+  for (int ctx = 0; ctx < kCtx; ++ctx) issue_stores(ctx);
+
+  // index packets: a packet starts only on credit for all of it and is always completed
+  if (!index_op_) {
+    std::vector<int> ready;
+    for (int ctx = 0; ctx < kCtx; ++ctx) {
+      if (index_pos_[ctx].empty()) continue;
+      const OpPtr& op = index_pos_[ctx].front();
+      const int need = op->live() ? op->index_beats() : 1;
+      if (op->written < cycle_ && index_credit_[ctx] >= need) ready.push_back(ctx);
+    }
+    if (!ready.empty() && rng_.chance(cfg_.p_index_start)) {
+      const int ctx = ready[rng_.below(static_cast<int>(ready.size()))];
+      index_op_ = index_pos_[ctx].front();
+      index_op_->index_started = true;
+      index_void_ = !index_op_->live();
+      index_beats_.clear();
+      index_sent_ = 0;
+      if (index_void_) {
+        Beat beat{};
+        for (auto& word : beat.word) word = static_cast<uint32_t>(rng_.next());
+        index_beats_.push_back(beat);
+        ++stats_.void_packets;
+      } else {
+        const int per_beat = kBeatWords;
+        const int beats = index_op_->index_beats();
+        for (int b = 0; b < beats; ++b) {
+          Beat beat{};
+          for (int w = 0; w < per_beat; ++w) {
+            beat.word[w] = index_op_->op.index[per_beat * b + w];
+          }
+          index_beats_.push_back(beat);
+        }
+        ++stats_.index_packets;
+      }
+      index_credit_[ctx] -= static_cast<int>(index_beats_.size());
+    }
+  }
+  if (index_op_) {
+    if (index_hold_ || rng_.chance(cfg_.p_index_beat)) {
+      in_.index_valid = true;
+      in_.index_data = index_beats_.front();
+      in_.index_id = index_op_->ctx;
+      in_.index_last = index_beats_.size() == 1;
+      in_.index_void = index_void_;
+    }
+  }
+
+  // store data
+  if (!store_stream_.empty() && (store_hold_ || rng_.chance(cfg_.p_store_beat))) {
+    in_.store_valid = true;
+    in_.store_id = store_stream_.front().first;
+    in_.store_data = store_stream_.front().second;
+    in_.store_last = store_beat_parity_ == 1;
+  }
+
+  in_.check_ready = rng_.chance(cfg_.p_check_ready);
+  in_.load_ready = rng_.chance(cfg_.p_load_ready);
+}
+
+int Bench::index_beats_sent(int ctx) const {
+  if (!index_op_ || index_op_->ctx != ctx) return -1;
+  return index_sent_;
+}
+
+// memory
+
+Beat Bench::read_block(uint64_t block) const {
+  Beat beat{};
+  for (int byte = 0; byte < jv::lsu::kBlockBytes; ++byte) set_beat_byte(&beat, byte, phys_.read(block + byte));
+  return beat;
+}
+
+void Bench::drive_memory() {
+  in_.arready = rng_.chance(cfg_.p_arready);
+  in_.awready = rng_.chance(cfg_.p_awready);
+  in_.wready = rng_.chance(cfg_.p_wready);
+
+  // read data: in order per ID, any order and interleaved across IDs
+  if (!r_hold_) {
+    const bool keep = read_active_ && read_active_->sent > 0 && !rng_.chance(cfg_.p_interleave);
+    if (!keep) {
+      std::vector<int> ready;
+      for (int ctx = 0; ctx < kCtx; ++ctx) {
+        if (!reads_[ctx].empty() && reads_[ctx].front()->ready_at <= cycle_) ready.push_back(ctx);
+      }
+      read_active_ = ready.empty() ? nullptr : reads_[ready[rng_.below(static_cast<int>(ready.size()))]].front().get();
+      if (read_active_ && read_active_->sent == 0 && !rng_.chance(0.9)) read_active_ = nullptr;
+    }
+  }
+  if (read_active_) {
+    in_.rvalid = true;
+    in_.rid = read_active_->id;
+    in_.rdata = read_active_->data[read_active_->sent];
+    in_.rresp = read_active_->resp[read_active_->sent];
+    in_.rlast = read_active_->sent == read_active_->beats - 1;
+  }
+
+  // write responses: in order per ID
+  int b_ctx = b_hold_;
+  if (b_ctx < 0) {
+    std::vector<int> ready;
+    for (int ctx = 0; ctx < kCtx; ++ctx) {
+      if (!writes_[ctx].empty() && writes_[ctx].front()->ready_at <= cycle_) ready.push_back(ctx);
+    }
+    if (!ready.empty()) b_ctx = ready[rng_.below(static_cast<int>(ready.size()))];
+  }
+  if (b_ctx >= 0) {
+    const WriteTxn& txn = *writes_[b_ctx].front();
+    bool error = false;
+    for (int beat = 0; beat < txn.beats; ++beat) error |= phys_.write_error(txn.expect.block(beat));
+    in_.bvalid = true;
+    in_.bid = b_ctx;
+    in_.bresp = error ? (((txn.addr >> 5) & 1) ? kRespDecerr : kRespSlverr) : 0;
+  }
+}
+
+void Bench::complete_write(WriteTxn& txn) {
+  for (int beat = 0; beat < txn.beats; ++beat) {
+    const uint64_t block = txn.expect.block(beat);
+    if (phys_.write_error(block)) {
+      ++stats_.write_errors;
+      continue;
+    }
+    for (int byte = 0; byte < jv::lsu::kBlockBytes; ++byte) {
+      if ((txn.strobe[beat] >> byte) & 1) phys_.write(block + byte, beat_byte(txn.data[beat], byte));
+    }
+  }
+  if (txn.last_of_store) --pending_stores_[txn.id];
+}
+
+// walker
+
+void Bench::drive_walker() {
+  in_.walk_req_ready = rng_.chance(cfg_.p_walk_ready);
+  if (!walk_active_) {
+    std::vector<Walk*> ready;
+    for (auto& walk : walks_) {
+      if (walk->ready_at <= cycle_) ready.push_back(walk.get());
+    }
+    // reversed, a lone walk waits for a second one or for kReverseWait cycles
+    if (cfg_.walk_reverse && walks_.size() < 2) {
+      for (auto* walk : ready) {
+        if (walk->ready_at + kReverseWait > cycle_) ready.clear();
+        break;
+      }
+    }
+    if (!ready.empty()) {
+      if (cfg_.walk_reverse) {
+        walk_active_ = *std::max_element(ready.begin(), ready.end(),
+                                         [](const Walk* a, const Walk* b) { return a->order < b->order; });
+      } else {
+        walk_active_ = ready[rng_.below(static_cast<int>(ready.size()))];
+      }
+    }
+  }
+  if (walk_active_) {
+    in_.walk_rsp_valid = true;
+    in_.walk_rsp_ctx = walk_active_->ctx;
+    in_.walk_rsp_port = walk_active_->port;
+    in_.walk_rsp_nomap = !walk_active_->mapped;
+    in_.walk_rsp_ppn = walk_active_->mapped ? walk_active_->mapping.ppn : rng_.next() & ((1ull << 28) - 1);
+    in_.walk_rsp_read = walk_active_->mapped && walk_active_->mapping.read;
+    in_.walk_rsp_write = walk_active_->mapped && walk_active_->mapping.write;
+  }
+}
+
+// APB
+
+void Bench::apb_start(bool write, uint32_t addr, uint32_t data) {
+  apb_phase_ = 1;
+  apb_write_ = write;
+  apb_addr_ = addr;
+  apb_wdata_ = data;
+}
+
+void Bench::apb_write(uint32_t addr, uint32_t data) {
+  apb_start(true, addr, data);
+  while (apb_phase_ != 0) step();
+  if (apb_slverr_) note("PSLVERR on write of %#x", addr);
+}
+
+uint32_t Bench::apb_read(uint32_t addr, bool* slverr) {
+  apb_start(false, addr, 0);
+  while (apb_phase_ != 0) step();
+  if (slverr) {
+    *slverr = apb_slverr_;
+  } else if (apb_slverr_) {
+    note("PSLVERR on read of %#x", addr);
+  }
+  return apb_rdata_;
+}
+
+// observation
+
+void Bench::observe() {
+  if (first_after_reset_) {
+    for (int ctx = 0; ctx < kCtx; ++ctx) {
+      if (out_.afull[ctx]) fail("afull high in the first cycle after reset");
+    }
+    if (!out_.index_ready) fail("index stream not ready in the first cycle after reset");
+    if (!out_.store_ready) fail("store stream not ready in the first cycle after reset");
+  }
+  if (!out_.rready) fail("RREADY low");
+  if (!out_.bready) fail("BREADY low");
+
+  index_hold_ = in_.index_valid && !out_.index_ready;
+  store_hold_ = in_.store_valid && !out_.store_ready;
+  r_hold_ = in_.rvalid && !out_.rready;
+  b_hold_ = in_.bvalid && !out_.bready ? in_.bid : -1;
+
+  // apb
+  if (apb_phase_ == 2 && out_.pready) {
+    apb_rdata_ = out_.prdata;
+    apb_slverr_ = out_.pslverr;
+    apb_phase_ = 0;
+    if (apb_probe_) {
+      apb_probe_ = false;
+      ++stats_.apb_probes;
+      if (apb_rdata_ != kBlockId || apb_slverr_) note("ID read after reset gave %#x", apb_rdata_);
+    }
+  } else if (apb_phase_ == 1) {
+    apb_phase_ = 2;
+  }
+
+  // index stream
+  if (in_.index_valid && out_.index_ready) {
+    index_beats_.pop_front();
+    ++index_sent_;
+    if (index_beats_.empty()) {
+      const int ctx = index_op_->ctx;
+      index_op_->index_done = true;
+      if (index_pos_[ctx].empty() || index_pos_[ctx].front() != index_op_) {
+        fail("index packet bookkeeping");
+      } else {
+        index_pos_[ctx].pop_front();
+      }
+      index_op_.reset();
+    }
+  }
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    if (!out_.index_credit[ctx]) continue;
+    if (++index_credit_[ctx] > index_credit_max_) {
+      note("ctx %d index credit above %d", ctx, index_credit_max_);
+      index_credit_[ctx] = index_credit_max_;
+    }
+  }
+
+  // store stream
+  if (in_.store_valid && out_.store_ready) {
+    store_stream_.pop_front();
+    store_beat_parity_ ^= 1;
+  }
+
+  if (out_.check_valid && in_.check_ready) observe_check();
+  if (out_.load_valid && in_.load_ready) observe_load_beat();
+
+  // AXI
+  if (out_.arvalid && in_.arready) observe_read_request();
+  if (in_.rvalid && out_.rready) {
+    if (++read_active_->sent == read_active_->beats) {
+      auto& queue = reads_[read_active_->id];
+      queue.pop_front();
+      read_active_ = nullptr;
+    }
+  }
+  if (out_.awvalid && in_.awready) observe_write_address();
+  if (out_.wvalid && in_.wready) observe_write_data();
+  if (in_.bvalid && out_.bready) {
+    auto& queue = writes_[in_.bid];
+    complete_write(*queue.front());
+    queue.pop_front();
+  }
+
+  // walker
+  if (out_.walk_req_valid && in_.walk_req_ready) observe_walk_request();
+  if (in_.walk_rsp_valid && out_.walk_rsp_ready) {
+    for (const auto& walk : walks_) {
+      if (walk->ctx == walk_active_->ctx && walk->order < walk_active_->order) {
+        ++stats_.reversed_walks;
+        break;
+      }
+    }
+    for (auto it = walks_.begin(); it != walks_.end(); ++it) {
+      if (it->get() == walk_active_) {
+        walks_.erase(it);
+        break;
+      }
+    }
+    walk_active_ = nullptr;
+  }
+
+  int64_t pending = 0;
+  for (int ctx = 0; ctx < kCtx; ++ctx) pending = std::max<int64_t>(pending, pending_stores_[ctx]);
+  stats_.max_pending_stores = std::max(stats_.max_pending_stores, pending);
+}
+
+void Bench::check_fault_mask(const Op& op, uint32_t mask, const char* what) {
+  const jv::lsu::Plan& plan = op.plan;
+  ++stats_.faults_checked;
+  if (plan.first_fault < 0) {
+    if (mask != 0) note("ctx %d %s: fault mask %#x on a clean op", op.ctx, what, mask);
+    return;
+  }
+  if (mask == 0) {
+    note("ctx %d %s: no fault, model's lowest faulting slot %d", op.ctx, what, plan.fault_slot);
+    return;
+  }
+  if (__builtin_ctz(mask) != plan.fault_slot || (mask & plan.fault_slots) != plan.fault_slots ||
+      (mask & ~(plan.fault_slots | plan.later_slots)) != 0)
+    note("ctx %d %s: fault mask %#x, model's lowest faulting slot %d (slots %#x)", op.ctx, what, mask,
+         plan.fault_slot, plan.fault_slots);
+}
+
+void Bench::observe_check() {
+  const int ctx = out_.check_id;
+  if (ctx >= kCtx || check_pos_[ctx].empty()) {
+    note("store check of ctx %d with no store owed", ctx);
+    return;
+  }
+  OpPtr op = check_pos_[ctx].front();
+  check_pos_[ctx].pop_front();
+  op->check_seen = true;
+  op->check_mask = out_.check_mask;
+  if (op->dead() && out_.check_mask != 0) note("ctx %d check mask %#x of a store not taken", ctx, out_.check_mask);
+  if (op->live()) {
+    check_fault_mask(*op, out_.check_mask, "store check");
+    if (op->plan.first_fault < 0) ++pending_stores_[ctx];
+  }
+}
+
+void Bench::observe_load_beat() {
+  const int ctx = out_.load_id;
+  if (ctx >= kCtx || load_pos_[ctx].empty()) {
+    note("load beat of ctx %d with no load owed", ctx);
+    return;
+  }
+  OpPtr op = load_pos_[ctx].front();
+  const int index = op->beats;
+  if (out_.load_last != (index == 1)) note("ctx %d load beat %d TLAST %d", ctx, index, out_.load_last);
+  op->beat[index] = out_.load_data;
+  op->user |= (out_.load_user & 0xFFFFu) << (16 * index);
+  op->beat_cycle = cycle_;
+  ++stats_.load_beats;
+  ++stats_.load_beats_ctx[ctx];
+  load_beat_cycles.push_back(cycle_);
+  load_beat_ctx.push_back(ctx);
+  if (in_window()) {
+    ++stats_.window_load_beats;
+    ++stats_.window_load_beats_ctx[ctx];
+  }
+  if (op->dead()) {
+    bool zero = out_.load_user == 0;
+    for (uint32_t word : out_.load_data.word) zero &= word == 0;
+    if (!zero) note("ctx %d load beat of a load not taken carries data or faults", ctx);
+  }
+  if (++op->beats < 2) return;
+  load_pos_[ctx].pop_front();
+  if (!op->live()) return;
+  check_fault_mask(*op, op->user, "load");
+  size_t required = 0;
+  for (size_t k = 0; k < op->plan.accesses.size(); ++k) {
+    if (!op->plan.accesses[k].optional) required = k + 1;
+  }
+  if (op->ar_next < required)
+    note("ctx %d load answered after %zu of its %zu reads", ctx, op->ar_next, required);
+}
+
+void Bench::check_load_data(Op& op) {
+  uint8_t expect[jv::lsu::kRegBytes];
+  uint32_t known = 0;
+  model_.load_value(op.serial, expect, &known);
+  ++stats_.loads_checked;
+  for (int slot = 0; slot < jv::lsu::kSlots; ++slot) {
+    if (((known >> slot) & 1) == 0) continue;
+    for (int byte = 2 * slot; byte < 2 * slot + 2; ++byte) {
+      const uint8_t got = beat_byte(op.beat[byte / jv::lsu::kBlockBytes], byte % jv::lsu::kBlockBytes);
+      if (got != expect[byte]) {
+        note("ctx %d load at %#llx: byte %d is %#x, model %#x", op.ctx, static_cast<unsigned long long>(op.op.base),
+             byte, got, expect[byte]);
+        return;
+      }
+    }
+  }
+}
+
+void Bench::observe_read_request() {
+  const int ctx = out_.arid;
+  ++stats_.ar_count;
+  ar_cycles.push_back(cycle_);
+  if (first_ar_cycle < 0) first_ar_cycle = cycle_;
+  const int beats = out_.arlen + 1;
+  if (ctx >= kCtx) note("ARID %d", ctx);
+  if (beats > jv::lsu::kMaxBurst) note("read burst of %d beats", beats);
+  if (out_.arsize != kArsize || out_.arburst != kBurstIncr || out_.arlock != 0 || out_.arcache != kCache ||
+      out_.arprot != 0)
+    note("AR size %d burst %d lock %d cache %d prot %d", out_.arsize, out_.arburst, out_.arlock, out_.arcache,
+         out_.arprot);
+  if (out_.araddr % jv::lsu::kBlockBytes != 0) note("ARADDR %#llx not a block address", (unsigned long long)out_.araddr);
+  if (!burst_in_page(out_.araddr, beats)) note("read burst at %#llx crosses 4 KiB", (unsigned long long)out_.araddr);
+  if (ctx >= kCtx || beats > jv::lsu::kMaxBurst) return;
+
+  // match to the next read of the context's loads in program order
+  const uint64_t block = out_.araddr & ~uint64_t{jv::lsu::kBlockBytes - 1};
+  auto& loads = ar_loads_[ctx];
+  bool matched = false;
+  size_t skip = 0;
+  for (; skip < loads.size() && !matched; ++skip) {
+    Op& op = *loads[skip];
+    size_t k = op.dead() ? op.plan.accesses.size() : op.ar_next;
+    for (; k < op.plan.accesses.size(); ++k) {
+      const Access& access = op.plan.accesses[k];
+      if (access.block(0) == block && access.beats == beats) {
+        matched = true;
+        break;
+      }
+      if (!access.optional) break;
+    }
+    if (matched) {
+      op.ar_next = k + 1;
+      ar_elements.push_back(op.plan.accesses[k].last_element - op.plan.accesses[k].first_element);
+      break;
+    }
+    bool may_skip = !op.live();
+    if (!may_skip) {
+      may_skip = true;
+      for (size_t j = op.ar_next; j < op.plan.accesses.size(); ++j) may_skip &= op.plan.accesses[j].optional;
+    }
+    if (!may_skip) break;
+  }
+  if (!matched) {
+    note("ctx %d read %#llx len %d matches no read owed in program order", ctx, (unsigned long long)out_.araddr,
+         out_.arlen);
+  } else {
+    for (size_t n = 0; n < skip; ++n) loads.pop_front();
+    while (!loads.empty() && loads.front()->ar_next >= loads.front()->plan.accesses.size()) loads.pop_front();
+  }
+
+  auto txn = std::make_unique<ReadTxn>();
+  txn->id = ctx;
+  txn->addr = out_.araddr;
+  txn->beats = beats;
+  txn->ready_at = cycle_ + rng_.range(cfg_.read_latency_min, cfg_.read_latency_max);
+  for (int beat = 0; beat < beats; ++beat) {
+    const uint64_t at = block + uint64_t{jv::lsu::kBlockBytes} * beat;
+    txn->data[beat] = read_block(at);
+    txn->resp[beat] = 0;
+    if (phys_.read_error(at)) {
+      ++stats_.read_errors;
+      txn->resp[beat] = rng_.chance(0.5) ? kRespSlverr : kRespDecerr;
+      for (auto& word : txn->data[beat].word) word = static_cast<uint32_t>(rng_.next());
+    }
+  }
+  reads_[ctx].push_back(std::move(txn));
+}
+
+void Bench::observe_write_address() {
+  const int ctx = out_.awid;
+  ++stats_.aw_count;
+  const int beats = out_.awlen + 1;
+  if (ctx >= kCtx) note("AWID %d", ctx);
+  if (beats > jv::lsu::kMaxBurst) note("write burst of %d beats", beats);
+  if (out_.awsize != kArsize || out_.awburst != kBurstIncr || out_.awlock != 0 || out_.awcache != kCache ||
+      out_.awprot != 0)
+    note("AW size %d burst %d lock %d cache %d prot %d", out_.awsize, out_.awburst, out_.awlock, out_.awcache,
+         out_.awprot);
+  if (out_.awaddr % jv::lsu::kBlockBytes != 0) note("AWADDR %#llx not a block address", (unsigned long long)out_.awaddr);
+  if (!burst_in_page(out_.awaddr, beats)) note("write burst at %#llx crosses 4 KiB", (unsigned long long)out_.awaddr);
+  if (ctx >= kCtx || beats > jv::lsu::kMaxBurst) return;
+
+  auto txn = std::make_unique<WriteTxn>();
+  txn->id = ctx;
+  txn->addr = out_.awaddr;
+  txn->beats = beats;
+  if (expected_writes_[ctx].empty()) {
+    note("ctx %d write %#llx with no retired store owed", ctx, (unsigned long long)out_.awaddr);
+    txn->expect = Access{};
+    txn->expect.pa = out_.awaddr;
+    txn->expect.beats = beats;
+  } else {
+    txn->expect = expected_writes_[ctx].front();
+    txn->owner = write_owner_[ctx].front();
+    txn->last_of_store = txn->owner != nullptr;
+    expected_writes_[ctx].pop_front();
+    write_owner_[ctx].pop_front();
+    const uint64_t block = out_.awaddr & ~uint64_t{jv::lsu::kBlockBytes - 1};
+    if (block != txn->expect.block(0) || beats != txn->expect.beats)
+      note("ctx %d write %#llx len %d, model %#llx len %d", ctx, (unsigned long long)out_.awaddr, out_.awlen,
+           (unsigned long long)txn->expect.block(0), txn->expect.beats - 1);
+  }
+  aw_order_.push_back(std::move(txn));
+  pair_writes();
+}
+
+void Bench::observe_write_data() {
+  bool address_owed = out_.awvalid;
+  for (const auto& txn : aw_order_) address_owed |= txn->got < txn->beats;
+  if (!address_owed) fail("W beat ahead of its write address");
+  ++stats_.w_beats;
+  w_beat_cycles.push_back(cycle_);
+  if (in_window()) ++stats_.window_w_beats;
+  w_early_.emplace_back(out_.wdata, out_.wstrb);
+  w_early_last_.push_back(out_.wlast);
+  pair_writes();
+}
+
+void Bench::pair_writes() {
+  while (!aw_order_.empty() && !w_early_.empty()) {
+    WriteTxn& txn = *aw_order_.front();
+    const Beat data = w_early_.front().first;
+    const uint32_t strobe = w_early_.front().second;
+    const bool last = w_early_last_.front();
+    w_early_.pop_front();
+    w_early_last_.erase(w_early_last_.begin());
+    const int beat = txn.got;
+    if (last != (beat == txn.beats - 1)) note("ctx %d WLAST %d on beat %d of %d", txn.id, last, beat, txn.beats);
+    if (beat < jv::lsu::kMaxBurst) {
+      txn.data[beat] = data;
+      txn.strobe[beat] = strobe;
+      if (strobe != txn.expect.strobe[beat]) {
+        note("ctx %d write %#llx beat %d WSTRB %#x, model %#x", txn.id, (unsigned long long)txn.addr, beat, strobe,
+             txn.expect.strobe[beat]);
+      } else {
+        for (int byte = 0; byte < jv::lsu::kBlockBytes; ++byte) {
+          if (((strobe >> byte) & 1) && beat_byte(data, byte) != txn.expect.data[beat][byte]) {
+            note("ctx %d write %#llx beat %d byte %d is %#x, model %#x", txn.id, (unsigned long long)txn.addr, beat,
+                 byte, beat_byte(data, byte), txn.expect.data[beat][byte]);
+            break;
+          }
+        }
+      }
+    }
+    if (++txn.got >= txn.beats) {
+      txn.ready_at = cycle_ + rng_.range(cfg_.write_latency_min, cfg_.write_latency_max);
+      writes_[txn.id].push_back(std::move(aw_order_.front()));
+      aw_order_.pop_front();
+    }
+  }
+}
+
+void Bench::observe_walk_request() {
+  const int ctx = out_.walk_req_ctx;
+  const int port = out_.walk_req_port;
+  ++stats_.walks;
+  if (ctx >= kCtx || port >= kLookupPorts) {
+    note("walk request tag ctx %d port %d", ctx, port);
+    return;
+  }
+  ++stats_.walks_port[port];
+  walk_log.emplace_back(ctx * kLookupPorts + port, out_.walk_req_vpn);
+  for (const auto& walk : walks_) {
+    if (walk->ctx == ctx && walk->port == port) note("second walk of ctx %d port %d in flight", ctx, port);
+  }
+  auto walk = std::make_unique<Walk>();
+  walk->ctx = ctx;
+  walk->port = port;
+  walk->vpn = out_.walk_req_vpn;
+  walk->ready_at = cycle_ + rng_.range(cfg_.walk_latency_min, cfg_.walk_latency_max);
+  walk->order = stats_.walks;
+  const jv::lsu::Mapping* mapping = model_.table(ctx).find(walk->vpn);
+  walk->mapped = mapping != nullptr;
+  if (mapping) walk->mapping = *mapping;
+  walks_.push_back(std::move(walk));
+}
+
+}  // namespace lsutb

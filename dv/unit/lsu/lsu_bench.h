@@ -1,0 +1,429 @@
+#pragma once
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "jv_lsu_model.h"
+
+namespace lsutb {
+
+using jv::lsu::Access;
+using jv::lsu::Fate;
+using jv::lsu::Kind;
+using jv::lsu::MemOp;
+using jv::lsu::Mode;
+
+constexpr int kCtx = jv::lsu::kContexts;
+constexpr int kBeatWords = 8;
+constexpr int kQueueDepth = 8;
+constexpr int kAfullWrites = 3;
+constexpr int kLookupPorts = 2;
+constexpr int kFixedLatency = 24;
+
+struct Beat {
+  uint32_t word[kBeatWords];
+};
+
+// the DUT's inputs, driven once per cycle before evaluation
+struct Drive {
+  bool rst_n = false;
+  bool req_wr_en[kCtx] = {};
+  MemOp req_op[kCtx];
+  int req_mark[kCtx] = {};
+  int req_tag[kCtx] = {};
+
+  bool index_valid = false;
+  Beat index_data{};
+  int index_id = 0;
+  bool index_last = false;
+  bool index_void = false;
+  bool check_ready = false;
+  bool load_ready = false;
+  bool store_valid = false;
+  Beat store_data{};
+  int store_id = 0;
+  bool store_last = false;
+
+  bool retire_valid[kCtx] = {};
+  bool retire_store[kCtx] = {};
+  bool trap_valid[kCtx] = {};
+  bool trap_ack[kCtx] = {};
+
+  bool arready = false;
+  bool rvalid = false;
+  Beat rdata{};
+  int rid = 0;
+  int rresp = 0;
+  bool rlast = false;
+  bool awready = false;
+  bool wready = false;
+  bool bvalid = false;
+  int bid = 0;
+  int bresp = 0;
+
+  bool walk_req_ready = false;
+  bool walk_rsp_valid = false;
+  int walk_rsp_ctx = 0;
+  int walk_rsp_port = 0;
+  uint64_t walk_rsp_ppn = 0;
+  bool walk_rsp_read = false;
+  bool walk_rsp_write = false;
+  bool walk_rsp_nomap = false;
+
+  bool psel = false;
+  bool penable = false;
+  bool pwrite = false;
+  uint32_t paddr = 0;
+  uint32_t pwdata = 0;
+  int pstrb = 0;
+};
+
+// the DUT's outputs, sampled after evaluation
+struct Sample {
+  bool afull[kCtx] = {};
+  bool full[kCtx] = {};
+  bool index_ready = false;
+  bool index_credit[kCtx] = {};
+  bool check_valid = false;
+  uint32_t check_mask = 0;
+  int check_id = 0;
+  bool load_valid = false;
+  Beat load_data{};
+  int load_id = 0;
+  bool load_last = false;
+  uint32_t load_user = 0;
+  bool store_ready = false;
+
+  bool arvalid = false;
+  uint64_t araddr = 0;
+  int arlen = 0;
+  int arsize = 0;
+  int arburst = 0;
+  int arid = 0;
+  int arlock = 0;
+  int arcache = 0;
+  int arprot = 0;
+  bool rready = false;
+  bool awvalid = false;
+  uint64_t awaddr = 0;
+  int awlen = 0;
+  int awsize = 0;
+  int awburst = 0;
+  int awid = 0;
+  int awlock = 0;
+  int awcache = 0;
+  int awprot = 0;
+  bool wvalid = false;
+  Beat wdata{};
+  uint32_t wstrb = 0;
+  bool wlast = false;
+  bool bready = false;
+
+  bool walk_req_valid = false;
+  int walk_req_ctx = 0;
+  int walk_req_port = 0;
+  uint64_t walk_req_vpn = 0;
+  bool walk_rsp_ready = true;
+
+  bool pready = false;
+  uint32_t prdata = 0;
+  bool pslverr = false;
+  bool irq = false;
+};
+
+// the Verilated DUT behind Drive and Sample
+class Dut {
+ public:
+  virtual ~Dut() = default;
+  virtual void apply(const Drive& drive) = 0;
+  virtual void eval() = 0;
+  virtual void sample(Sample* sample) = 0;
+  virtual void clock() = 0;
+  virtual uint64_t assertion_errors() = 0;
+};
+std::unique_ptr<Dut> make_dut(uint64_t seed);
+
+class Rng {
+ public:
+  explicit Rng(uint64_t seed) : engine_(seed) {}
+  uint64_t next() { return engine_(); }
+  int below(int n) { return n > 0 ? static_cast<int>(engine_() % static_cast<uint64_t>(n)) : 0; }
+  int range(int lo, int hi) { return lo + below(hi - lo + 1); }
+  bool chance(double p) { return p >= 1.0 || (p > 0.0 && static_cast<double>(engine_() >> 11) * 0x1.0p-53 < p); }
+
+ private:
+  std::mt19937_64 engine_;
+};
+
+// one op of a core's script: a memory op written to the unit, or a vector-unit op that only
+// retires or traps in program order
+struct ScriptOp {
+  bool memory = true;
+  MemOp op;
+  int64_t at = -1;             // earliest write cycle
+  Fate fate = Fate::kTaken;    // taken unless the trap window discards it
+  int other_latency = 1;       // vector-unit op: cycles from write to done
+  bool other_trap = false;
+  bool held = false;           // vector-unit op done only when a hook releases it
+};
+
+struct Cfg {
+  std::string name;
+  uint64_t seed = 1;
+  bool ctx_on[kCtx] = {true, true, true, true};
+  double p_write = 0.5;
+  int64_t max_cycles = 200000;
+
+  // vector unit
+  double p_load_ready = 0.8;
+  double p_check_ready = 0.9;
+  double p_index_start = 0.5;
+  double p_index_beat = 0.8;
+  double p_store_issue = 0.7;
+  double p_store_beat = 0.8;
+  int retire_delay_max = 3;
+  int trap_window_max = 4;        // cycles from trap_valid rising to trap_ack
+  bool pause_in_trap = false;     // the core writes nothing while trap_valid is high
+
+  // memory
+  bool fixed_latency = false;
+  int read_latency_min = 2;
+  int read_latency_max = 40;
+  int write_latency_min = 2;
+  int write_latency_max = 40;
+  double p_arready = 0.8;
+  double p_awready = 0.8;
+  double p_wready = 0.8;
+  double p_interleave = 0.3;
+
+  // walker
+  int walk_latency_min = 2;
+  int walk_latency_max = 30;
+  double p_walk_ready = 0.8;
+  bool walk_reverse = false;   // answer the youngest outstanding walk first
+
+  double p_reset = 0.0;
+  bool apb_after_reset = false;   // an APB read of the ID register in the first cycle after every reset
+
+  // measurement windows, in cycles of the load stream and the W channel
+  int64_t measure_from = -1;
+  int64_t measure_to = -1;
+};
+
+struct Stats {
+  int64_t load_beats = 0;
+  int64_t load_beats_ctx[kCtx] = {};
+  int64_t w_beats = 0;
+  int64_t ar_count = 0;
+  int64_t aw_count = 0;
+  int64_t walks = 0;
+  int64_t walks_port[kLookupPorts] = {};
+  int64_t traps = 0;
+  int64_t faults_checked = 0;
+  int64_t loads_checked = 0;
+  int64_t stores_retired = 0;
+  int64_t resets = 0;
+  int64_t max_pending_stores = 0;
+  int64_t window_load_beats = 0;
+  int64_t window_load_beats_ctx[kCtx] = {};
+  int64_t window_w_beats = 0;
+  int64_t void_packets = 0;
+  int64_t index_packets = 0;
+  int64_t squashed_mid_packet = 0;
+  int64_t bytes_compared = 0;
+  int64_t read_errors = 0;
+  int64_t write_errors = 0;
+  int64_t reversed_walks = 0;     // answers given while an older walk of the same context was outstanding
+  int64_t dead_ops = 0;
+  int64_t apb_probes = 0;
+};
+
+struct Op;
+using OpPtr = std::shared_ptr<Op>;
+
+class Bench {
+ public:
+  explicit Bench(const Cfg& cfg);
+  ~Bench();
+
+  // address space and memory set-up, before run
+  jv::lsu::LsuModel& model() { return model_; }
+  void poison_read(uint64_t pa);
+  void poison_write(uint64_t pa);
+  std::deque<ScriptOp>& script(int ctx) { return script_[ctx]; }
+
+  // hooks called every cycle before the inputs are driven
+  std::vector<std::function<void(Bench&)>> hooks;
+
+  void run();          // reset, scripts to the end, drain
+  void reset(int cycles);
+  void step();
+  bool drain(int64_t limit);
+  void apb_write(uint32_t addr, uint32_t data);
+  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
+  void apb_start(bool write, uint32_t addr, uint32_t data);  // non-blocking, from the next cycle
+  bool apb_idle() const { return apb_phase_ == 0; }
+
+  int errors() const;
+  void fail(const std::string& what);
+  const Stats& stats() const { return stats_; }
+  int64_t cycle() const { return cycle_; }
+  bool first_cycle_after_reset() const { return first_after_reset_; }
+  const Sample& out() const { return out_; }
+  Rng& rng() { return rng_; }
+  Cfg& cfg() { return cfg_; }
+
+  // directed-test probes
+  void release_held(int ctx, bool trap);
+  int index_beats_sent(int ctx) const;            // beats of the packet in flight of ctx, -1 if none
+  int walks_outstanding() const { return static_cast<int>(walks_.size()); }
+  int64_t first_ar_cycle = -1;
+  std::vector<int64_t> ar_cycles;
+  std::vector<int64_t> load_beat_cycles;
+  std::vector<int> load_beat_ctx;
+  std::vector<int64_t> w_beat_cycles;
+  std::vector<std::pair<int, uint64_t>> walk_log;  // (context and port, VPN) of each walk request
+  std::vector<int> ar_elements;                    // elements served by each matched read
+
+ private:
+  struct ReadTxn;
+  struct WriteTxn;
+  struct Walk;
+
+  Cfg cfg_;
+  Rng rng_;
+  std::unique_ptr<Dut> dut_;
+  jv::lsu::LsuModel model_;
+  jv::lsu::Memory phys_;
+  Drive in_;
+  Sample out_;
+  int64_t cycle_ = 0;
+  int errors_ = 0;
+  int messages_ = 0;
+  uint64_t assertion_base_ = 0;
+  Stats stats_;
+
+  // cores
+  std::deque<ScriptOp> script_[kCtx];
+  int afull_writes_[kCtx] = {};
+  int64_t trap_ack_at_[kCtx] = {};
+  bool trap_active_[kCtx] = {};
+  bool first_after_reset_ = false;
+
+  // vector unit
+  std::deque<OpPtr> program_[kCtx];     // taken ops and vector-unit ops, oldest first, not yet retired
+  std::deque<OpPtr> load_pos_[kCtx];    // loads owed beats, every fate
+  std::deque<OpPtr> check_pos_[kCtx];   // stores owed a check, every fate
+  std::deque<OpPtr> index_pos_[kCtx];   // LDX and STX owed an index packet, every fate
+  std::deque<OpPtr> ar_loads_[kCtx];    // loads whose reads are still matched
+  int index_credit_[kCtx] = {};
+  int index_credit_max_ = 0;
+  OpPtr index_op_;
+  std::deque<Beat> index_beats_;
+  bool index_void_ = false;
+  int index_sent_ = 0;
+  std::deque<std::pair<int, Beat>> store_stream_;  // context and beat, two per store
+  int store_beat_parity_ = 0;
+  bool index_hold_ = false;
+  bool store_hold_ = false;
+  bool r_hold_ = false;
+  int b_hold_ = -1;
+  int load_beat_index_[kCtx] = {};
+
+  // memory
+  std::deque<std::unique_ptr<ReadTxn>> reads_[kCtx];
+  ReadTxn* read_active_ = nullptr;
+  std::deque<std::unique_ptr<WriteTxn>> aw_order_;    // accepted AWs waiting for their W beats
+  std::deque<std::pair<Beat, uint32_t>> w_early_;     // W beats ahead of their AW
+  std::vector<bool> w_early_last_;
+  std::deque<std::unique_ptr<WriteTxn>> writes_[kCtx];  // complete writes waiting for B
+  std::deque<Access> expected_writes_[kCtx];
+  std::deque<OpPtr> write_owner_[kCtx];
+  int pending_stores_[kCtx] = {};
+
+  // walker
+  std::vector<std::unique_ptr<Walk>> walks_;
+  Walk* walk_active_ = nullptr;
+
+  // APB
+  int apb_phase_ = 0;
+  bool apb_write_ = false;
+  uint32_t apb_addr_ = 0;
+  uint32_t apb_wdata_ = 0;
+  uint32_t apb_rdata_ = 0;
+  bool apb_slverr_ = false;
+  bool apb_probe_ = false;
+
+  void drive_cores();
+  void drive_vector_unit();
+  void drive_memory();
+  void drive_walker();
+  void observe();
+  void observe_load_beat();
+  void observe_check();
+  void observe_read_request();
+  void observe_write_address();
+  void observe_write_data();
+  void observe_walk_request();
+  void retire_and_trap(int ctx);
+  void trap(int ctx);
+  void issue_stores(int ctx);
+  void pair_writes();
+  void complete_write(WriteTxn& txn);
+  void check_fault_mask(const Op& op, uint32_t mask, const char* what);
+  void check_load_data(Op& op);
+  void clear_after_reset();
+  bool idle() const;
+  Beat read_block(uint64_t block) const;
+  bool in_window() const;
+  void note(const char* fmt, ...);
+};
+
+struct Op {
+  uint64_t serial = 0;
+  int ctx = 0;
+  bool memory = true;
+  MemOp op;
+  Fate fate = Fate::kTaken;
+  jv::lsu::Plan plan;
+  int64_t written = 0;
+  bool squashed = false;
+
+  // vector-unit op
+  int64_t done_at = 0;
+  bool other_trap = false;
+  bool held = false;
+
+  // streams
+  int beats = 0;
+  Beat beat[2]{};
+  uint32_t user = 0;
+  int64_t beat_cycle = -1;
+  bool check_seen = false;
+  uint32_t check_mask = 0;
+  bool issued = false;
+  int64_t retire_at = -1;
+  size_t ar_next = 0;
+  bool index_started = false;
+  bool index_done = false;
+
+  bool live() const { return fate == Fate::kTaken && !squashed; }
+  bool dead() const { return fate != Fate::kTaken; }
+  bool indexed() const { return memory && op.mode == Mode::kIndexed; }
+  int index_beats() const { return op.word ? 2 : 4; }
+};
+
+// physical page of a context's own data page, spread so that neighbours are not adjacent
+uint64_t private_ppn(int ctx, uint64_t vpn);
+MemOp unit_op(Kind kind, uint64_t base);
+MemOp strided_op(Kind kind, bool word, uint64_t base, int32_t stride);
+MemOp indexed_op(Kind kind, bool word, uint64_t base, const std::vector<uint32_t>& index);
+void random_data(Rng& rng, MemOp* op);
+
+}  // namespace lsutb

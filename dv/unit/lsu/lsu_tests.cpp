@@ -1,0 +1,699 @@
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "lsu_bench.h"
+
+namespace lsutb {
+namespace {
+
+// address space of every test: private pages of each context, a few read-only pages that all
+// contexts share, a write-only page and a hole
+constexpr uint64_t kDataVpn = 0x100;
+constexpr int kDataPages = 16;
+constexpr uint64_t kReadOnlyVpn = 0x110;
+constexpr uint64_t kWriteOnlyVpn = 0x112;
+constexpr uint64_t kHoleVpn = 0x113;
+constexpr uint64_t kSharedVpn = 0x200;
+constexpr int kSharedPages = 4;
+constexpr uint64_t kSharedPpn = 0x30000;
+constexpr uint64_t kPage = jv::lsu::kPageBytes;
+
+struct Outcome {
+  bool pass = true;
+  std::string note;
+};
+
+using TestFn = std::function<Outcome(uint64_t seed)>;
+
+void standard_space(Bench& bench) {
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    auto& table = bench.model().table(ctx);
+    for (int page = 0; page < kDataPages; ++page) table.map(kDataVpn + page, private_ppn(ctx, kDataVpn + page), true, true);
+    table.map(kReadOnlyVpn, private_ppn(ctx, kReadOnlyVpn), true, false);
+    table.map(kReadOnlyVpn + 1, private_ppn(ctx, kReadOnlyVpn + 1), true, false);
+    table.map(kWriteOnlyVpn, private_ppn(ctx, kWriteOnlyVpn), false, true);
+    for (int page = 0; page < kSharedPages; ++page) table.map(kSharedVpn + page, kSharedPpn + page, true, false);
+  }
+}
+
+struct Mix {
+  double p_store = 0.45;
+  double p_unit = 0.4;
+  double p_strided = 0.3;
+  double p_word = 0.5;
+  double p_misalign = 0.02;
+  double p_outside = 0.05;    // base in the read-only, write-only or hole pages
+  double p_shared = 0.1;      // loads of the shared pages
+  double p_dropped = 0.02;
+  double p_illegal = 0.01;
+  double p_other = 0.15;
+  double p_other_trap = 0.05;
+};
+
+int32_t random_stride(Rng& rng, int bytes) {
+  static const int32_t kStrides[] = {0, 2, 4, -2, -4, 6, 8, 32, 36, 64, -64, 128, 200, 1024, 4096, -4096};
+  int32_t stride = kStrides[rng.below(static_cast<int>(sizeof(kStrides) / sizeof(kStrides[0])))];
+  if (bytes == 4) stride = stride / 2 * 2 * (rng.chance(0.5) ? 2 : 1);
+  return stride;
+}
+
+MemOp random_op(Rng& rng, const Mix& mix) {
+  const Kind kind = rng.chance(mix.p_store) ? Kind::kStore : Kind::kLoad;
+  const double roll = static_cast<double>(rng.below(1000)) / 1000.0;
+  const Mode mode = roll < mix.p_unit ? Mode::kUnit : roll < mix.p_unit + mix.p_strided ? Mode::kStrided : Mode::kIndexed;
+  const bool word = mode != Mode::kUnit && rng.chance(mix.p_word);
+  const int bytes = word ? 4 : 2;
+
+  uint64_t vpn = kDataVpn + rng.below(kDataPages);
+  if (kind == Kind::kLoad && rng.chance(mix.p_shared)) vpn = kSharedVpn + rng.below(kSharedPages);
+  if (rng.chance(mix.p_outside)) vpn = kReadOnlyVpn + rng.below(4);
+  uint64_t offset = static_cast<uint64_t>(rng.below(static_cast<int>(kPage))) & ~uint64_t(bytes - 1);
+  if (mode == Mode::kUnit && rng.chance(0.2)) offset = kPage - 2 * rng.range(1, 31);
+  if (rng.chance(mix.p_misalign)) offset |= 1;
+  const uint64_t base = vpn * kPage + offset;
+
+  MemOp op;
+  if (mode == Mode::kUnit) {
+    op = unit_op(kind, base);
+  } else if (mode == Mode::kStrided) {
+    op = strided_op(kind, word, base, random_stride(rng, bytes));
+  } else {
+    std::vector<uint32_t> index(32);
+    const int span = rng.chance(0.5) ? 256 : 3 * static_cast<int>(kPage);
+    for (auto& value : index) {
+      value = static_cast<uint32_t>(rng.below(span)) & ~uint32_t(bytes - 1);
+      if (rng.chance(mix.p_misalign / 4)) value |= 1;
+    }
+    op = indexed_op(kind, word, vpn * kPage, index);
+  }
+  random_data(rng, &op);
+  return op;
+}
+
+void random_script(Bench& bench, int ctx, int count, const Mix& mix) {
+  Rng& rng = bench.rng();
+  for (int n = 0; n < count; ++n) {
+    ScriptOp sop;
+    if (rng.chance(mix.p_other)) {
+      sop.memory = false;
+      sop.other_latency = rng.range(1, 30);
+      sop.other_trap = rng.chance(mix.p_other_trap);
+    } else {
+      sop.op = random_op(rng, mix);
+      if (rng.chance(mix.p_dropped)) sop.fate = Fate::kDropped;
+      if (rng.chance(mix.p_illegal)) sop.fate = Fate::kIllegal;
+    }
+    bench.script(ctx).push_back(sop);
+  }
+}
+
+ScriptOp memory_op(const MemOp& op, int64_t at = -1) {
+  ScriptOp sop;
+  sop.op = op;
+  sop.at = at;
+  return sop;
+}
+
+ScriptOp held_op() {
+  ScriptOp sop;
+  sop.memory = false;
+  sop.held = true;
+  return sop;
+}
+
+std::string summary(const Bench& bench) {
+  const Stats& stats = bench.stats();
+  char text[400];
+  std::snprintf(text, sizeof(text),
+                "  cycles %lld, loads checked %lld, stores retired %lld, traps %lld, dead ops %lld, walks %lld/%lld, "
+                "reads %lld, writes %lld, read errors %lld, write errors %lld, void packets %lld, bytes compared %lld, "
+                "resets %lld",
+                (long long)bench.cycle(), (long long)stats.loads_checked, (long long)stats.stores_retired,
+                (long long)stats.traps, (long long)stats.dead_ops, (long long)stats.walks_port[0],
+                (long long)stats.walks_port[1], (long long)stats.ar_count, (long long)stats.aw_count,
+                (long long)stats.read_errors, (long long)stats.write_errors, (long long)stats.void_packets,
+                (long long)stats.bytes_compared, (long long)stats.resets);
+  return text;
+}
+
+Outcome finish(Bench& bench, bool extra = true, const std::string& why = "") {
+  Outcome outcome;
+  outcome.pass = bench.errors() == 0 && extra;
+  outcome.note = summary(bench);
+  if (!extra) outcome.note += "\n  " + why;
+  return outcome;
+}
+
+Cfg base_cfg(const std::string& name, uint64_t seed) {
+  Cfg cfg;
+  cfg.name = name;
+  cfg.seed = seed;
+  return cfg;
+}
+
+// random mixes
+
+Outcome random_mix(uint64_t seed, bool errors, double p_reset, const Mix& mix, int ops) {
+  Cfg cfg = base_cfg("random", seed);
+  cfg.p_reset = p_reset;
+  cfg.apb_after_reset = p_reset > 0;
+  Bench bench(cfg);
+  standard_space(bench);
+  if (errors) {
+    Rng& rng = bench.rng();
+    for (int n = 0; n < 24; ++n) {
+      const int ctx = rng.below(kCtx);
+      const uint64_t pa = private_ppn(ctx, kDataVpn + rng.below(kDataPages)) * kPage + 32 * rng.below(128);
+      if (rng.chance(0.5)) {
+        bench.poison_read(pa);
+      } else {
+        bench.poison_write(pa);
+      }
+    }
+  }
+  for (int ctx = 0; ctx < kCtx; ++ctx) random_script(bench, ctx, ops, mix);
+  bench.run();
+  bool covered = bench.stats().loads_checked > 0 && bench.stats().stores_retired > 0 && bench.stats().traps > 0;
+  if (errors) covered &= bench.stats().read_errors > 0 && bench.stats().write_errors > 0;
+  if (p_reset > 0) covered &= bench.stats().resets > 1 && bench.stats().apb_probes > 1;
+  return finish(bench, covered, "scenario not reached (loads, stores, traps, errors or resets)");
+}
+
+// faults at every element position of one mode and size
+
+enum class FaultKind { kUnmapped, kPermission, kMisaligned, kReadError };
+
+Outcome fault_positions(uint64_t seed, Mode mode, bool word) {
+  Cfg cfg = base_cfg("faults", seed);
+  cfg.pause_in_trap = true;
+  cfg.ctx_on[1] = cfg.ctx_on[2] = cfg.ctx_on[3] = true;
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+  const int count = mode != Mode::kUnit && word ? 16 : 32;
+  const int bytes = mode != Mode::kUnit && word ? 4 : 2;
+  uint64_t trial_vpn = 0x4000;
+  int trials = 0;
+
+  for (Kind kind : {Kind::kLoad, Kind::kStore}) {
+    for (FaultKind fault : {FaultKind::kUnmapped, FaultKind::kPermission, FaultKind::kMisaligned, FaultKind::kReadError}) {
+      if (fault == FaultKind::kReadError && kind == Kind::kStore) continue;
+      for (int position = 0; position < count; ++position) {
+        if (fault == FaultKind::kMisaligned && mode == Mode::kUnit && position > 0) continue;
+        const int ctx = trials % kCtx;
+        auto& table = bench.model().table(ctx);
+        const uint64_t first = trial_vpn;
+        trial_vpn += 40;
+        ++trials;
+        MemOp op;
+        if (mode == Mode::kUnit) {
+          // element `position` opens the second page
+          const uint64_t base = (first + 1) * kPage - 2 * position;
+          op = unit_op(kind, fault == FaultKind::kMisaligned ? base + 1 : base);
+          table.map(first, private_ppn(ctx, first), true, true);
+          const bool mapped = fault != FaultKind::kUnmapped;
+          const bool allowed = fault != FaultKind::kPermission;
+          if (mapped)
+            table.map(first + 1, private_ppn(ctx, first + 1), kind == Kind::kLoad ? allowed : true,
+                      kind == Kind::kStore ? allowed : true);
+          if (fault == FaultKind::kReadError) bench.poison_read(private_ppn(ctx, first + 1) * kPage);
+          if (position == 0 && fault != FaultKind::kMisaligned) op.base = (first + 1) * kPage;
+        } else {
+          // one page per element, so every element can fault alone
+          std::vector<uint32_t> index(32);
+          for (int e = 0; e < count; ++e) {
+            const uint64_t vpn = first + e;
+            const bool here = e == position;
+            const bool mapped = !(here && fault == FaultKind::kUnmapped);
+            const bool allowed = !(here && fault == FaultKind::kPermission);
+            if (mapped)
+              table.map(vpn, private_ppn(ctx, vpn), kind == Kind::kLoad ? allowed : true,
+                        kind == Kind::kStore ? allowed : true);
+            if (here && fault == FaultKind::kReadError) bench.poison_read(private_ppn(ctx, vpn) * kPage + 0x40);
+            index[e] = static_cast<uint32_t>(e * kPage + 0x40 + (here && fault == FaultKind::kMisaligned ? bytes / 2 : 0));
+          }
+          if (mode == Mode::kIndexed) {
+            op = indexed_op(kind, word, first * kPage, index);
+          } else if (fault == FaultKind::kMisaligned) {
+            // only element 1 of an odd stride or element 0 of an odd base can be misaligned alone
+            if (position > 1) continue;
+            op = position == 0 ? strided_op(kind, word, first * kPage + 0x41, static_cast<int32_t>(kPage) - 1)
+                               : strided_op(kind, word, first * kPage + 0x40, static_cast<int32_t>(kPage) + bytes / 2);
+          } else {
+            op = strided_op(kind, word, first * kPage + 0x40, static_cast<int32_t>(kPage));
+          }
+        }
+        random_data(rng, &op);
+        bench.script(ctx).push_back(memory_op(op));
+        MemOp clean = unit_op(kind, (kDataVpn + rng.below(kDataPages)) * kPage + 64 * rng.below(60));
+        random_data(rng, &clean);
+        bench.script(ctx).push_back(memory_op(clean));
+      }
+    }
+  }
+  bench.run();
+  return finish(bench, bench.stats().traps >= trials / 2, "fewer traps than faulting ops");
+}
+
+// design-review rows
+
+// L1: a faulting STS followed by STs, with walks of random latency
+Outcome faulting_sts_then_st(uint64_t seed) {
+  Cfg cfg = base_cfg("L1", seed);
+  cfg.walk_latency_min = 5;
+  cfg.walk_latency_max = 80;
+  cfg.ctx_on[1] = cfg.ctx_on[2] = cfg.ctx_on[3] = true;
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+  for (int round = 0; round < 24; ++round) {
+    const int ctx = round % 2;
+    const uint64_t first = 0x2000 + 40 * static_cast<uint64_t>(round);
+    auto& table = bench.model().table(ctx);
+    for (int e = 0; e < 32; ++e) {
+      if (e != 3) table.map(first + e, private_ppn(ctx, first + e), true, true);
+    }
+    MemOp sts = strided_op(Kind::kStore, round % 4 >= 2, first * kPage + 0x80, static_cast<int32_t>(kPage));
+    random_data(rng, &sts);
+    bench.script(ctx).push_back(memory_op(sts));
+    for (int n = 0; n < 6; ++n) {
+      // some behind the faulting STS are squashed, the others are written after the trap
+      MemOp st = unit_op(Kind::kStore, (kDataVpn + rng.below(kDataPages)) * kPage + 2 * rng.below(2040));
+      random_data(rng, &st);
+      bench.script(ctx).push_back(memory_op(st));
+      if (n % 2 == 1) bench.script(ctx).push_back(memory_op(unit_op(Kind::kLoad, st.base)));
+    }
+  }
+  Mix mix;
+  mix.p_other_trap = 0.0;
+  random_script(bench, 2, 150, mix);
+  random_script(bench, 3, 150, mix);
+  bench.run();
+  return finish(bench, bench.stats().traps >= 24 && bench.stats().stores_retired > 100,
+                "too few traps or retired stores");
+}
+
+// L3: the store-write walk of a retired STS and a younger load's walk, answered in reverse
+Outcome walks_reordered(uint64_t seed) {
+  Cfg cfg = base_cfg("L3", seed);
+  cfg.walk_reverse = true;
+  cfg.walk_latency_min = 20;
+  cfg.walk_latency_max = 20;
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+  int64_t release = 600;
+  for (int round = 0; round < 6; ++round) {
+    const uint64_t store_vpn = 0x3000 + 0x100 * static_cast<uint64_t>(round);
+    const uint64_t load_vpn = store_vpn + 0x80;
+    auto& table = bench.model().table(0);
+    // the two pages are permuted so that a swapped answer is visible, the load's page read only
+    table.map(store_vpn, private_ppn(0, load_vpn), true, true);
+    table.map(load_vpn, private_ppn(0, store_vpn), true, false);
+    bench.script(0).push_back(held_op());
+    MemOp sts = strided_op(Kind::kStore, false, store_vpn * kPage + 0x100, 2);
+    random_data(rng, &sts);
+    bench.script(0).push_back(memory_op(sts));
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, load_vpn * kPage + 0x100), release));
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, store_vpn * kPage + 0x100), release));
+
+    // the other contexts touch enough pages to evict the store's entry before its write
+    for (int ctx = 1; ctx < kCtx; ++ctx) {
+      for (int n = 0; n < 16; ++n) {
+        const uint64_t vpn = 0x5000 + 0x400 * static_cast<uint64_t>(ctx) + 16 * static_cast<uint64_t>(round) + n;
+        bench.model().table(ctx).map(vpn, private_ppn(ctx, vpn), true, true);
+        bench.script(ctx).push_back(memory_op(unit_op(Kind::kLoad, vpn * kPage), release - 300));
+      }
+    }
+    bench.hooks.push_back([release](Bench& b) {
+      if (b.cycle() == release) b.release_held(0, false);
+    });
+    release += 600;
+  }
+  bench.run();
+  return finish(bench, bench.stats().walks_port[1] > 0 && bench.stats().reversed_walks > 0,
+                "no store-write walk, or no walk answered ahead of an older one of its context");
+}
+
+// L4: page-crossing unit-stride stores onto non-adjacent physical pages, then loads of each part
+Outcome page_cross_store_load(uint64_t seed) {
+  Cfg cfg = base_cfg("L4", seed);
+  cfg.write_latency_min = 40;
+  cfg.write_latency_max = 90;
+  cfg.ctx_on[2] = cfg.ctx_on[3] = false;
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+  for (int round = 0; round < 40; ++round) {
+    const int ctx = round % 2;
+    const uint64_t first = 0x6000 + 2 * static_cast<uint64_t>(round);
+    // the second page lies below the first in physical memory
+    bench.model().table(ctx).map(first, 0x50000 + 0x100 * static_cast<uint64_t>(round) + 0x80, true, true);
+    bench.model().table(ctx).map(first + 1, 0x50000 + 0x100 * static_cast<uint64_t>(round), true, true);
+    const uint64_t base = (first + 1) * kPage - 2 * rng.range(1, 31);
+    MemOp st = round % 3 == 2 ? strided_op(Kind::kStore, false, base, 4) : unit_op(Kind::kStore, base);
+    random_data(rng, &st);
+    bench.script(ctx).push_back(memory_op(st));
+    bench.script(ctx).push_back(memory_op(unit_op(Kind::kLoad, (first + 1) * kPage)));
+    bench.script(ctx).push_back(memory_op(unit_op(Kind::kLoad, (first + 1) * kPage - 64)));
+    bench.script(ctx).push_back(memory_op(strided_op(Kind::kLoad, false, base - 2, 2)));
+  }
+  bench.run();
+  return finish(bench, bench.stats().loads_checked >= 120, "loads not checked");
+}
+
+// L5: a trap in the middle of an LDX.H packet while the context's index credit is short
+Outcome trap_mid_index_packet(uint64_t seed) {
+  Cfg cfg = base_cfg("L5", seed);
+  cfg.walk_latency_min = 30;
+  cfg.walk_latency_max = 60;
+  cfg.p_index_start = 1.0;
+  cfg.p_index_beat = 1.0;
+  cfg.pause_in_trap = true;
+  cfg.ctx_on[1] = cfg.ctx_on[2] = cfg.ctx_on[3] = true;
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+  for (int round = 0; round < 12; ++round) {
+    const uint64_t vpn = 0x7000 + 0x40 * static_cast<uint64_t>(round);
+    for (int n = 0; n < 4; ++n) bench.model().table(0).map(vpn + n, private_ppn(0, vpn + n), true, true);
+    std::vector<uint32_t> index(32);
+    for (auto& value : index) value = static_cast<uint32_t>(rng.below(4 * static_cast<int>(kPage))) & ~3u;
+    // the LDX.W holds two rows across its walks, so the LDX.H waits for credit
+    bench.script(0).push_back(memory_op(indexed_op(Kind::kLoad, true, vpn * kPage, index)));
+    bench.script(0).push_back(held_op());
+    bench.script(0).push_back(memory_op(indexed_op(Kind::kLoad, false, vpn * kPage, index)));
+    bench.script(0).push_back(memory_op(indexed_op(Kind::kLoad, true, vpn * kPage + 0x10, index)));
+    bench.script(0).push_back(memory_op(indexed_op(Kind::kLoad, false, vpn * kPage + 0x20, index)));
+    MemOp stx = indexed_op(Kind::kStore, round % 2 == 0, vpn * kPage + 0x40, index);
+    random_data(rng, &stx);
+    bench.script(0).push_back(memory_op(stx));
+    bench.script(0).push_back(memory_op(indexed_op(Kind::kLoad, false, vpn * kPage + 0x40, index)));
+  }
+  // the held op traps once the LDX.H packet behind it has sent two of its four beats
+  bench.hooks.push_back([](Bench& b) {
+    if (b.index_beats_sent(0) == 2) b.release_held(0, true);
+  });
+  Mix mix;
+  random_script(bench, 1, 100, mix);
+  random_script(bench, 2, 100, mix);
+  random_script(bench, 3, 100, mix);
+  bench.run();
+  const uint32_t error = bench.apb_read(0x100 + 0x00);
+  const bool protocol_clean = (error & (1u << 1)) == 0;
+  return finish(bench, bench.stats().squashed_mid_packet >= 6 && protocol_clean,
+                "no trap in the middle of a packet, or the index-protocol error bit is set");
+}
+
+// targets, with the fixed 24-cycle memory
+
+double rate_over(const std::vector<int64_t>& cycles, size_t first, size_t last) {
+  if (last >= cycles.size() || last <= first) return 0.0;
+  return static_cast<double>(last - first + 1) / static_cast<double>(cycles[last] - cycles[first] + 1);
+}
+
+Cfg target_cfg(const std::string& name, uint64_t seed) {
+  Cfg cfg = base_cfg(name, seed);
+  cfg.fixed_latency = true;
+  cfg.p_write = 1.0;
+  cfg.p_load_ready = 1.0;
+  cfg.p_check_ready = 1.0;
+  cfg.p_index_start = 1.0;
+  cfg.p_index_beat = 1.0;
+  cfg.p_store_issue = 1.0;
+  cfg.p_store_beat = 1.0;
+  cfg.retire_delay_max = 0;
+  cfg.p_arready = 1.0;
+  cfg.p_awready = 1.0;
+  cfg.p_wready = 1.0;
+  cfg.p_walk_ready = 1.0;
+  cfg.walk_latency_min = 10;
+  cfg.walk_latency_max = 10;
+  cfg.p_interleave = 0.0;
+  for (bool& on : cfg.ctx_on) on = false;
+  cfg.ctx_on[0] = true;
+  return cfg;
+}
+
+constexpr int kWarmOps = 16;
+constexpr int kMeasuredOps = 1000;
+
+Outcome load_rate(uint64_t seed) {
+  Bench bench(target_cfg("load rate", seed));
+  standard_space(bench);
+  for (int n = 0; n < kWarmOps + kMeasuredOps; ++n)
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, (kDataVpn + n % 4) * kPage + 64 * (n % 64))));
+  bench.run();
+  const double rate = rate_over(bench.load_beat_cycles, 2 * kWarmOps, 2 * (kWarmOps + kMeasuredOps) - 1);
+  char text[96];
+  std::snprintf(text, sizeof(text), "unit-stride load stream %.3f beats per cycle, target 0.9", rate);
+  Outcome outcome = finish(bench, rate >= 0.9, text);
+  outcome.note += std::string("\n  ") + text;
+  return outcome;
+}
+
+// L2: unit-stride store stream on the write channel, with peak pending stores
+Outcome store_rate(uint64_t seed) {
+  Bench bench(target_cfg("store rate", seed));
+  standard_space(bench);
+  for (int n = 0; n < kWarmOps + kMeasuredOps; ++n) {
+    MemOp st = unit_op(Kind::kStore, (kDataVpn + n % 4) * kPage + 64 * (n % 64));
+    random_data(bench.rng(), &st);
+    bench.script(0).push_back(memory_op(st));
+  }
+  bench.run();
+  const double rate = rate_over(bench.w_beat_cycles, 2 * kWarmOps, 2 * (kWarmOps + kMeasuredOps) - 1);
+  char text[128];
+  std::snprintf(text, sizeof(text), "unit-stride store stream %.3f W beats per cycle, target 0.9, peak pending stores %lld",
+                rate, (long long)bench.stats().max_pending_stores);
+  Outcome outcome = finish(bench, rate >= 0.9, text);
+  outcome.note += std::string("\n  ") + text;
+  return outcome;
+}
+
+// one access per cycle for strided and indexed ops, four 2-byte elements per access
+Outcome strided_rate(uint64_t seed) {
+  Bench bench(target_cfg("strided rate", seed));
+  standard_space(bench);
+  const int64_t gap = 400;
+  struct Case {
+    MemOp op;
+    int accesses;
+    int elements;
+  };
+  std::vector<uint32_t> spread(32);
+  for (int i = 0; i < 32; ++i) spread[i] = static_cast<uint32_t>(64 * ((i * 7) % 32));
+  std::vector<Case> cases = {
+      {strided_op(Kind::kLoad, false, kDataVpn * kPage, 32), 32, 1},
+      {strided_op(Kind::kLoad, false, kDataVpn * kPage + 0x800, -36), 32, 1},
+      {strided_op(Kind::kLoad, true, kDataVpn * kPage, 64), 16, 1},
+      {indexed_op(Kind::kLoad, false, kDataVpn * kPage, spread), 32, 1},
+      {strided_op(Kind::kLoad, false, kDataVpn * kPage + 0x40, 2), 8, 4},
+  };
+  // a warm-up load of the page, then each case alone
+  bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, kDataVpn * kPage)));
+  for (size_t k = 0; k < cases.size(); ++k) bench.script(0).push_back(memory_op(cases[k].op, gap * (k + 1)));
+  bench.run();
+
+  bool pass = true;
+  std::string text;
+  for (size_t k = 0; k < cases.size(); ++k) {
+    std::vector<int64_t> cycles;
+    std::vector<int> elements;
+    for (size_t n = 0; n < bench.ar_cycles.size(); ++n) {
+      if (bench.ar_cycles[n] >= gap * static_cast<int64_t>(k + 1) && bench.ar_cycles[n] < gap * static_cast<int64_t>(k + 2)) {
+        cycles.push_back(bench.ar_cycles[n]);
+        if (n < bench.ar_elements.size()) elements.push_back(bench.ar_elements[n]);
+      }
+    }
+    const bool count_ok = static_cast<int>(cycles.size()) == cases[k].accesses;
+    const bool back_to_back = !cycles.empty() && cycles.back() - cycles.front() + 1 == static_cast<int64_t>(cycles.size());
+    bool elements_ok = static_cast<int>(elements.size()) == cases[k].accesses;
+    for (int count : elements) elements_ok &= count == cases[k].elements;
+    char line[128];
+    std::snprintf(line, sizeof(line), "case %zu: %zu reads over %lld cycles, model %d reads of %d elements\n  ", k,
+                  cycles.size(), cycles.empty() ? 0LL : (long long)(cycles.back() - cycles.front() + 1),
+                  cases[k].accesses, cases[k].elements);
+    text += line;
+    pass &= count_ok && back_to_back && elements_ok;
+  }
+  Outcome outcome = finish(bench, pass, text);
+  outcome.note += "\n  " + text;
+  return outcome;
+}
+
+// four contexts streaming unit-stride loads: every 1,024-cycle window within 25 +- 2 points
+Outcome fair_share(uint64_t seed) {
+  Cfg cfg = target_cfg("fair share", seed);
+  for (bool& on : cfg.ctx_on) on = true;
+  Bench bench(cfg);
+  standard_space(bench);
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    for (int n = 0; n < 2000; ++n)
+      bench.script(ctx).push_back(memory_op(unit_op(Kind::kLoad, (kDataVpn + n % 4) * kPage + 64 * (n % 64))));
+  }
+  bench.run();
+
+  // windows from the first cycle all four deliver to the first cycle one has finished
+  int64_t start = 0;
+  int64_t end = INT64_MAX;
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    int64_t first = -1;
+    int64_t last = -1;
+    for (size_t n = 0; n < bench.load_beat_cycles.size(); ++n) {
+      if (bench.load_beat_ctx[n] != ctx) continue;
+      if (first < 0) first = bench.load_beat_cycles[n];
+      last = bench.load_beat_cycles[n];
+    }
+    start = std::max(start, first + 200);
+    end = std::min(end, last);
+  }
+  int windows = 0;
+  double worst = 0.0;
+  bool pass = true;
+  for (int64_t from = start; from + 1024 <= end; from += 1024) {
+    int64_t count[kCtx] = {};
+    int64_t total = 0;
+    for (size_t n = 0; n < bench.load_beat_cycles.size(); ++n) {
+      if (bench.load_beat_cycles[n] < from || bench.load_beat_cycles[n] >= from + 1024) continue;
+      ++count[bench.load_beat_ctx[n]];
+      ++total;
+    }
+    for (int ctx = 0; ctx < kCtx; ++ctx) {
+      const double share = total ? 100.0 * static_cast<double>(count[ctx]) / static_cast<double>(total) : 0.0;
+      worst = std::max(worst, std::abs(share - 25.0));
+      pass &= share >= 23.0 && share <= 27.0;
+    }
+    ++windows;
+  }
+  char text[128];
+  std::snprintf(text, sizeof(text), "%d windows of 1,024 cycles, largest deviation from 25%% %.2f points, bound 2",
+                windows, worst);
+  Outcome outcome = finish(bench, pass && windows >= 4, text);
+  outcome.note += std::string("\n  ") + text;
+  return outcome;
+}
+
+// contexts 1 to 3 keep 90% of their load-beat rate while context 0 floods
+double streaming_rate(uint64_t seed, int flood) {
+  Cfg cfg = target_cfg("isolation", seed);
+  for (bool& on : cfg.ctx_on) on = true;
+  cfg.walk_latency_min = 40;
+  cfg.walk_latency_max = 40;
+  cfg.p_reset = 0.0;
+  Bench bench(cfg);
+  standard_space(bench);
+  for (int ctx = 1; ctx < kCtx; ++ctx) {
+    for (int n = 0; n < 600; ++n)
+      bench.script(ctx).push_back(memory_op(unit_op(Kind::kLoad, (kDataVpn + n % 4) * kPage + 64 * (n % 64))));
+  }
+  Rng rng(seed + 7);
+  for (int n = 0; flood != 0 && n < 400; ++n) {
+    if (flood == 1) {
+      // indexed loads whose elements all miss the TLB or fault
+      std::vector<uint32_t> index(32);
+      for (int i = 0; i < 32; ++i) index[i] = static_cast<uint32_t>((n * 32 + i) * kPage);
+      const uint64_t base = 0x10000 * kPage;
+      for (int i = 0; i < 32; ++i) {
+        const uint64_t vpn = 0x10000 + static_cast<uint64_t>(n * 32 + i);
+        if (rng.chance(0.5)) bench.model().table(0).map(vpn, private_ppn(0, vpn), true, true);
+      }
+      bench.script(0).push_back(memory_op(indexed_op(Kind::kLoad, false, base, index)));
+    } else {
+      MemOp sts = strided_op(Kind::kStore, rng.chance(0.5), (kDataVpn + 8 + n % 8) * kPage + 4 * rng.below(64), 36);
+      random_data(rng, &sts);
+      bench.script(0).push_back(memory_op(sts));
+    }
+  }
+  bench.run();
+  int64_t first = INT64_MAX;
+  int64_t last = 0;
+  int64_t beats = 0;
+  for (size_t n = 0; n < bench.load_beat_cycles.size(); ++n) {
+    if (bench.load_beat_ctx[n] == 0) continue;
+    first = std::min(first, bench.load_beat_cycles[n]);
+    last = std::max(last, bench.load_beat_cycles[n]);
+    ++beats;
+  }
+  if (bench.errors() != 0 || beats == 0) return -1.0;
+  return static_cast<double>(beats) / static_cast<double>(last - first + 1);
+}
+
+Outcome isolation(uint64_t seed, int flood) {
+  const double alone = streaming_rate(seed, 0);
+  const double flooded = streaming_rate(seed, flood);
+  Outcome outcome;
+  char text[160];
+  std::snprintf(text, sizeof(text), "contexts 1 to 3: %.3f beats per cycle alone, %.3f with context 0 flooding, ratio %.3f, target 0.9",
+                alone, flooded, alone > 0 ? flooded / alone : 0.0);
+  outcome.pass = alone > 0 && flooded > 0 && flooded >= 0.9 * alone;
+  outcome.note = std::string("  ") + text;
+  return outcome;
+}
+
+// a reset in mid-traffic, with an access on every port in the first cycle after it
+Outcome reset_traffic(uint64_t seed) {
+  Mix mix;
+  return random_mix(seed, false, 0.004, mix, 150);
+}
+
+std::map<std::string, TestFn> registry() {
+  std::map<std::string, TestFn> tests;
+  Mix mix;
+  tests["lsu_random"] = [mix](uint64_t seed) { return random_mix(seed, false, 0.0, mix, 250); };
+  tests["lsu_random_errors"] = [mix](uint64_t seed) { return random_mix(seed, true, 0.0, mix, 250); };
+  Mix misaligned = mix;
+  misaligned.p_misalign = 0.25;
+  tests["lsu_misaligned"] = [misaligned](uint64_t seed) { return random_mix(seed, false, 0.0, misaligned, 150); };
+  tests["lsu_reset_traffic"] = reset_traffic;
+  tests["lsu_faults_unit"] = [](uint64_t seed) { return fault_positions(seed, Mode::kUnit, false); };
+  tests["lsu_faults_strided_h"] = [](uint64_t seed) { return fault_positions(seed, Mode::kStrided, false); };
+  tests["lsu_faults_strided_w"] = [](uint64_t seed) { return fault_positions(seed, Mode::kStrided, true); };
+  tests["lsu_faults_indexed_h"] = [](uint64_t seed) { return fault_positions(seed, Mode::kIndexed, false); };
+  tests["lsu_faults_indexed_w"] = [](uint64_t seed) { return fault_positions(seed, Mode::kIndexed, true); };
+  tests["lsu_faulting_sts_then_st"] = faulting_sts_then_st;
+  tests["lsu_store_rate"] = store_rate;
+  tests["lsu_walks_reordered"] = walks_reordered;
+  tests["lsu_page_cross_store_load"] = page_cross_store_load;
+  tests["lsu_trap_mid_index_packet"] = trap_mid_index_packet;
+  tests["lsu_load_rate"] = load_rate;
+  tests["lsu_strided_rate"] = strided_rate;
+  tests["lsu_fair_share"] = fair_share;
+  tests["lsu_isolation_indexed"] = [](uint64_t seed) { return isolation(seed, 1); };
+  tests["lsu_isolation_stores"] = [](uint64_t seed) { return isolation(seed, 2); };
+  return tests;
+}
+
+}  // namespace
+}  // namespace lsutb
+
+int main(int argc, char** argv) {
+  std::string name;
+  uint64_t seed = 1;
+  bool list = false;
+  for (int n = 1; n < argc; ++n) {
+    if (std::strncmp(argv[n], "+test=", 6) == 0) name = argv[n] + 6;
+    if (std::strncmp(argv[n], "+seed=", 6) == 0) seed = std::strtoull(argv[n] + 6, nullptr, 0);
+    if (std::strcmp(argv[n], "+list") == 0) list = true;
+  }
+  const auto tests = lsutb::registry();
+  if (list) {
+    for (const auto& entry : tests) std::printf("%s\n", entry.first.c_str());
+    return 0;
+  }
+  auto it = tests.find(name);
+  if (it == tests.end()) {
+    std::printf("RESULT %s %llu FAIL unknown test\n", name.c_str(), (unsigned long long)seed);
+    return 1;
+  }
+  const lsutb::Outcome outcome = it->second(seed);
+  std::printf("%s\n", outcome.note.c_str());
+  std::printf("RESULT %s %llu %s\n", name.c_str(), (unsigned long long)seed, outcome.pass ? "PASS" : "FAIL");
+  return outcome.pass ? 0 : 1;
+}

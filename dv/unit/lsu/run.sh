@@ -1,0 +1,71 @@
+#!/usr/bin/env bash
+# unit testbench of jv_lsu; run from the repository root
+set -u
+out=build/lsu
+list=dv/unit/lsu/tests.txt
+known=dv/unit/lsu/known_failures.txt
+jobs=${JOBS:-2}
+tests=$(grep -v '^\s*#' "$list" | awk 'NF >= 2 { print $1, $2 }')
+count=$(echo "$tests" | grep -c .)
+
+if [ ! -f rtl/jv_lsu.v ]; then
+  echo "FAIL build: jv_lsu not built (rtl/jv_lsu.v is missing)"
+  echo "0 passed, $count failed"
+  exit 1
+fi
+
+rtl=(rtl/jv_lsu*.v rtl/jv_ram_1r1w.v)
+[ -f rtl/jv_lsu.f ] && rtl=(-f rtl/jv_lsu.f)
+model=()
+for f in dv/model/jv_lsu_model.cpp; do model+=("$f"); done
+mkdir -p "$out/logs"
+rm -f "$out"/logs/*.log "$out"/logs/*.rc
+
+if ! verilator --cc --exe --build -j "$jobs" -O2 --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module jv_lsu --prefix Vjv_lsu -Mdir "$out/obj" -o tb_lsu \
+    "${rtl[@]}" dv/models/fakeregfile_64x64.v dv/checkers/jv_lsu*.sv \
+    dv/unit/lsu/lsu_bench.cpp dv/unit/lsu/lsu_dut.cpp dv/unit/lsu/lsu_tests.cpp "${model[@]}" \
+    -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/unit/lsu" > "$out/build.log" 2>&1; then
+  grep -E '%Error|error:' "$out/build.log" | head -n 20
+  echo "FAIL build: see $out/build.log"
+  echo "0 passed, $count failed"
+  exit 1
+fi
+
+run_one() {
+  timeout 900 "$1/obj/tb_lsu" +test="$2" +seed="$3" +verilator+rand+reset+2 +verilator+seed+"$3" \
+    > "$1/logs/$2.$3.log" 2>&1
+  echo $? > "$1/logs/$2.$3.rc"
+}
+export -f run_one
+echo "$tests" | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2"' "$out"
+
+passed=0
+failed=0
+expected=0
+while read -r name seed; do
+  log="$out/logs/$name.$seed.log"
+  rc=$(cat "$out/logs/$name.$seed.rc" 2> /dev/null || echo 1)
+  reason=$(awk -v a="$name/$seed" -v b="$name" '$1 == a || $1 == b { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
+  if [ "$rc" = 0 ] && grep -q "^RESULT $name $seed PASS" "$log"; then
+    if [ -n "$reason" ]; then
+      echo "XPASS $name/$seed: listed as a known failure but passed"
+      failed=$((failed + 1))
+    else
+      echo "PASS  $name/$seed"
+      passed=$((passed + 1))
+    fi
+  else
+    first=$(grep -m 1 -E 'error at|%Error|RESULT' "$log" || echo "exit $rc, no result line")
+    if [ -n "$reason" ]; then
+      echo "XFAIL $name/$seed: $reason"
+      expected=$((expected + 1))
+    else
+      echo "FAIL  $name/$seed: $first"
+      failed=$((failed + 1))
+    fi
+  fi
+done <<< "$tests"
+
+echo "$passed passed, $failed failed, $expected expected failures"
+[ "$failed" -eq 0 ]
