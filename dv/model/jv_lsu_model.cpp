@@ -156,6 +156,30 @@ Plan plan_op(const MemOp& op, const PageTable& table, const Memory& memory) {
   return plan;
 }
 
+std::vector<Access> write_accesses(const MemOp& op, const Plan& plan, const PageTable& table,
+                                   std::vector<uint64_t>* lookup_failures) {
+  std::vector<Access> writes;
+  const int bytes = element_bytes(op);
+  for (const Access& planned : plan.accesses) {
+    const uint64_t va = plan.elements[planned.first_element].va;
+    const Mapping* mapping = table.find(va >> kPageBits);
+    if (mapping == nullptr || !mapping->write) {
+      if (lookup_failures) lookup_failures->push_back(va);
+      continue;
+    }
+    Access access = planned;
+    std::memset(access.strobe, 0, sizeof(access.strobe));
+    const uint64_t page = mapping->ppn << kPageBits;
+    access.pa = (page | (planned.pa & (kPageBytes - 1))) & kPaMask;
+    for (int k = planned.first_element; k < planned.last_element; ++k) {
+      const uint64_t pa = (page | (plan.elements[k].va & (kPageBytes - 1))) & kPaMask;
+      for (int b = 0; b < bytes; ++b) place(&access, pa + b, op.data[bytes * k + b]);
+    }
+    writes.push_back(access);
+  }
+  return writes;
+}
+
 LsuModel::LsuModel() { reset(); }
 
 void LsuModel::reset() {
@@ -203,15 +227,20 @@ void LsuModel::trap(int ctx) {
 
 std::vector<uint64_t> LsuModel::apply_store(const OpRecord& record) {
   std::vector<uint64_t> failures;
+  last_lookup_failures_.clear();
+  last_writes_ = write_accesses(record.op, record.plan, tables_[record.ctx], &last_lookup_failures_);
   const int bytes = element_bytes(record.op);
-  for (int e = 0; e < element_count(record.op); ++e) {
-    const Element& element = record.plan.elements[e];
-    if (memory_.write_error(element.pa)) {
-      failures.push_back(element.pa);
-      write_failures_.push_back(element.pa);
-      continue;
+  for (const Access& access : last_writes_) {
+    const uint64_t page = access.pa & ~(kPageBytes - 1);
+    for (int e = access.first_element; e < access.last_element; ++e) {
+      const uint64_t pa = page | (record.plan.elements[e].va & (kPageBytes - 1));
+      if (memory_.write_error(pa)) {
+        failures.push_back(pa);
+        write_failures_.push_back(pa);
+        continue;
+      }
+      for (int b = 0; b < bytes; ++b) memory_.write(pa + b, record.op.data[bytes * e + b]);
     }
-    for (int b = 0; b < bytes; ++b) memory_.write(element.pa + b, record.op.data[bytes * e + b]);
   }
   return failures;
 }

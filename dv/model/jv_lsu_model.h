@@ -112,6 +112,11 @@ struct Plan {
 
 // translation, faults and accesses of one op with the current tables and error blocks
 Plan plan_op(const MemOp& op, const PageTable& table, const Memory& memory);
+// the writes of a clean store, translated again with the tables at its write; an access whose
+// page has lost its mapping or write permission is left out and its first element's virtual
+// address is added to lookup_failures
+std::vector<Access> write_accesses(const MemOp& op, const Plan& plan, const PageTable& table,
+                                   std::vector<uint64_t>* lookup_failures);
 
 struct OpRecord {
   uint64_t serial;
@@ -150,6 +155,9 @@ class LsuModel {
   // writes of a store to the image (element order, so the higher element wins), without the
   // elements whose block answers writes with an error; returns the failing addresses
   std::vector<uint64_t> apply_store(const OpRecord& record);
+  // the writes and the failed write lookups of the store retired last
+  const std::vector<Access>& last_writes() const { return last_writes_; }
+  const std::vector<uint64_t>& last_lookup_failures() const { return last_lookup_failures_; }
   // element addresses of retired stores whose block answered the write with an error, in retire order
   const std::vector<uint64_t>& write_failures() const { return write_failures_; }
 
@@ -159,6 +167,8 @@ class LsuModel {
   std::deque<OpRecord> ops_[kContexts];
   uint64_t next_serial_ = 1;
   std::vector<uint64_t> write_failures_;
+  std::vector<Access> last_writes_;
+  std::vector<uint64_t> last_lookup_failures_;
 };
 
 }  // namespace lsu

@@ -234,6 +234,22 @@ void test_read_errors() {
   CHECK(half_at(model, 0x55040) == static_cast<uint16_t>(jv::lsu::Memory::background(0x55040) |
                                                          (jv::lsu::Memory::background(0x55041) << 8)));
   CHECK(model.write_failures().size() == 16 && model.write_failures()[0] == 0x55040);
+
+  // a store translated again at its write: one page lost its write permission, one moved
+  model.table(3).map(0x6, 0x66, true, true);
+  model.table(3).map(0x7, 0x67, true, true);
+  MemOp sts = make(Kind::kStore, Mode::kStrided, false, 0x6FF0, 4);
+  fill(&sts, 9);
+  model.request(3, sts, Fate::kTaken);
+  CHECK(model.oldest(3)->plan.accesses.size() == 8);
+  model.table(3).map(0x6, 0x66, true, false);
+  model.table(3).map(0x7, 0x77, true, true);
+  model.retire(3);
+  CHECK(model.last_lookup_failures().size() == 1 && model.last_lookup_failures()[0] == 0x6FF0);
+  CHECK(model.last_writes().size() == 7 && model.last_writes()[0].pa == 0x77000 && model.last_writes()[0].first_element == 4);
+  CHECK(half_at(model, 0x66FF0) == static_cast<uint16_t>(jv::lsu::Memory::background(0x66FF0) |
+                                                         (jv::lsu::Memory::background(0x66FF1) << 8)));
+  CHECK(half_at(model, 0x77000) == element_half(sts, 4) && half_at(model, 0x67000) != element_half(sts, 4));
 }
 
 void test_ordering() {

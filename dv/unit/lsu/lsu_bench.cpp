@@ -18,8 +18,6 @@ constexpr int kInitialIndexCredit = 4;
 constexpr int kReverseWait = 200;
 constexpr int kCache = 3;
 constexpr size_t kMaxLoadsOwed = 31;
-constexpr uint32_t kRegId = 0x000;
-constexpr uint32_t kBlockId = 0x4a4c0100;
 
 uint64_t page_of(uint64_t pa) { return pa >> jv::lsu::kPageBits; }
 
@@ -168,7 +166,10 @@ void Bench::reset(int cycles) {
     in_.wready = rng_.chance(0.5);
     in_.walk_req_ready = rng_.chance(0.5);
     in_.walk_rsp_valid = rng_.chance(0.5);
-    in_.psel = false;
+    if (n == cycles - 1 && cfg_.apb_after_reset) {
+      in_.psel = true;
+      in_.paddr = kRegId;
+    }
     dut_->apply(in_);
     dut_->eval();
     dut_->sample(&out_);
@@ -177,12 +178,23 @@ void Bench::reset(int cycles) {
     }
     if (out_.check_valid || out_.load_valid || out_.arvalid || out_.awvalid || out_.wvalid || out_.walk_req_valid)
       fail("valid output high in reset");
-    if (out_.index_ready || out_.store_ready) fail("stream ready high in reset");
+    if (out_.index_ready || out_.store_ready || out_.rready || out_.bready) fail("ready high in reset");
+    if (out_.pready) fail("PREADY high in reset");
+    if (out_.irq) fail("irq high in reset");
+    for (int ctx = 0; ctx < kCtx; ++ctx) {
+      if (out_.index_credit[ctx]) fail("index credit pulse in reset");
+    }
     dut_->clock();
     ++cycle_;
   }
   clear_after_reset();
   first_after_reset_ = true;
+  if (cfg_.apb_after_reset) {
+    apb_phase_ = 2;
+    apb_write_ = false;
+    apb_addr_ = kRegId;
+    apb_probe_ = true;
+  }
 }
 
 void Bench::clear_after_reset() {
@@ -219,6 +231,14 @@ void Bench::clear_after_reset() {
   walk_active_ = nullptr;
   apb_phase_ = 0;
   apb_probe_ = false;
+  stray_index_.clear();
+  stray_active_ = false;
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    load_ops_[ctx] = store_ops_[ctx] = read_beats_[ctx] = write_beats_[ctx] = tlb_misses_[ctx] = 0;
+    error_bits_[ctx] = 0;
+    store_error_seen_[ctx] = false;
+    write_last_[ctx].clear();
+  }
 
   // writes in flight are lost with the memory's reset, so the image restarts from memory
   model_.reset();
@@ -245,10 +265,6 @@ void Bench::step() {
   drive_memory();
   drive_walker();
 
-  if (first_after_reset_ && cfg_.apb_after_reset && apb_phase_ == 0) {
-    apb_start(false, kRegId, 0);
-    apb_probe_ = true;
-  }
   if (apb_phase_ != 0) {
     in_.psel = true;
     in_.penable = apb_phase_ == 2;
@@ -308,6 +324,49 @@ void Bench::run() {
            model_.memory().read(pa));
   }
   if (mismatches > 4) note("%d memory bytes differ from the model", mismatches);
+  if (cfg_.check_registers) check_registers();
+}
+
+void Bench::check_registers() {
+  const uint32_t status = apb_read(kRegStatus);
+  if ((status & 0xF) != 0xF) note("LSU_STATUS %#x after the drain, every context idle expected", status);
+  bool irq_expected = false;
+  const uint32_t enable = apb_read(kRegIrqEnable) & 0xF;
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    const uint32_t error = apb_read(context_reg(ctx, kRegError));
+    const uint32_t expected = error_bits_[ctx] | expect_error[ctx];
+    if (error != expected) note("ctx %d ERROR %#x, expected %#x", ctx, error, expected);
+    irq_expected |= error != 0 && ((enable >> ctx) & 1);
+
+    const uint32_t info = apb_read(context_reg(ctx, kRegStoreErrorInfo));
+    const uint64_t addr = apb_read(context_reg(ctx, kRegStoreErrorAddrLo)) |
+                          (uint64_t{apb_read(context_reg(ctx, kRegStoreErrorAddrHi)) & 0xFFFF} << 32);
+    if (store_error_seen_[ctx]) {
+      const uint32_t want = kStoreErrorValid | (store_error_virtual_[ctx] ? kStoreErrorVirtual : 0) | store_error_tag_[ctx];
+      if (info != want || addr != store_error_addr_[ctx])
+        note("ctx %d STORE_ERROR %#x at %#llx, expected %#x at %#llx", ctx, info, (unsigned long long)addr, want,
+             (unsigned long long)store_error_addr_[ctx]);
+    } else if ((info & kStoreErrorValid) != 0 && (expect_error[ctx] & (kErrorWrite | kErrorWriteLookup)) == 0) {
+      note("ctx %d STORE_ERROR valid with no store error", ctx);
+    }
+
+    const struct {
+      uint32_t reg;
+      uint32_t expected;
+      const char* name;
+    } counters[] = {{kRegLoadOps, load_ops_[ctx], "LOAD_OPS"},     {kRegStoreOps, store_ops_[ctx], "STORE_OPS"},
+                    {kRegReadBeats, read_beats_[ctx], "READ_BEATS"}, {kRegWriteBeats, write_beats_[ctx], "WRITE_BEATS"},
+                    {kRegTlbMisses, tlb_misses_[ctx], "TLB_MISSES"}};
+    for (const auto& counter : counters) {
+      const uint32_t value = apb_read(context_reg(ctx, counter.reg));
+      if (value != counter.expected) note("ctx %d %s %u, expected %u", ctx, counter.name, value, counter.expected);
+    }
+  }
+  step();
+  if (out_.irq != irq_expected) note("irq %d with the error bits read, expected %d", out_.irq, irq_expected);
+  bool slverr = false;
+  const uint32_t unmapped = apb_read(0x018, &slverr);
+  if (!slverr || unmapped != 0) note("read of an unmapped register: PSLVERR %d, data %#x", slverr, unmapped);
 }
 
 bool Bench::idle() const {
@@ -316,7 +375,7 @@ bool Bench::idle() const {
         !reads_[ctx].empty() || !writes_[ctx].empty() || !expected_writes_[ctx].empty())
       return false;
   }
-  return !index_op_ && store_stream_.empty() && aw_order_.empty() && w_early_.empty() && walks_.empty() &&
+  return !index_op_ && stray_index_.empty() && store_stream_.empty() && aw_order_.empty() && w_early_.empty() && walks_.empty() &&
          apb_phase_ == 0;
 }
 
@@ -333,7 +392,7 @@ void Bench::drive_cores() {
     in_.req_op[ctx] = MemOp{};
     if (!cfg_.ctx_on[ctx] || script_[ctx].empty()) continue;
     if (!out_.afull[ctx]) afull_writes_[ctx] = 0;
-    if (out_.afull[ctx] && afull_writes_[ctx] >= kAfullWrites) continue;
+    if (out_.afull[ctx] && afull_writes_[ctx] >= kAfullWrites && !cfg_.break_contract) continue;
     if (trap_active_[ctx] && cfg_.pause_in_trap) continue;
     const ScriptOp& next = script_[ctx].front();
     if (!first_after_reset_ && (next.at > cycle_ || !rng_.chance(cfg_.p_write))) continue;
@@ -342,6 +401,14 @@ void Bench::drive_cores() {
     const ScriptOp sop = next;
     script_[ctx].pop_front();
     const bool discard = trap_active_[ctx];
+
+    // a memory op that meets a full request queue reaches neither block
+    if (sop.memory && out_.full[ctx]) {
+      error_bits_[ctx] |= kErrorOverflow;
+      in_.req_wr_en[ctx] = true;
+      in_.req_op[ctx] = sop.op;
+      continue;
+    }
 
     auto op = std::make_shared<Op>();
     op->ctx = ctx;
@@ -442,10 +509,22 @@ void Bench::retire_and_trap(int ctx) {
   ++stats_.stores_retired;
   in_.retire_valid[ctx] = true;
   in_.retire_store[ctx] = true;
-  for (size_t k = 0; k < head->plan.accesses.size(); ++k) {
-    expected_writes_[ctx].push_back(head->plan.accesses[k]);
-    write_owner_[ctx].push_back(k + 1 == head->plan.accesses.size() ? head : nullptr);
+  const std::vector<Access>& writes = model_.last_writes();
+  for (size_t k = 0; k < writes.size(); ++k) {
+    expected_writes_[ctx].push_back(writes[k]);
+    write_owner_[ctx].push_back(head);
+    write_last_[ctx].push_back(k + 1 == writes.size());
   }
+  if (!model_.last_lookup_failures().empty()) {
+    error_bits_[ctx] |= kErrorWriteLookup;
+    if (!store_error_seen_[ctx]) {
+      store_error_seen_[ctx] = true;
+      store_error_tag_[ctx] = static_cast<uint32_t>(head->serial & 0xFF);
+      store_error_addr_[ctx] = model_.last_lookup_failures().front();
+      store_error_virtual_[ctx] = true;
+    }
+  }
+  if (writes.empty()) --pending_stores_[ctx];
   program_[ctx].pop_front();
 }
 
@@ -494,7 +573,8 @@ void Bench::drive_vector_unit() {
       if (index_pos_[ctx].empty()) continue;
       const OpPtr& op = index_pos_[ctx].front();
       const int need = op->live() ? op->index_beats() : 1;
-      if (op->written < cycle_ && index_credit_[ctx] >= need) ready.push_back(ctx);
+      if (op->written < cycle_ && index_credit_[ctx] >= need && cycle_ >= cfg_.index_hold_until[ctx])
+        ready.push_back(ctx);
     }
     if (!ready.empty() && rng_.chance(cfg_.p_index_start)) {
       const int ctx = ready[rng_.below(static_cast<int>(ready.size()))];
@@ -504,9 +584,7 @@ void Bench::drive_vector_unit() {
       index_beats_.clear();
       index_sent_ = 0;
       if (index_void_) {
-        Beat beat{};
-        for (auto& word : beat.word) word = static_cast<uint32_t>(rng_.next());
-        index_beats_.push_back(beat);
+        index_beats_.push_back(Beat{});
         ++stats_.void_packets;
       } else {
         const int per_beat = kBeatWords;
@@ -523,7 +601,16 @@ void Bench::drive_vector_unit() {
       index_credit_[ctx] -= static_cast<int>(index_beats_.size());
     }
   }
-  if (index_op_) {
+  if (!index_op_ && (stray_active_ || (!stray_index_.empty() && index_credit_[stray_index_.front().first] > 0))) {
+    const auto& stray = stray_index_.front();
+    in_.index_valid = true;
+    in_.index_id = stray.first;
+    in_.index_data = stray.second;
+    in_.index_last = (stray.second.word[0] & 1) != 0;
+    in_.index_void = (stray.second.word[0] & 2) != 0;
+    if (!stray_active_) --index_credit_[stray.first];
+    stray_active_ = true;
+  } else if (index_op_) {
     if (index_hold_ || rng_.chance(cfg_.p_index_beat)) {
       in_.index_valid = true;
       in_.index_data = index_beats_.front();
@@ -543,6 +630,19 @@ void Bench::drive_vector_unit() {
 
   in_.check_ready = rng_.chance(cfg_.p_check_ready);
   in_.load_ready = rng_.chance(cfg_.p_load_ready);
+}
+
+void Bench::inject_index_beat(int ctx, bool last, bool is_void) {
+  Beat beat{};
+  beat.word[0] = (last ? 1u : 0u) | (is_void ? 2u : 0u);
+  stray_index_.emplace_back(ctx, beat);
+  error_bits_[ctx] |= kErrorIndex;
+}
+
+void Bench::inject_store_beats(int ctx) {
+  store_stream_.emplace_back(ctx, Beat{});
+  store_stream_.emplace_back(ctx, Beat{});
+  error_bits_[ctx] |= kErrorStoreProtocol;
 }
 
 int Bench::index_beats_sent(int ctx) const {
@@ -613,7 +713,10 @@ void Bench::complete_write(WriteTxn& txn) {
       if ((txn.strobe[beat] >> byte) & 1) phys_.write(block + byte, beat_byte(txn.data[beat], byte));
     }
   }
-  if (txn.last_of_store) --pending_stores_[txn.id];
+  if (txn.last_of_store) {
+    --pending_stores_[txn.id];
+    ++store_ops_[txn.id];
+  }
 }
 
 // walker
@@ -687,6 +790,7 @@ void Bench::observe() {
     }
     if (!out_.index_ready) fail("index stream not ready in the first cycle after reset");
     if (!out_.store_ready) fail("store stream not ready in the first cycle after reset");
+    if (apb_probe_ && !out_.pready) fail("APB access not completed in the first cycle after reset");
   }
   if (!out_.rready) fail("RREADY low");
   if (!out_.bready) fail("BREADY low");
@@ -711,7 +815,10 @@ void Bench::observe() {
   }
 
   // index stream
-  if (in_.index_valid && out_.index_ready) {
+  if (in_.index_valid && out_.index_ready && stray_active_) {
+    stray_index_.pop_front();
+    stray_active_ = false;
+  } else if (in_.index_valid && out_.index_ready) {
     index_beats_.pop_front();
     ++index_sent_;
     if (index_beats_.empty()) {
@@ -745,6 +852,7 @@ void Bench::observe() {
   // AXI
   if (out_.arvalid && in_.arready) observe_read_request();
   if (in_.rvalid && out_.rready) {
+    ++read_beats_[read_active_->id];
     if (++read_active_->sent == read_active_->beats) {
       auto& queue = reads_[read_active_->id];
       queue.pop_front();
@@ -755,6 +863,15 @@ void Bench::observe() {
   if (out_.wvalid && in_.wready) observe_write_data();
   if (in_.bvalid && out_.bready) {
     auto& queue = writes_[in_.bid];
+    if (in_.bresp >= kRespSlverr) {
+      error_bits_[in_.bid] |= kErrorWrite;
+      if (!store_error_seen_[in_.bid]) {
+        store_error_seen_[in_.bid] = true;
+        store_error_tag_[in_.bid] = queue.front()->owner ? static_cast<uint32_t>(queue.front()->owner->serial & 0xFF) : 0;
+        store_error_addr_[in_.bid] = queue.front()->addr;
+        store_error_virtual_[in_.bid] = false;
+      }
+    }
     complete_write(*queue.front());
     queue.pop_front();
   }
@@ -825,6 +942,7 @@ void Bench::observe_load_beat() {
   OpPtr op = load_pos_[ctx].front();
   const int index = op->beats;
   if (out_.load_last != (index == 1)) note("ctx %d load beat %d TLAST %d", ctx, index, out_.load_last);
+  if (op->written >= cycle_) note("ctx %d load beat in its op's write cycle", ctx);
   op->beat[index] = out_.load_data;
   op->user |= (out_.load_user & 0xFFFFu) << (16 * index);
   op->beat_cycle = cycle_;
@@ -842,6 +960,7 @@ void Bench::observe_load_beat() {
     if (!zero) note("ctx %d load beat of a load not taken carries data or faults", ctx);
   }
   if (++op->beats < 2) return;
+  ++load_ops_[ctx];
   load_pos_[ctx].pop_front();
   if (!op->live()) return;
   check_fault_mask(*op, op->user, "load");
@@ -967,9 +1086,10 @@ void Bench::observe_write_address() {
   } else {
     txn->expect = expected_writes_[ctx].front();
     txn->owner = write_owner_[ctx].front();
-    txn->last_of_store = txn->owner != nullptr;
+    txn->last_of_store = write_last_[ctx].front();
     expected_writes_[ctx].pop_front();
     write_owner_[ctx].pop_front();
+    write_last_[ctx].pop_front();
     const uint64_t block = out_.awaddr & ~uint64_t{jv::lsu::kBlockBytes - 1};
     if (block != txn->expect.block(0) || beats != txn->expect.beats)
       note("ctx %d write %#llx len %d, model %#llx len %d", ctx, (unsigned long long)out_.awaddr, out_.awlen,
@@ -1000,6 +1120,7 @@ void Bench::pair_writes() {
     w_early_.pop_front();
     w_early_last_.erase(w_early_last_.begin());
     const int beat = txn.got;
+    ++write_beats_[txn.id];
     if (last != (beat == txn.beats - 1)) note("ctx %d WLAST %d on beat %d of %d", txn.id, last, beat, txn.beats);
     if (beat < jv::lsu::kMaxBurst) {
       txn.data[beat] = data;
@@ -1034,6 +1155,7 @@ void Bench::observe_walk_request() {
     return;
   }
   ++stats_.walks_port[port];
+  ++tlb_misses_[ctx];
   walk_log.emplace_back(ctx * kLookupPorts + port, out_.walk_req_vpn);
   for (const auto& walk : walks_) {
     if (walk->ctx == ctx && walk->port == port) note("second walk of ctx %d port %d in flight", ctx, port);

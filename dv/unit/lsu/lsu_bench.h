@@ -26,6 +26,33 @@ constexpr int kAfullWrites = 3;
 constexpr int kLookupPorts = 2;
 constexpr int kFixedLatency = 24;
 
+// load-store registers, offsets within the unit's APB window
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kRegStatus = 0x004;
+constexpr uint32_t kRegIrqEnable = 0x008;
+constexpr uint32_t kRegTlbInval = 0x00C;
+constexpr uint32_t kRegTlbInvalVpnLo = 0x010;
+constexpr uint32_t kRegTlbInvalVpnHi = 0x014;
+constexpr uint32_t kTlbInvalPage = 0x100;
+constexpr uint32_t kBlockId = 0x4A4C0100;
+constexpr uint32_t kRegError = 0x00;
+constexpr uint32_t kRegStoreErrorInfo = 0x04;
+constexpr uint32_t kRegStoreErrorAddrLo = 0x08;
+constexpr uint32_t kRegStoreErrorAddrHi = 0x0C;
+constexpr uint32_t kRegLoadOps = 0x10;
+constexpr uint32_t kRegStoreOps = 0x14;
+constexpr uint32_t kRegReadBeats = 0x18;
+constexpr uint32_t kRegWriteBeats = 0x1C;
+constexpr uint32_t kRegTlbMisses = 0x20;
+constexpr uint32_t kErrorOverflow = 0x01;
+constexpr uint32_t kErrorIndex = 0x02;
+constexpr uint32_t kErrorWrite = 0x04;
+constexpr uint32_t kErrorWriteLookup = 0x08;
+constexpr uint32_t kErrorStoreProtocol = 0x10;
+constexpr uint32_t kStoreErrorVirtual = 0x100;
+constexpr uint32_t kStoreErrorValid = 0x80000000u;
+inline uint32_t context_reg(int ctx, uint32_t reg) { return 0x100 + 0x40 * static_cast<uint32_t>(ctx) + reg; }
+
 struct Beat {
   uint32_t word[kBeatWords];
 };
@@ -207,9 +234,12 @@ struct Cfg {
   int walk_latency_max = 30;
   double p_walk_ready = 0.8;
   bool walk_reverse = false;   // answer the youngest outstanding walk first
+  int64_t index_hold_until[kCtx] = {};  // no index packet of the context starts before this cycle
 
   double p_reset = 0.0;
-  bool apb_after_reset = false;   // an APB read of the ID register in the first cycle after every reset
+  bool apb_after_reset = false;   // an APB read of the ID register completing in the first cycle after every reset
+  bool break_contract = false;    // the cores ignore almost-full and write into full queues
+  bool check_registers = true;    // error bits, store-error record, counters and idle bits after the drain
 
   // measurement windows, in cycles of the load stream and the W channel
   int64_t measure_from = -1;
@@ -261,7 +291,11 @@ class Bench {
   // hooks called every cycle before the inputs are driven
   std::vector<std::function<void(Bench&)>> hooks;
 
-  void run();          // reset, scripts to the end, drain
+  void run();          // reset, scripts to the end, drain, registers
+  void check_registers();
+  uint32_t expect_error[kCtx] = {};   // error bits a directed test provokes beyond those the bench tracks
+  void inject_index_beat(int ctx, bool last, bool is_void);  // a beat of no packet, next free cycle
+  void inject_store_beats(int ctx);                          // two store beats of no store
   void reset(int cycles);
   void step();
   bool drain(int64_t limit);
@@ -345,7 +379,22 @@ class Bench {
   std::deque<std::unique_ptr<WriteTxn>> writes_[kCtx];  // complete writes waiting for B
   std::deque<Access> expected_writes_[kCtx];
   std::deque<OpPtr> write_owner_[kCtx];
+  std::deque<bool> write_last_[kCtx];
   int pending_stores_[kCtx] = {};
+
+  // register expectations since the last reset
+  uint32_t load_ops_[kCtx] = {};
+  uint32_t store_ops_[kCtx] = {};
+  uint32_t read_beats_[kCtx] = {};
+  uint32_t write_beats_[kCtx] = {};
+  uint32_t tlb_misses_[kCtx] = {};
+  uint32_t error_bits_[kCtx] = {};
+  bool store_error_seen_[kCtx] = {};
+  uint32_t store_error_tag_[kCtx] = {};
+  uint64_t store_error_addr_[kCtx] = {};
+  bool store_error_virtual_[kCtx] = {};
+  std::deque<std::pair<int, Beat>> stray_index_;
+  bool stray_active_ = false;
 
   // walker
   std::vector<std::unique_ptr<Walk>> walks_;

@@ -303,6 +303,7 @@ Outcome faulting_sts_then_st(uint64_t seed) {
 Outcome walks_reordered(uint64_t seed) {
   Cfg cfg = base_cfg("L3", seed);
   cfg.walk_reverse = true;
+  cfg.ctx_on[1] = cfg.ctx_on[2] = cfg.ctx_on[3] = false;
   cfg.walk_latency_min = 20;
   cfg.walk_latency_max = 20;
   Bench bench(cfg);
@@ -323,15 +324,9 @@ Outcome walks_reordered(uint64_t seed) {
     bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, load_vpn * kPage + 0x100), release));
     bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, store_vpn * kPage + 0x100), release));
 
-    // the other contexts touch enough pages to evict the store's entry before its write
-    for (int ctx = 1; ctx < kCtx; ++ctx) {
-      for (int n = 0; n < 16; ++n) {
-        const uint64_t vpn = 0x5000 + 0x400 * static_cast<uint64_t>(ctx) + 16 * static_cast<uint64_t>(round) + n;
-        bench.model().table(ctx).map(vpn, private_ppn(ctx, vpn), true, true);
-        bench.script(ctx).push_back(memory_op(unit_op(Kind::kLoad, vpn * kPage), release - 300));
-      }
-    }
+    // the STS has been checked; its entry is invalidated so that its write walks again
     bench.hooks.push_back([release](Bench& b) {
+      if (b.cycle() == release - 100 && b.apb_idle()) b.apb_start(true, kRegTlbInval, 0x1);
       if (b.cycle() == release) b.release_held(0, false);
     });
     release += 600;
@@ -409,6 +404,121 @@ Outcome trap_mid_index_packet(uint64_t seed) {
   const bool protocol_clean = (error & (1u << 1)) == 0;
   return finish(bench, bench.stats().squashed_mid_packet >= 6 && protocol_clean,
                 "no trap in the middle of a packet, or the index-protocol error bit is set");
+}
+
+// write error responses of every context, and a write-port lookup that lost its permission
+Outcome write_errors(uint64_t seed) {
+  Cfg cfg = base_cfg("write errors", seed);
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+  for (int ctx = 1; ctx < kCtx; ++ctx) {
+    for (int n = 0; n < 3; ++n) bench.poison_write(private_ppn(ctx, kDataVpn + 2 * n) * kPage + 0x100 * (n + 1));
+    for (int n = 0; n < 40; ++n) {
+      MemOp st = n % 3 == 0 ? strided_op(Kind::kStore, false, (kDataVpn + rng.below(6)) * kPage + 0x80 * rng.below(30), 16)
+                            : unit_op(Kind::kStore, (kDataVpn + rng.below(6)) * kPage + 0x40 * rng.below(62));
+      random_data(rng, &st);
+      bench.script(ctx).push_back(memory_op(st));
+      if (n % 4 == 3) bench.script(ctx).push_back(memory_op(unit_op(Kind::kLoad, st.base)));
+    }
+  }
+
+  // context 0: an STS whose page loses its write permission between check and write
+  const uint64_t vpn = 0x9000;
+  bench.model().table(0).map(vpn, private_ppn(0, vpn), true, true);
+  bench.model().table(0).map(vpn + 1, private_ppn(0, vpn + 1), true, true);
+  bench.script(0).push_back(held_op());
+  MemOp sts = strided_op(Kind::kStore, false, vpn * kPage + 0xFC0, 4);
+  random_data(rng, &sts);
+  bench.script(0).push_back(memory_op(sts));
+  bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, (vpn + 1) * kPage)));
+  bench.hooks.push_back([vpn](Bench& b) {
+    if (b.cycle() == 400) {
+      b.model().table(0).map(vpn, private_ppn(0, vpn), true, false);
+      b.apb_start(true, kRegTlbInval, 0x1);
+    }
+    if (b.cycle() == 420) b.release_held(0, false);
+  });
+  bench.run();
+
+  // clear the error bits; irq falls
+  for (int ctx = 0; ctx < kCtx; ++ctx) bench.apb_write(context_reg(ctx, kRegError), 0x1F);
+  bench.step();
+  bool cleared = !bench.out().irq;
+  for (int ctx = 0; ctx < kCtx; ++ctx) cleared &= bench.apb_read(context_reg(ctx, kRegError)) == 0;
+  return finish(bench, bench.stats().write_errors > 0 && cleared, "no write error, or the bits did not clear");
+}
+
+// an invalidation while a walk of the context is in flight: the walk serves its access only
+Outcome invalidate_walk(uint64_t seed) {
+  Cfg cfg = base_cfg("invalidate", seed);
+  cfg.walk_latency_min = 100;
+  cfg.walk_latency_max = 100;
+  cfg.ctx_on[2] = cfg.ctx_on[3] = false;
+  Bench bench(cfg);
+  standard_space(bench);
+  for (int round = 0; round < 8; ++round) {
+    const int64_t start = 200 + 600 * round;
+    const uint64_t vpn = 0xA000 + 4 * static_cast<uint64_t>(round);
+    const uint64_t other = vpn + 2;
+    const bool page_only = round % 2 == 1;
+    bench.model().table(0).map(vpn, 0x60000 + 2 * static_cast<uint64_t>(round), true, true);
+    bench.model().table(0).map(other, private_ppn(0, other), true, true);
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, other * kPage), start - 150));
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, vpn * kPage), start));
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, vpn * kPage + 0x40), start + 300));
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, other * kPage + 0x40), start + 300));
+    bench.hooks.push_back([start, vpn, round, page_only](Bench& b) {
+      if (b.cycle() == start + 40) {
+        b.model().table(0).map(vpn, 0x60001 + 2 * static_cast<uint64_t>(round), true, true);
+        if (page_only) {
+          b.apb_start(true, kRegTlbInvalVpnLo, static_cast<uint32_t>(vpn));
+        } else {
+          b.apb_start(true, kRegTlbInval, 0x1);
+        }
+      }
+      if (page_only && b.cycle() == start + 44) b.apb_start(true, kRegTlbInval, kTlbInvalPage | 0x1);
+    });
+  }
+  bench.script(1).push_back(memory_op(unit_op(Kind::kLoad, kDataVpn * kPage)));
+  bench.run();
+
+  // each changed page walked twice, the page beside it once per whole-context invalidation
+  int changed = 0;
+  int kept = 0;
+  for (const auto& walk : bench.walk_log) {
+    if (walk.first != 0 || walk.second < 0xA000 || walk.second >= 0xA000 + 32) continue;
+    ++((walk.second & 2) ? kept : changed);
+  }
+  char text[96];
+  std::snprintf(text, sizeof(text), "walks of the remapped pages %d (16 expected), of the pages beside them %d (12)",
+                changed, kept);
+  Outcome outcome = finish(bench, changed == 16 && kept == 12, text);
+  outcome.note += std::string("\n  ") + text;
+  return outcome;
+}
+
+// a core that breaks the issue contract, stray index and store beats: error bits, nothing lost
+Outcome protocol_errors(uint64_t seed) {
+  Cfg cfg = base_cfg("protocol errors", seed);
+  cfg.break_contract = true;
+  cfg.index_hold_until[1] = 400;
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+  std::vector<uint32_t> index(32);
+  for (auto& value : index) value = static_cast<uint32_t>(rng.below(2 * static_cast<int>(kPage))) & ~1u;
+  bench.script(1).push_back(memory_op(indexed_op(Kind::kLoad, false, kDataVpn * kPage, index)));
+  for (int n = 0; n < 14; ++n) bench.script(1).push_back(memory_op(unit_op(Kind::kLoad, (kDataVpn + 1) * kPage + 64 * n)));
+  bench.inject_index_beat(2, true, false);
+  bench.inject_index_beat(2, false, true);
+  bench.inject_store_beats(3);
+  Mix mix;
+  mix.p_unit = 1.0;
+  random_script(bench, 0, 60, mix);
+  bench.cfg().p_write = 1.0;
+  bench.run();
+  return finish(bench);
 }
 
 // targets, with the fixed 24-cycle memory
@@ -625,14 +735,17 @@ double streaming_rate(uint64_t seed, int flood) {
   return static_cast<double>(beats) / static_cast<double>(last - first + 1);
 }
 
-Outcome isolation(uint64_t seed, int flood) {
+Outcome isolation(uint64_t seed) {
   const double alone = streaming_rate(seed, 0);
-  const double flooded = streaming_rate(seed, flood);
+  const double indexed = streaming_rate(seed, 1);
+  const double strided = streaming_rate(seed, 2);
   Outcome outcome;
-  char text[160];
-  std::snprintf(text, sizeof(text), "contexts 1 to 3: %.3f beats per cycle alone, %.3f with context 0 flooding, ratio %.3f, target 0.9",
-                alone, flooded, alone > 0 ? flooded / alone : 0.0);
-  outcome.pass = alone > 0 && flooded > 0 && flooded >= 0.9 * alone;
+  char text[200];
+  std::snprintf(text, sizeof(text),
+                "contexts 1 to 3: %.3f beats per cycle alone, %.3f (ratio %.3f) under indexed loads that miss or fault, "
+                "%.3f (ratio %.3f) under strided stores, target 0.9",
+                alone, indexed, alone > 0 ? indexed / alone : 0.0, strided, alone > 0 ? strided / alone : 0.0);
+  outcome.pass = alone > 0 && indexed >= 0.9 * alone && strided >= 0.9 * alone;
   outcome.note = std::string("  ") + text;
   return outcome;
 }
@@ -646,7 +759,7 @@ Outcome reset_traffic(uint64_t seed) {
 std::map<std::string, TestFn> registry() {
   std::map<std::string, TestFn> tests;
   Mix mix;
-  tests["lsu_random"] = [mix](uint64_t seed) { return random_mix(seed, false, 0.0, mix, 250); };
+  tests["lsu_random_mix"] = [mix](uint64_t seed) { return random_mix(seed, false, 0.0, mix, 250); };
   tests["lsu_random_errors"] = [mix](uint64_t seed) { return random_mix(seed, true, 0.0, mix, 250); };
   Mix misaligned = mix;
   misaligned.p_misalign = 0.25;
@@ -658,15 +771,17 @@ std::map<std::string, TestFn> registry() {
   tests["lsu_faults_indexed_h"] = [](uint64_t seed) { return fault_positions(seed, Mode::kIndexed, false); };
   tests["lsu_faults_indexed_w"] = [](uint64_t seed) { return fault_positions(seed, Mode::kIndexed, true); };
   tests["lsu_faulting_sts_then_st"] = faulting_sts_then_st;
-  tests["lsu_store_rate"] = store_rate;
-  tests["lsu_walks_reordered"] = walks_reordered;
+  tests["target_lsu_store_stream"] = store_rate;
+  tests["lsu_walk_reorder"] = walks_reordered;
+  tests["lsu_write_errors"] = write_errors;
+  tests["lsu_invalidate_walk"] = invalidate_walk;
+  tests["lsu_protocol_errors"] = protocol_errors;
   tests["lsu_page_cross_store_load"] = page_cross_store_load;
   tests["lsu_trap_mid_index_packet"] = trap_mid_index_packet;
-  tests["lsu_load_rate"] = load_rate;
-  tests["lsu_strided_rate"] = strided_rate;
-  tests["lsu_fair_share"] = fair_share;
-  tests["lsu_isolation_indexed"] = [](uint64_t seed) { return isolation(seed, 1); };
-  tests["lsu_isolation_stores"] = [](uint64_t seed) { return isolation(seed, 2); };
+  tests["target_lsu_load_stream"] = load_rate;
+  tests["target_lsu_strided"] = strided_rate;
+  tests["target_lsu_share"] = fair_share;
+  tests["target_lsu_isolation"] = isolation;
   return tests;
 }
 
