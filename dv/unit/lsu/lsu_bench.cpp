@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdarg>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 
 namespace lsutb {
@@ -18,6 +19,7 @@ constexpr int kInitialIndexCredit = 4;
 constexpr int kReverseWait = 200;
 constexpr int kCache = 3;
 constexpr size_t kMaxLoadsOwed = 31;
+constexpr int kPendingStores = 16;
 
 uint64_t page_of(uint64_t pa) { return pa >> jv::lsu::kPageBits; }
 
@@ -66,6 +68,7 @@ struct Bench::Walk {
   int64_t order;
   bool mapped;
   jv::lsu::Mapping mapping;
+  bool paired = false;
 };
 
 uint64_t private_ppn(int ctx, uint64_t vpn) {
@@ -101,6 +104,8 @@ void random_data(Rng& rng, MemOp* op) {
 }
 
 Bench::Bench(const Cfg& cfg) : cfg_(cfg), rng_(cfg.seed), dut_(make_dut(cfg.seed)) {
+  const char* trace = std::getenv("LSU_TRACE");
+  trace_ = trace != nullptr && trace[0] == '1';
   assertion_base_ = dut_->assertion_errors();
   index_credit_max_ = kInitialIndexCredit;
   if (cfg_.fixed_latency) {
@@ -110,6 +115,38 @@ Bench::Bench(const Cfg& cfg) : cfg_(cfg), rng_(cfg.seed), dut_(make_dut(cfg.seed
 }
 
 Bench::~Bench() = default;
+
+// LSU_TRACE=1 prints every transfer at the ports
+void Bench::trace() const {
+  const long long t = static_cast<long long>(cycle_);
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    if (in_.req_wr_en[ctx])
+      std::printf("%lld req ctx %d mode %d kind %d base %#llx mark %d\n", t, ctx, static_cast<int>(in_.req_op[ctx].mode),
+                  static_cast<int>(in_.req_op[ctx].kind), (unsigned long long)in_.req_op[ctx].base, in_.req_mark[ctx]);
+    if (in_.retire_valid[ctx]) std::printf("%lld retire ctx %d store %d\n", t, ctx, in_.retire_store[ctx]);
+    if (in_.trap_valid[ctx]) std::printf("%lld trap_valid ctx %d ack %d\n", t, ctx, in_.trap_ack[ctx]);
+    if (out_.index_credit[ctx]) std::printf("%lld index credit ctx %d\n", t, ctx);
+  }
+  if (in_.index_valid && out_.index_ready)
+    std::printf("%lld index ctx %d last %d void %d\n", t, in_.index_id, in_.index_last, in_.index_void);
+  if (out_.check_valid && in_.check_ready) std::printf("%lld check ctx %d mask %#x\n", t, out_.check_id, out_.check_mask);
+  if (out_.load_valid && in_.load_ready)
+    std::printf("%lld load beat ctx %d last %d user %#x\n", t, out_.load_id, out_.load_last, out_.load_user);
+  if (in_.store_valid && out_.store_ready) std::printf("%lld store beat ctx %d last %d\n", t, in_.store_id, in_.store_last);
+  if (out_.arvalid && in_.arready)
+    std::printf("%lld AR id %d addr %#llx len %d\n", t, out_.arid, (unsigned long long)out_.araddr, out_.arlen);
+  if (in_.rvalid && out_.rready) std::printf("%lld R id %d resp %d last %d\n", t, in_.rid, in_.rresp, in_.rlast);
+  if (out_.awvalid && in_.awready)
+    std::printf("%lld AW id %d addr %#llx len %d\n", t, out_.awid, (unsigned long long)out_.awaddr, out_.awlen);
+  if (out_.wvalid && in_.wready) std::printf("%lld W strb %#x last %d\n", t, out_.wstrb, out_.wlast);
+  if (in_.bvalid && out_.bready) std::printf("%lld B id %d resp %d\n", t, in_.bid, in_.bresp);
+  if (out_.walk_req_valid && in_.walk_req_ready)
+    std::printf("%lld walk ctx %d port %d vpn %#llx\n", t, out_.walk_req_ctx, out_.walk_req_port,
+                (unsigned long long)out_.walk_req_vpn);
+  if (in_.walk_rsp_valid)
+    std::printf("%lld walk response ctx %d port %d ppn %#llx nomap %d\n", t, in_.walk_rsp_ctx, in_.walk_rsp_port,
+                (unsigned long long)in_.walk_rsp_ppn, in_.walk_rsp_nomap);
+}
 
 void Bench::poison_read(uint64_t pa) {
   model_.memory().poison_read(pa);
@@ -204,6 +241,7 @@ void Bench::clear_after_reset() {
     check_pos_[ctx].clear();
     index_pos_[ctx].clear();
     ar_loads_[ctx].clear();
+    read_states_[ctx] = {{0, 0}};
     reads_[ctx].clear();
     writes_[ctx].clear();
     expected_writes_[ctx].clear();
@@ -254,6 +292,8 @@ void Bench::step() {
   for (auto& hook : hooks) hook(*this);
 
   // registered outputs of this cycle, seen by the models before they drive
+  in_.rst_n = true;
+  dut_->apply(in_);
   dut_->eval();
   dut_->sample(&out_);
 
@@ -397,6 +437,7 @@ void Bench::drive_cores() {
     const ScriptOp& next = script_[ctx].front();
     if (!first_after_reset_ && (next.at > cycle_ || !rng_.chance(cfg_.p_write))) continue;
     if (next.memory && next.op.kind == Kind::kLoad && load_pos_[ctx].size() >= kMaxLoadsOwed) continue;
+    if (next.after_previous && (!program_[ctx].empty() || trap_active_[ctx])) continue;
     if (out_.afull[ctx]) ++afull_writes_[ctx];
     const ScriptOp sop = next;
     script_[ctx].pop_front();
@@ -404,6 +445,7 @@ void Bench::drive_cores() {
 
     // a memory op that meets a full request queue reaches neither block
     if (sop.memory && out_.full[ctx]) {
+      if (!cfg_.break_contract) note("ctx %d request queue full although the core kept the issue contract", ctx);
       error_bits_[ctx] |= kErrorOverflow;
       in_.req_wr_en[ctx] = true;
       in_.req_op[ctx] = sop.op;
@@ -428,6 +470,7 @@ void Bench::drive_cores() {
     op->plan = model_.find(op->serial)->plan;
     if (op->op.kind == Kind::kLoad) {
       load_pos_[ctx].push_back(op);
+      op->ar_index = ar_loads_[ctx].size();
       ar_loads_[ctx].push_back(op);
     } else {
       check_pos_[ctx].push_back(op);
@@ -645,6 +688,34 @@ void Bench::inject_store_beats(int ctx) {
   error_bits_[ctx] |= kErrorStoreProtocol;
 }
 
+// a load can be passed over once it is dead or squashed, or once its remaining reads may be
+// skipped; a live one is passed once its reads are all made
+std::set<std::pair<size_t, size_t>> Bench::read_closure(int ctx) const {
+  const auto& loads = ar_loads_[ctx];
+  std::set<std::pair<size_t, size_t>> states = read_states_[ctx];
+  std::vector<std::pair<size_t, size_t>> work(states.begin(), states.end());
+  while (!work.empty()) {
+    const auto state = work.back();
+    work.pop_back();
+    if (state.first >= loads.size()) continue;
+    const Op& op = *loads[state.first];
+    bool pass = op.dead() || op.squashed;
+    if (!pass) {
+      pass = true;
+      for (size_t k = state.second; k < op.plan.accesses.size(); ++k) pass &= op.plan.accesses[k].optional;
+    }
+    if (pass && states.emplace(state.first + 1, 0).second) work.emplace_back(state.first + 1, 0);
+  }
+  return states;
+}
+
+bool Bench::walk_in_flight(int ctx, uint64_t vpn) const {
+  for (const auto& walk : walks_) {
+    if (walk->ctx == ctx && walk->vpn == vpn) return true;
+  }
+  return false;
+}
+
 int Bench::index_beats_sent(int ctx) const {
   if (!index_op_ || index_op_->ctx != ctx) return -1;
   return index_sent_;
@@ -723,26 +794,23 @@ void Bench::complete_write(WriteTxn& txn) {
 
 void Bench::drive_walker() {
   in_.walk_req_ready = rng_.chance(cfg_.p_walk_ready);
-  if (!walk_active_) {
+  if (!walk_active_ && cfg_.walk_reverse && !walks_.empty()) {
+    // the youngest walk is answered first; a lone walk waits for a second one or kReverseWait cycles
+    Walk* youngest = walks_.front().get();
+    for (auto& walk : walks_) {
+      if (walk->order > youngest->order) youngest = walk.get();
+    }
+    if (walks_.size() >= 2) {
+      for (auto& walk : walks_) walk->paired = true;
+    }
+    const bool lone = !youngest->paired && youngest->ready_at + kReverseWait > cycle_;
+    if (youngest->ready_at <= cycle_ && !lone) walk_active_ = youngest;
+  } else if (!walk_active_) {
     std::vector<Walk*> ready;
     for (auto& walk : walks_) {
       if (walk->ready_at <= cycle_) ready.push_back(walk.get());
     }
-    // reversed, a lone walk waits for a second one or for kReverseWait cycles
-    if (cfg_.walk_reverse && walks_.size() < 2) {
-      for (auto* walk : ready) {
-        if (walk->ready_at + kReverseWait > cycle_) ready.clear();
-        break;
-      }
-    }
-    if (!ready.empty()) {
-      if (cfg_.walk_reverse) {
-        walk_active_ = *std::max_element(ready.begin(), ready.end(),
-                                         [](const Walk* a, const Walk* b) { return a->order < b->order; });
-      } else {
-        walk_active_ = ready[rng_.below(static_cast<int>(ready.size()))];
-      }
-    }
+    if (!ready.empty()) walk_active_ = ready[rng_.below(static_cast<int>(ready.size()))];
   }
   if (walk_active_) {
     in_.walk_rsp_valid = true;
@@ -846,6 +914,7 @@ void Bench::observe() {
     store_beat_parity_ ^= 1;
   }
 
+  if (trace_) trace();
   if (out_.check_valid && in_.check_ready) observe_check();
   if (out_.load_valid && in_.load_ready) observe_load_beat();
 
@@ -895,7 +964,14 @@ void Bench::observe() {
   }
 
   int64_t pending = 0;
-  for (int ctx = 0; ctx < kCtx; ++ctx) pending = std::max<int64_t>(pending, pending_stores_[ctx]);
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    pending = std::max<int64_t>(pending, pending_stores_[ctx]);
+    if (pending_stores_[ctx] > kPendingStores && !pending_reported_) {
+      pending_reported_ = true;
+      note("ctx %d has %d stores checked and not yet written, more than %d pending entries", ctx, pending_stores_[ctx],
+           kPendingStores);
+    }
+  }
   stats_.max_pending_stores = std::max(stats_.max_pending_stores, pending);
 }
 
@@ -910,8 +986,7 @@ void Bench::check_fault_mask(const Op& op, uint32_t mask, const char* what) {
     note("ctx %d %s: no fault, model's lowest faulting slot %d", op.ctx, what, plan.fault_slot);
     return;
   }
-  if (__builtin_ctz(mask) != plan.fault_slot || (mask & plan.fault_slots) != plan.fault_slots ||
-      (mask & ~(plan.fault_slots | plan.later_slots)) != 0)
+  if (mask != plan.fault_slots)
     note("ctx %d %s: fault mask %#x, model's lowest faulting slot %d (slots %#x)", op.ctx, what, mask,
          plan.fault_slot, plan.fault_slots);
 }
@@ -968,8 +1043,20 @@ void Bench::observe_load_beat() {
   for (size_t k = 0; k < op->plan.accesses.size(); ++k) {
     if (!op->plan.accesses[k].optional) required = k + 1;
   }
-  if (op->ar_next < required)
-    note("ctx %d load answered after %zu of its %zu reads", ctx, op->ar_next, required);
+
+  // its reads have all been made, so only assignments past them remain
+  if (required > 0) {
+    std::set<std::pair<size_t, size_t>> kept;
+    for (const auto& state : read_closure(ctx)) {
+      if (state.first > op->ar_index || (state.first == op->ar_index && state.second >= required)) kept.insert(state);
+    }
+    if (kept.empty()) {
+      note("ctx %d load at %#llx answered before its %zu reads were made", ctx, (unsigned long long)op->op.base,
+           required);
+    } else {
+      read_states_[ctx] = kept;
+    }
+  }
 }
 
 void Bench::check_load_data(Op& op) {
@@ -1006,40 +1093,38 @@ void Bench::observe_read_request() {
   if (!burst_in_page(out_.araddr, beats)) note("read burst at %#llx crosses 4 KiB", (unsigned long long)out_.araddr);
   if (ctx >= kCtx || beats > jv::lsu::kMaxBurst) return;
 
-  // match to the next read of the context's loads in program order
+  // every assignment of the reads so far to the context's loads that keeps program order
   const uint64_t block = out_.araddr & ~uint64_t{jv::lsu::kBlockBytes - 1};
-  auto& loads = ar_loads_[ctx];
-  bool matched = false;
-  size_t skip = 0;
-  for (; skip < loads.size() && !matched; ++skip) {
-    Op& op = *loads[skip];
-    size_t k = op.dead() ? op.plan.accesses.size() : op.ar_next;
-    for (; k < op.plan.accesses.size(); ++k) {
-      const Access& access = op.plan.accesses[k];
-      if (access.block(0) == block && access.beats == beats) {
-        matched = true;
-        break;
-      }
-      if (!access.optional) break;
-    }
-    if (matched) {
-      op.ar_next = k + 1;
-      ar_elements.push_back(op.plan.accesses[k].last_element - op.plan.accesses[k].first_element);
-      break;
-    }
-    bool may_skip = !op.live();
-    if (!may_skip) {
-      may_skip = true;
-      for (size_t j = op.ar_next; j < op.plan.accesses.size(); ++j) may_skip &= op.plan.accesses[j].optional;
-    }
-    if (!may_skip) break;
+  const auto& loads = ar_loads_[ctx];
+  std::set<std::pair<size_t, size_t>> next;
+  int elements = -1;
+  for (const auto& state : read_closure(ctx)) {
+    if (state.first >= loads.size()) continue;
+    const Op& op = *loads[state.first];
+    if (op.dead() || state.second >= op.plan.accesses.size()) continue;
+    const Access& access = op.plan.accesses[state.second];
+    if (access.block(0) != block || access.beats != beats) continue;
+    next.emplace(state.first, state.second + 1);
+    if (elements < 0) elements = access.last_element - access.first_element;
   }
-  if (!matched) {
+  ar_elements.push_back(elements);
+  if (next.empty()) {
     note("ctx %d read %#llx len %d matches no read owed in program order", ctx, (unsigned long long)out_.araddr,
          out_.arlen);
+    const auto states = read_closure(ctx);
+    int shown = 0;
+    for (const auto& state : states) {
+      if (state.first >= loads.size() || shown++ >= 3) continue;
+      const Op& op = *loads[state.first];
+      const bool more = state.second < op.plan.accesses.size();
+      note("  owed: load %#llx mode %d fate %d squashed %d, read %zu of %zu, next %#llx len %d",
+           (unsigned long long)op.op.base, static_cast<int>(op.op.mode), static_cast<int>(op.fate), op.squashed,
+           state.second, op.plan.accesses.size(),
+           more ? (unsigned long long)op.plan.accesses[state.second].block(0) : 0ULL,
+           more ? op.plan.accesses[state.second].beats - 1 : -1);
+    }
   } else {
-    for (size_t n = 0; n < skip; ++n) loads.pop_front();
-    while (!loads.empty() && loads.front()->ar_next >= loads.front()->plan.accesses.size()) loads.pop_front();
+    read_states_[ctx] = next;
   }
 
   auto txn = std::make_unique<ReadTxn>();

@@ -198,6 +198,7 @@ struct ScriptOp {
   int other_latency = 1;       // vector-unit op: cycles from write to done
   bool other_trap = false;
   bool held = false;           // vector-unit op done only when a hook releases it
+  bool after_previous = false; // written only once every older op of the context has retired or trapped
 };
 
 struct Cfg {
@@ -317,6 +318,7 @@ class Bench {
   void release_held(int ctx, bool trap);
   int index_beats_sent(int ctx) const;            // beats of the packet in flight of ctx, -1 if none
   int walks_outstanding() const { return static_cast<int>(walks_.size()); }
+  bool walk_in_flight(int ctx, uint64_t vpn) const;
   int64_t first_ar_cycle = -1;
   std::vector<int64_t> ar_cycles;
   std::vector<int64_t> load_beat_cycles;
@@ -355,7 +357,9 @@ class Bench {
   std::deque<OpPtr> load_pos_[kCtx];    // loads owed beats, every fate
   std::deque<OpPtr> check_pos_[kCtx];   // stores owed a check, every fate
   std::deque<OpPtr> index_pos_[kCtx];   // LDX and STX owed an index packet, every fate
-  std::deque<OpPtr> ar_loads_[kCtx];    // loads whose reads are still matched
+  std::vector<OpPtr> ar_loads_[kCtx];   // loads of the context in program order, for their reads
+  std::set<std::pair<size_t, size_t>> read_states_[kCtx];  // (load, reads made) consistent so far
+  std::set<std::pair<size_t, size_t>> read_closure(int ctx) const;
   int index_credit_[kCtx] = {};
   int index_credit_max_ = 0;
   OpPtr index_op_;
@@ -432,6 +436,9 @@ class Bench {
   Beat read_block(uint64_t block) const;
   bool in_window() const;
   void note(const char* fmt, ...);
+  void trace() const;
+  bool trace_ = false;
+  bool pending_reported_ = false;
 };
 
 struct Op {
@@ -458,7 +465,7 @@ struct Op {
   uint32_t check_mask = 0;
   bool issued = false;
   int64_t retire_at = -1;
-  size_t ar_next = 0;
+  size_t ar_index = 0;
   bool index_started = false;
   bool index_done = false;
 

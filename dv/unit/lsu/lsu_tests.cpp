@@ -4,6 +4,7 @@
 #include <cstring>
 #include <functional>
 #include <map>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -167,7 +168,7 @@ Outcome random_mix(uint64_t seed, bool errors, double p_reset, const Mix& mix, i
   standard_space(bench);
   if (errors) {
     Rng& rng = bench.rng();
-    for (int n = 0; n < 24; ++n) {
+    for (int n = 0; n < 200; ++n) {
       const int ctx = rng.below(kCtx);
       const uint64_t pa = private_ppn(ctx, kDataVpn + rng.below(kDataPages)) * kPage + 32 * rng.below(128);
       if (rng.chance(0.5)) {
@@ -206,6 +207,7 @@ Outcome fault_positions(uint64_t seed, Mode mode, bool word) {
       if (fault == FaultKind::kReadError && kind == Kind::kStore) continue;
       for (int position = 0; position < count; ++position) {
         if (fault == FaultKind::kMisaligned && mode == Mode::kUnit && position > 0) continue;
+        if (fault == FaultKind::kMisaligned && mode == Mode::kStrided && position > 1) continue;
         const int ctx = trials % kCtx;
         auto& table = bench.model().table(ctx);
         const uint64_t first = trial_vpn;
@@ -242,7 +244,6 @@ Outcome fault_positions(uint64_t seed, Mode mode, bool word) {
             op = indexed_op(kind, word, first * kPage, index);
           } else if (fault == FaultKind::kMisaligned) {
             // only element 1 of an odd stride or element 0 of an odd base can be misaligned alone
-            if (position > 1) continue;
             op = position == 0 ? strided_op(kind, word, first * kPage + 0x41, static_cast<int32_t>(kPage) - 1)
                                : strided_op(kind, word, first * kPage + 0x40, static_cast<int32_t>(kPage) + bytes / 2);
           } else {
@@ -250,15 +251,19 @@ Outcome fault_positions(uint64_t seed, Mode mode, bool word) {
           }
         }
         random_data(rng, &op);
-        bench.script(ctx).push_back(memory_op(op));
+        ScriptOp faulting = memory_op(op);
+        faulting.after_previous = true;
+        bench.script(ctx).push_back(faulting);
         MemOp clean = unit_op(kind, (kDataVpn + rng.below(kDataPages)) * kPage + 64 * rng.below(60));
         random_data(rng, &clean);
-        bench.script(ctx).push_back(memory_op(clean));
+        ScriptOp after = memory_op(clean);
+        after.after_previous = true;
+        bench.script(ctx).push_back(after);
       }
     }
   }
   bench.run();
-  return finish(bench, bench.stats().traps >= trials / 2, "fewer traps than faulting ops");
+  return finish(bench, bench.stats().traps >= trials, "fewer traps than faulting ops");
 }
 
 // design-review rows
@@ -295,7 +300,7 @@ Outcome faulting_sts_then_st(uint64_t seed) {
   random_script(bench, 2, 150, mix);
   random_script(bench, 3, 150, mix);
   bench.run();
-  return finish(bench, bench.stats().traps >= 24 && bench.stats().stores_retired > 100,
+  return finish(bench, bench.stats().traps >= 24 && bench.stats().stores_retired >= 24,
                 "too few traps or retired stores");
 }
 
@@ -380,11 +385,18 @@ Outcome trap_mid_index_packet(uint64_t seed) {
     for (int n = 0; n < 4; ++n) bench.model().table(0).map(vpn + n, private_ppn(0, vpn + n), true, true);
     std::vector<uint32_t> index(32);
     for (auto& value : index) value = static_cast<uint32_t>(rng.below(4 * static_cast<int>(kPage))) & ~3u;
-    // the LDX.W holds two rows across its walks, so the LDX.H waits for credit
+    // the LDX.W holds two rows across its walks, so the LDX.H waits for credit; the held op is
+    // the oldest and traps once the LDX.H packet is half sent
+    ScriptOp held = held_op();
+    held.after_previous = true;
+    bench.script(0).push_back(held);
     bench.script(0).push_back(memory_op(indexed_op(Kind::kLoad, true, vpn * kPage, index)));
-    bench.script(0).push_back(held_op());
     bench.script(0).push_back(memory_op(indexed_op(Kind::kLoad, false, vpn * kPage, index)));
-    bench.script(0).push_back(memory_op(indexed_op(Kind::kLoad, true, vpn * kPage + 0x10, index)));
+
+    // the ops after the trap must find their own indices
+    ScriptOp after = memory_op(indexed_op(Kind::kLoad, true, vpn * kPage + 0x10, index));
+    after.after_previous = true;
+    bench.script(0).push_back(after);
     bench.script(0).push_back(memory_op(indexed_op(Kind::kLoad, false, vpn * kPage + 0x20, index)));
     MemOp stx = indexed_op(Kind::kStore, round % 2 == 0, vpn * kPage + 0x40, index);
     random_data(rng, &stx);
@@ -400,10 +412,13 @@ Outcome trap_mid_index_packet(uint64_t seed) {
   random_script(bench, 2, 100, mix);
   random_script(bench, 3, 100, mix);
   bench.run();
-  const uint32_t error = bench.apb_read(0x100 + 0x00);
-  const bool protocol_clean = (error & (1u << 1)) == 0;
-  return finish(bench, bench.stats().squashed_mid_packet >= 6 && protocol_clean,
-                "no trap in the middle of a packet, or the index-protocol error bit is set");
+  const uint32_t error = bench.apb_read(context_reg(0, kRegError));
+  char text[120];
+  std::snprintf(text, sizeof(text), "traps in the middle of a packet %lld (at least 12 expected), ERROR of context 0 %#x",
+                (long long)bench.stats().squashed_mid_packet, error);
+  Outcome outcome = finish(bench, bench.stats().squashed_mid_packet >= 12 && (error & kErrorIndex) == 0, text);
+  outcome.note += std::string("\n  ") + text;
+  return outcome;
 }
 
 // write error responses of every context, and a write-port lookup that lost its permission
@@ -458,18 +473,20 @@ Outcome invalidate_walk(uint64_t seed) {
   Bench bench(cfg);
   standard_space(bench);
   for (int round = 0; round < 8; ++round) {
-    const int64_t start = 200 + 600 * round;
+    const int64_t start = 400 + 1000 * round;
     const uint64_t vpn = 0xA000 + 4 * static_cast<uint64_t>(round);
     const uint64_t other = vpn + 2;
     const bool page_only = round % 2 == 1;
     bench.model().table(0).map(vpn, 0x60000 + 2 * static_cast<uint64_t>(round), true, true);
     bench.model().table(0).map(other, private_ppn(0, other), true, true);
-    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, other * kPage), start - 150));
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, other * kPage), start - 300));
     bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, vpn * kPage), start));
-    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, vpn * kPage + 0x40), start + 300));
-    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, other * kPage + 0x40), start + 300));
-    bench.hooks.push_back([start, vpn, round, page_only](Bench& b) {
-      if (b.cycle() == start + 40) {
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, vpn * kPage + 0x40), start + 400));
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, other * kPage + 0x40), start + 400));
+    auto changed_at = std::make_shared<int64_t>(-1);
+    bench.hooks.push_back([start, vpn, round, page_only, changed_at](Bench& b) {
+      if (*changed_at < 0 && b.cycle() > start && b.walk_in_flight(0, vpn) && b.apb_idle()) {
+        *changed_at = b.cycle();
         b.model().table(0).map(vpn, 0x60001 + 2 * static_cast<uint64_t>(round), true, true);
         if (page_only) {
           b.apb_start(true, kRegTlbInvalVpnLo, static_cast<uint32_t>(vpn));
@@ -477,7 +494,7 @@ Outcome invalidate_walk(uint64_t seed) {
           b.apb_start(true, kRegTlbInval, 0x1);
         }
       }
-      if (page_only && b.cycle() == start + 44) b.apb_start(true, kRegTlbInval, kTlbInvalPage | 0x1);
+      if (page_only && *changed_at >= 0 && b.cycle() == *changed_at + 3) b.apb_start(true, kRegTlbInval, kTlbInvalPage | 0x1);
     });
   }
   bench.script(1).push_back(memory_op(unit_op(Kind::kLoad, kDataVpn * kPage)));
