@@ -317,6 +317,103 @@ The three invariants of the specification are checked in every top-level test, a
      - ``weight_change``
      - ``cp_weight_write_loaded``
 
+Load-store unit testbench
+-------------------------
+
+``jv_lsu`` has a unit testbench of its own in ``dv/unit/lsu``, run by ``dv/unit/lsu/run.sh``. A C++ Verilator harness plays the four cores, the vector unit's side of the four streams, an AXI4 memory and the page-table walker, and the load-store part of the reference model (``dv/model/jv_lsu_model.h``) predicts every check, load beat, read, write and memory byte. The tests and seeds are in ``dv/unit/lsu/tests.txt`` and the suite's known failures in ``dv/unit/lsu/known_failures.txt``. The RTL of ``jv_lsu`` does not exist yet, so the suite has been compiled against the port list of the interface document but has not run against the unit. Until ``rtl/jv_lsu.v`` exists, ``run.sh`` fails with every test counted as failed, and the suite is not part of ``dv/run_all.sh``.
+
+The reference model keeps a page table per context and one physical memory image. It plans each op when it is written: the element addresses with 48-bit wrap, the translation, permission, alignment and read-error faults of every element, the lowest faulting element and its slots, and the accesses in issue order (one burst per page part of a unit-stride op, one single-beat access per 32-byte block of up to four elements otherwise). A store takes effect on the image at its retire, translated again with the tables in force then, element by element so that the higher element wins on a shared byte, and without the blocks that answer writes with an error. A load is predicted at its retire from the image and the older stores of its context that are still owed. The model's self-test, ``jv_lsu_model_test``, runs in the model suite (``dv/arith/run.sh``).
+
+The models of the environment:
+
+- Each core writes its script on the request port, keeps the issue contract against ``req_afull`` and the limit of 31 load ops owed, and marks an op dropped, illegal or, while ``trap_valid`` is high, discarded.
+- The vector unit keeps each context's ops in program order. A load retires when both beats have arrived and a store when its check has arrived clean and its data has been sent. A faulting op, an illegal op or a trapping vector-unit op raises ``trap_valid`` until a random acknowledge, and every op of the context written before that has not retired is squashed. Store data is sent only after a clean check, when every older op of the context is a store that has sent its data, and the store retires one to four cycles later. Index packets start only on credit for the whole packet and are always completed, and squashed or dead ops get void packets. Checks and load beats are taken with random TREADY.
+- The memory accepts addresses with random ready, answers after a random or a fixed 24-cycle latency, in order per ID and in any order and interleaved across IDs, and answers the 32-byte blocks marked bad with SLVERR or DECERR. A read returns memory as it was at the address handshake, and a write takes effect at its response.
+- The walker answers after a random latency in any order, from the context's table as it was at the request, or youngest first where a test asks for it.
+
+Every test checks, at every transfer: the load beats and checks of every op at its position with the model's fault mask (exactly the lowest faulting element's slots), zero beats and masks of dead ops, the load data of every retired load byte by byte, every read against the accesses of the context's loads in program order (no read of a dead op, none past a translation or alignment fault), every write against the accesses of the retired stores of its ID in order, strobes and data included, no write before its store's retire, the AXI4 attributes, bursts of at most three beats inside 4 KiB, W after its address, RREADY and BREADY high, index credit never above four, one walk per context and port, at most 16 stores of a context checked and not yet written, and the reset rules (outputs quiet and ``req_afull`` high during reset, every port ready and an APB access completing in the first cycle after it). After the drain it compares every memory byte with the model and reads every error bit, the store-error record, the counters, the idle bits, ``irq`` and an unmapped address. The bound checker ``dv/checkers/jv_lsu_port_chk.sv`` adds the valid and payload stability of every handshake, the same burst, credit and walk rules, WLAST against AWLEN, and that a context writes only after it has retired a store.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 56 10
+
+   * - test
+     - seeds
+     - what it covers
+     - review
+   * - ``lsu_random_mix``
+     - 1 to 6
+     - four contexts, random mixes of every mode and size over private, read-only, write-only and unmapped pages and shared read-only pages, misalignment, dropped and illegal ops, trapping vector-unit ops, random latencies and backpressure
+     -
+   * - ``lsu_random_errors``
+     - 1 to 3
+     - as ``lsu_random_mix`` with 200 blocks answering reads or writes with errors
+     -
+   * - ``lsu_misaligned``
+     - 1
+     - as ``lsu_random_mix`` with a quarter of the addresses odd
+     -
+   * - ``lsu_reset_traffic``
+     - 1 to 3
+     - resets at random cycles in mid-traffic, a write on every request port and an APB read completing in the first cycle after each
+     -
+   * - ``lsu_faults_unit``, ``lsu_faults_strided_h``, ``lsu_faults_strided_w``, ``lsu_faults_indexed_h``, ``lsu_faults_indexed_w``
+     - 1
+     - loads and stores with a missing mapping, a missing permission or a read error at every element position, and misaligned elements (every position for indexed ops, positions 0 and 1 for strided ones, 0 for unit stride), each followed by a clean op once the trap has been taken
+     -
+   * - ``lsu_faulting_sts_then_st``
+     - 1, 2
+     - STS with element 3 unmapped followed by STs and loads of their addresses, walks of 5 to 80 cycles
+     - L1
+   * - ``target_lsu_store_stream``
+     - 1
+     - 1,000 aligned STs of one context at the fixed latency, W beats per cycle at least 0.9, peak of pending stores reported
+     - L2
+   * - ``lsu_walk_reorder``
+     - 1
+     - the write-port walk of a retired STS whose entry was invalidated and the access-port walk of a younger load, answered youngest first, onto swapped physical pages
+     - L3
+   * - ``lsu_page_cross_store_load``
+     - 1, 2
+     - unit-stride and strided stores across a page boundary onto a second page below the first, followed by loads of each part, with write latencies of 40 to 90 cycles
+     - L4
+   * - ``lsu_trap_mid_index_packet``
+     - 1, 2
+     - a trap after two of the four beats of an LDX.H packet that waited for credit held by an LDX.W, then LDX and STX ops checked against the model; the index-protocol bit must stay clear
+     - L5
+   * - ``lsu_write_errors``
+     - 1, 2
+     - write errors in three contexts and a write-port lookup that lost its permission in the fourth, the store-error record, ``irq`` and the W1C that clears it
+     -
+   * - ``lsu_invalidate_walk``
+     - 1
+     - whole-context and page invalidations while a walk of the page is in flight: the remapped page is walked again and the page beside it only after a whole-context invalidation
+     -
+   * - ``lsu_protocol_errors``
+     - 1
+     - a core that writes into a full request queue, index beats of a context with no indexed op waiting, store beats with no store waiting
+     -
+   * - ``target_lsu_load_stream``
+     - 1
+     - 1,000 LDs of one context at the fixed latency, load beats per cycle at least 0.9
+     -
+   * - ``target_lsu_strided``
+     - 1
+     - 32-element LDS and LDX with strides and indices of 32 bytes or more issue one read per cycle, and a 2-byte stride gives four elements per read
+     -
+   * - ``target_lsu_share``
+     - 1
+     - four contexts streaming LDs, every 1,024-cycle window within 25% plus or minus 2 points of the load beats
+     -
+   * - ``target_lsu_isolation``
+     - 1
+     - contexts 1 to 3 streaming LDs keep 90% of their beat rate while context 0 floods indexed loads that miss or fault, and while it floods strided stores
+     -
+
+The targets are measured here at the unit, with the stream models above in place of the vector unit. The cluster tests of the same names in the load-store document are still planned.
+
+Bytes that two contexts write while both stores are in flight are ordered freely, so the model cannot predict them. The random tests keep every writable page private to its context and share only read-only pages, so the order between contexts is not exercised on written bytes. The reads of a squashed load are accepted wherever some assignment of the reads to the context's loads keeps program order, and the data of squashed and dead loads is not checked.
+
 Coverage
 --------
 
