@@ -252,9 +252,8 @@ void Bench::clear_after_reset() {
     pending_stores_[ctx] = 0;
     load_beat_index_[ctx] = 0;
   }
-  index_op_.reset();
-  index_beats_.clear();
-  index_sent_ = 0;
+  for (auto& packet : index_tx_) packet = IndexPacket{};
+  index_beat_ctx_ = -1;
   store_stream_.clear();
   store_beat_parity_ = 0;
   index_hold_ = false;
@@ -415,7 +414,10 @@ bool Bench::idle() const {
         !reads_[ctx].empty() || !writes_[ctx].empty() || !expected_writes_[ctx].empty())
       return false;
   }
-  return !index_op_ && stray_index_.empty() && store_stream_.empty() && aw_order_.empty() && w_early_.empty() && walks_.empty() &&
+  for (const auto& packet : index_tx_) {
+    if (packet.op) return false;
+  }
+  return stray_index_.empty() && store_stream_.empty() && aw_order_.empty() && w_early_.empty() && walks_.empty() &&
          apb_phase_ == 0;
 }
 
@@ -496,7 +498,7 @@ void Bench::trap(int ctx) {
     if (op->memory && op->op.kind == Kind::kStore && op->check_seen && op->plan.first_fault < 0 &&
         op->check_mask == 0)
       --pending_stores_[ctx];
-    if (index_op_ == op && index_sent_ > 0) ++stats_.squashed_mid_packet;
+    if (index_tx_[ctx].op == op && index_tx_[ctx].sent > 0) ++stats_.squashed_mid_packet;
   }
   program_[ctx].clear();
   model_.trap(ctx);
@@ -609,42 +611,46 @@ void Bench::drive_vector_unit() {
   }
   for (int ctx = 0; ctx < kCtx; ++ctx) issue_stores(ctx);
 
-  // index packets: a packet starts only on credit for all of it and is always completed
-  if (!index_op_) {
+  // index packets: a packet starts only on credit for all of it and is always completed, and
+  // the packets of different contexts interleave at any beat
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    IndexPacket& packet = index_tx_[ctx];
+    if (packet.op || index_pos_[ctx].empty() || !rng_.chance(cfg_.p_index_start)) continue;
+    const OpPtr& op = index_pos_[ctx].front();
+    const bool is_void = !op->live();
+    const int need = is_void ? 1 : op->index_beats();
+    if (op->written >= cycle_ || index_credit_[ctx] < need || cycle_ < cfg_.index_hold_until[ctx]) continue;
+    packet.op = op;
+    packet.is_void = is_void;
+    packet.sent = 0;
+    packet.beats.clear();
+    op->index_started = true;
+    for (int b = 0; b < need; ++b) {
+      Beat beat{};
+      for (int w = 0; w < kBeatWords && !is_void; ++w) beat.word[w] = op->op.index[kBeatWords * b + w];
+      packet.beats.push_back(beat);
+    }
+    ++(is_void ? stats_.void_packets : stats_.index_packets);
+    index_credit_[ctx] -= need;
+  }
+  int beat_ctx = index_hold_ ? index_beat_ctx_ : -1;
+  if (beat_ctx < 0 && rng_.chance(cfg_.p_index_beat)) {
     std::vector<int> ready;
     for (int ctx = 0; ctx < kCtx; ++ctx) {
-      if (index_pos_[ctx].empty()) continue;
-      const OpPtr& op = index_pos_[ctx].front();
-      const int need = op->live() ? op->index_beats() : 1;
-      if (op->written < cycle_ && index_credit_[ctx] >= need && cycle_ >= cfg_.index_hold_until[ctx])
-        ready.push_back(ctx);
+      if (index_tx_[ctx].op) ready.push_back(ctx);
     }
-    if (!ready.empty() && rng_.chance(cfg_.p_index_start)) {
-      const int ctx = ready[rng_.below(static_cast<int>(ready.size()))];
-      index_op_ = index_pos_[ctx].front();
-      index_op_->index_started = true;
-      index_void_ = !index_op_->live();
-      index_beats_.clear();
-      index_sent_ = 0;
-      if (index_void_) {
-        index_beats_.push_back(Beat{});
-        ++stats_.void_packets;
-      } else {
-        const int per_beat = kBeatWords;
-        const int beats = index_op_->index_beats();
-        for (int b = 0; b < beats; ++b) {
-          Beat beat{};
-          for (int w = 0; w < per_beat; ++w) {
-            beat.word[w] = index_op_->op.index[per_beat * b + w];
-          }
-          index_beats_.push_back(beat);
-        }
-        ++stats_.index_packets;
-      }
-      index_credit_[ctx] -= static_cast<int>(index_beats_.size());
-    }
+    if (!ready.empty()) beat_ctx = ready[rng_.below(static_cast<int>(ready.size()))];
   }
-  if (!index_op_ && (stray_active_ || (!stray_index_.empty() && index_credit_[stray_index_.front().first] > 0))) {
+  bool any_packet = false;
+  for (const auto& packet : index_tx_) any_packet |= packet.op != nullptr;
+  if (beat_ctx >= 0) {
+    const IndexPacket& packet = index_tx_[beat_ctx];
+    in_.index_valid = true;
+    in_.index_data = packet.beats.front();
+    in_.index_id = beat_ctx;
+    in_.index_last = packet.beats.size() == 1;
+    in_.index_void = packet.is_void;
+  } else if (!any_packet && (stray_active_ || (!stray_index_.empty() && index_credit_[stray_index_.front().first] > 0))) {
     const auto& stray = stray_index_.front();
     in_.index_valid = true;
     in_.index_id = stray.first;
@@ -653,15 +659,8 @@ void Bench::drive_vector_unit() {
     in_.index_void = (stray.second.word[0] & 2) != 0;
     if (!stray_active_) --index_credit_[stray.first];
     stray_active_ = true;
-  } else if (index_op_) {
-    if (index_hold_ || rng_.chance(cfg_.p_index_beat)) {
-      in_.index_valid = true;
-      in_.index_data = index_beats_.front();
-      in_.index_id = index_op_->ctx;
-      in_.index_last = index_beats_.size() == 1;
-      in_.index_void = index_void_;
-    }
   }
+  index_beat_ctx_ = beat_ctx;
 
   // store data
   if (!store_stream_.empty() && (store_hold_ || rng_.chance(cfg_.p_store_beat))) {
@@ -717,8 +716,7 @@ bool Bench::walk_in_flight(int ctx, uint64_t vpn) const {
 }
 
 int Bench::index_beats_sent(int ctx) const {
-  if (!index_op_ || index_op_->ctx != ctx) return -1;
-  return index_sent_;
+  return index_tx_[ctx].op ? index_tx_[ctx].sent : -1;
 }
 
 // memory
@@ -863,7 +861,7 @@ void Bench::observe() {
   if (!out_.rready) fail("RREADY low");
   if (!out_.bready) fail("BREADY low");
 
-  index_hold_ = in_.index_valid && !out_.index_ready;
+  index_hold_ = in_.index_valid && !out_.index_ready && index_beat_ctx_ >= 0;
   store_hold_ = in_.store_valid && !out_.store_ready;
   r_hold_ = in_.rvalid && !out_.rready;
   b_hold_ = in_.bvalid && !out_.bready ? in_.bid : -1;
@@ -883,22 +881,23 @@ void Bench::observe() {
   }
 
   // index stream
-  if (in_.index_valid && out_.index_ready && stray_active_) {
-    stray_index_.pop_front();
-    stray_active_ = false;
-  } else if (in_.index_valid && out_.index_ready) {
-    index_beats_.pop_front();
-    ++index_sent_;
-    if (index_beats_.empty()) {
-      const int ctx = index_op_->ctx;
-      index_op_->index_done = true;
-      if (index_pos_[ctx].empty() || index_pos_[ctx].front() != index_op_) {
+  if (in_.index_valid && out_.index_ready && index_beat_ctx_ >= 0) {
+    IndexPacket& packet = index_tx_[index_beat_ctx_];
+    packet.beats.pop_front();
+    ++packet.sent;
+    if (packet.beats.empty()) {
+      const int ctx = index_beat_ctx_;
+      packet.op->index_done = true;
+      if (index_pos_[ctx].empty() || index_pos_[ctx].front() != packet.op) {
         fail("index packet bookkeeping");
       } else {
         index_pos_[ctx].pop_front();
       }
-      index_op_.reset();
+      packet.op.reset();
     }
+  } else if (in_.index_valid && out_.index_ready && stray_active_) {
+    stray_index_.pop_front();
+    stray_active_ = false;
   }
   for (int ctx = 0; ctx < kCtx; ++ctx) {
     if (!out_.index_credit[ctx]) continue;

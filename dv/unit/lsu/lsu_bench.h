@@ -362,10 +362,14 @@ class Bench {
   std::set<std::pair<size_t, size_t>> read_closure(int ctx) const;
   int index_credit_[kCtx] = {};
   int index_credit_max_ = 0;
-  OpPtr index_op_;
-  std::deque<Beat> index_beats_;
-  bool index_void_ = false;
-  int index_sent_ = 0;
+  struct IndexPacket {
+    OpPtr op;
+    std::deque<Beat> beats;
+    bool is_void = false;
+    int sent = 0;
+  };
+  IndexPacket index_tx_[kCtx];
+  int index_beat_ctx_ = -1;
   std::deque<std::pair<int, Beat>> store_stream_;  // context and beat, two per store
   int store_beat_parity_ = 0;
   bool index_hold_ = false;
