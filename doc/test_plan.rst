@@ -327,7 +327,7 @@ The reference model keeps a page table per context and one physical memory image
 The models of the environment:
 
 - Each core writes its script on the request port, keeps the issue contract against ``req_afull`` and the limit of 31 load ops owed, and marks an op dropped, illegal or, while ``trap_valid`` is high, discarded.
-- The vector unit keeps each context's ops in program order. A load retires when both beats have arrived and a store when its check has arrived clean and its data has been sent. A faulting op, an illegal op or a trapping vector-unit op raises ``trap_valid`` until a random acknowledge, and every op of the context written before that has not retired is squashed. Store data is sent only after a clean check, when every older op of the context is a store that has sent its data, and the store retires one to four cycles later. Index packets start only on credit for the whole packet and are always completed, and squashed or dead ops get void packets. Checks and load beats are taken with random TREADY.
+- The vector unit keeps each context's ops in program order. A load retires when both beats have arrived and a store when its check has arrived clean and its data has been sent. A faulting op, an illegal op or a trapping vector-unit op raises ``trap_valid`` until a random acknowledge, and every op of the context written before that has not retired is squashed. Store data is sent only after a clean check, when every older op of the context is a store that has sent its data, and the store retires one to four cycles later. Index packets start only on credit for the whole packet and are always completed, and squashed or dead ops get void packets. Load beats are taken with random TREADY and checks at once.
 - The memory accepts addresses with random ready, answers after a random or a fixed 24-cycle latency, in order per ID and in any order and interleaved across IDs, and answers the 32-byte blocks marked bad with SLVERR or DECERR. A read returns memory as it was at the address handshake, and a write takes effect at its response.
 - The walker answers after a random latency in any order, from the context's table as it was at the request, or youngest first where a test asks for it.
 

@@ -128,7 +128,7 @@ struct OpRecord {
   bool cancelled = false;     // dropped, discarded, or unretired at a trap of its context
 };
 
-// Program-order state of the four contexts. A store takes effect on the memory image at its
+// program-order state of the four contexts. A store takes effect on the memory image at its
 // retire, and a load returns for every byte the youngest older store of its own context that is
 // still owed, or the image. Between contexts the order is free, so no byte that two contexts
 // write at once can be predicted.

@@ -210,7 +210,7 @@ struct Cfg {
 
   // vector unit
   double p_load_ready = 0.8;
-  double p_check_ready = 0.9;
+  double p_check_ready = 1.0;   // the vector unit keeps the check stream ready outside reset
   double p_index_start = 0.5;
   double p_index_beat = 0.8;
   double p_store_issue = 0.7;
