@@ -75,8 +75,8 @@ module jv_lsu_port_chk (
   localparam TAG_N = 1 << `JV_WALK_TAG_W;
   localparam ROWS = `JV_INDEX_ROWS;
   localparam CREDIT_W = `JV_INDEX_CREDIT_W;
-  localparam AW_FIFO_N = 32;
   localparam AW_FIFO_W = 5;
+  localparam AW_FIFO_N = 1 << AW_FIFO_W;
   localparam OWED_W = 16;
 
   wire ar_fire = m_axi_arvalid & m_axi_arready;
@@ -117,30 +117,29 @@ module jv_lsu_port_chk (
     end
   end
 
-  // write bursts in AW order, for WLAST and W ahead of AW
+  // write bursts in AW order, for WLAST and W ahead of AW; the W beats of a burst may complete
+  // while its address still waits for AWREADY
   reg [1:0] aw_len_reg[AW_FIFO_N];
-  reg [AW_FIFO_W-1:0] aw_wr_reg;
-  reg [AW_FIFO_W-1:0] aw_rd_reg;
-  reg [AW_FIFO_W:0] aw_count_reg;
+  reg [7:0] aw_total_reg;
+  reg [7:0] w_total_reg;
   reg [1:0] w_beat_reg;
-  wire aw_done = w_fire && m_axi_wlast;
+  wire [7:0] aw_ahead = aw_total_reg - w_total_reg;
+  wire aw_accepted = aw_ahead != 8'd0 && !aw_ahead[7];
   always @(posedge clk) begin
     if (!rst_n) begin
-      aw_wr_reg <= '0;
-      aw_rd_reg <= '0;
-      aw_count_reg <= '0;
+      aw_total_reg <= '0;
+      w_total_reg <= '0;
       w_beat_reg <= '0;
     end else begin
       if (aw_fire) begin
-        aw_len_reg[aw_wr_reg] <= m_axi_awlen[1:0];
-        aw_wr_reg <= aw_wr_reg + 1'b1;
+        aw_len_reg[aw_total_reg[AW_FIFO_W-1:0]] <= m_axi_awlen[1:0];
+        aw_total_reg <= aw_total_reg + 1'b1;
       end
-      if (aw_done) aw_rd_reg <= aw_rd_reg + 1'b1;
-      aw_count_reg <= aw_count_reg + {{AW_FIFO_W{1'b0}}, aw_fire} - {{AW_FIFO_W{1'b0}}, aw_done};
+      if (w_fire && m_axi_wlast) w_total_reg <= w_total_reg + 1'b1;
       if (w_fire) w_beat_reg <= m_axi_wlast ? 2'd0 : w_beat_reg + 1'b1;
     end
   end
-  wire [1:0] w_len = aw_count_reg != 0 ? aw_len_reg[aw_rd_reg] : m_axi_awlen[1:0];
+  wire [1:0] w_len = aw_accepted ? aw_len_reg[w_total_reg[AW_FIFO_W-1:0]] : m_axi_awlen[1:0];
 
   // reads and writes owed per ID, and stores retired per context
   reg [OWED_W-1:0] reads_owed_reg[CTX_N];
@@ -218,7 +217,7 @@ module jv_lsu_port_chk (
   a_w_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb != '0);
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_count_reg != 0 || m_axi_awvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_accepted || (aw_ahead == 8'd0 && m_axi_awvalid));
   a_w_last :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wlast == (w_beat_reg == w_len));
 
