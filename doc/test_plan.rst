@@ -383,7 +383,7 @@ Every test checks, at every transfer: the load beats and checks of every op at i
      - L5
    * - ``lsu_write_errors``
      - 1, 2
-     - write errors in three contexts and a write-port lookup that lost its permission in the fourth, the store-error record, ``irq`` and the W1C that clears it
+     - write errors in three contexts and a write-port lookup that lost its permission in the fourth, the store-error record, ``irq`` under IRQ_ENABLE, a write with no byte strobe, and the W1C that clears the bits and the record
      -
    * - ``lsu_invalidate_walk``
      - 1

@@ -230,6 +230,7 @@ void Bench::reset(int cycles) {
     apb_phase_ = 2;
     apb_write_ = false;
     apb_addr_ = kRegId;
+    apb_strobe_ = 0xF;
     apb_probe_ = true;
   }
 }
@@ -310,7 +311,7 @@ void Bench::step() {
     in_.pwrite = apb_write_;
     in_.paddr = apb_addr_;
     in_.pwdata = apb_wdata_;
-    in_.pstrb = 0xF;
+    in_.pstrb = apb_strobe_;
   }
 
   dut_->apply(in_);
@@ -823,8 +824,9 @@ void Bench::drive_walker() {
 
 // APB
 
-void Bench::apb_start(bool write, uint32_t addr, uint32_t data) {
+void Bench::apb_start(bool write, uint32_t addr, uint32_t data, int strobe) {
   apb_phase_ = 1;
+  apb_strobe_ = strobe;
   apb_write_ = write;
   apb_addr_ = addr;
   apb_wdata_ = data;

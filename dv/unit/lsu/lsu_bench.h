@@ -302,7 +302,7 @@ class Bench {
   bool drain(int64_t limit);
   void apb_write(uint32_t addr, uint32_t data);
   uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
-  void apb_start(bool write, uint32_t addr, uint32_t data);  // non-blocking, from the next cycle
+  void apb_start(bool write, uint32_t addr, uint32_t data, int strobe = 0xF);  // non-blocking
   bool apb_idle() const { return apb_phase_ == 0; }
 
   int errors() const;
@@ -416,6 +416,7 @@ class Bench {
   uint32_t apb_rdata_ = 0;
   bool apb_slverr_ = false;
   bool apb_probe_ = false;
+  int apb_strobe_ = 0xF;
 
   void drive_cores();
   void drive_vector_unit();

@@ -456,12 +456,27 @@ Outcome write_errors(uint64_t seed) {
   });
   bench.run();
 
-  // clear the error bits; irq falls
+  // irq follows IRQ_ENABLE, a write with no strobe changes nothing, W1C clears the bits
+  bool irq_ok = bench.out().irq;
+  bench.apb_start(true, kRegIrqEnable, 0, 0);
+  while (!bench.apb_idle()) bench.step();
+  bench.step();
+  irq_ok &= bench.out().irq && bench.apb_read(kRegIrqEnable) == 0xF;
+  bench.apb_write(kRegIrqEnable, 0);
+  bench.step();
+  irq_ok &= !bench.out().irq;
+  bench.apb_write(kRegIrqEnable, 0xF);
+  bench.step();
+  irq_ok &= bench.out().irq;
   for (int ctx = 0; ctx < kCtx; ++ctx) bench.apb_write(context_reg(ctx, kRegError), 0x1F);
   bench.step();
   bool cleared = !bench.out().irq;
-  for (int ctx = 0; ctx < kCtx; ++ctx) cleared &= bench.apb_read(context_reg(ctx, kRegError)) == 0;
-  return finish(bench, bench.stats().write_errors > 0 && cleared, "no write error, or the bits did not clear");
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    cleared &= bench.apb_read(context_reg(ctx, kRegError)) == 0;
+    cleared &= (bench.apb_read(context_reg(ctx, kRegStoreErrorInfo)) & kStoreErrorValid) == 0;
+  }
+  return finish(bench, bench.stats().write_errors > 0 && cleared && irq_ok,
+                "no write error, irq not following IRQ_ENABLE, or the bits did not clear");
 }
 
 // an invalidation while a walk of the context is in flight: the walk serves its access only
@@ -499,6 +514,8 @@ Outcome invalidate_walk(uint64_t seed) {
   }
   bench.script(1).push_back(memory_op(unit_op(Kind::kLoad, kDataVpn * kPage)));
   bench.run();
+  bench.apb_write(kRegTlbInvalVpnHi, 0xA);
+  const bool registers_ok = bench.apb_read(kRegTlbInvalVpnHi) == 0xA && bench.apb_read(kRegTlbInval) == 0;
 
   // each changed page walked twice, the page beside it once per whole-context invalidation
   int changed = 0;
@@ -510,7 +527,7 @@ Outcome invalidate_walk(uint64_t seed) {
   char text[96];
   std::snprintf(text, sizeof(text), "walks of the remapped pages %d (16 expected), of the pages beside them %d (12)",
                 changed, kept);
-  Outcome outcome = finish(bench, changed == 16 && kept == 12, text);
+  Outcome outcome = finish(bench, changed == 16 && kept == 12 && registers_ok, text);
   outcome.note += std::string("\n  ") + text;
   return outcome;
 }
