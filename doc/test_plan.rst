@@ -357,6 +357,14 @@ Every test checks, at every transfer: the load beats and checks of every op at i
      - 1 to 3
      - resets at random cycles in mid-traffic, a write on every request port and an APB read completing in the first cycle after each
      -
+   * - ``lsu_backpressure``
+     - 1, 2
+     - as ``lsu_random_mix`` with every ready of the memory, the walker and the load stream high in three cycles of ten, slow index and store beats, and read data interleaved across IDs
+     -
+   * - ``lsu_shared_block``
+     - 1
+     - two contexts storing and loading alternate halfwords of the same physical blocks through their own pages, so that every write must keep to its strobes
+     -
    * - ``lsu_faults_unit``, ``lsu_faults_strided_h``, ``lsu_faults_strided_w``, ``lsu_faults_indexed_h``, ``lsu_faults_indexed_w``
      - 1
      - loads and stores with a missing mapping, a missing permission or a read error at every element position, and misaligned elements (every position for indexed ops, positions 0 and 1 for strided ones, 0 for unit stride), each followed by a clean op once the trap has been taken

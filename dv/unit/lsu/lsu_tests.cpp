@@ -186,6 +186,49 @@ Outcome random_mix(uint64_t seed, bool errors, double p_reset, const Mix& mix, i
   return finish(bench, covered, "scenario not reached (loads, stores, traps, errors or resets)");
 }
 
+// heavy backpressure on every channel and stream
+Outcome backpressure(uint64_t seed) {
+  Cfg cfg = base_cfg("backpressure", seed);
+  cfg.p_load_ready = 0.3;
+  cfg.p_arready = 0.3;
+  cfg.p_awready = 0.3;
+  cfg.p_wready = 0.3;
+  cfg.p_walk_ready = 0.3;
+  cfg.p_index_beat = 0.4;
+  cfg.p_store_beat = 0.5;
+  cfg.p_interleave = 0.8;
+  Bench bench(cfg);
+  standard_space(bench);
+  Mix mix;
+  for (int ctx = 0; ctx < kCtx; ++ctx) random_script(bench, ctx, 150, mix);
+  bench.run();
+  return finish(bench, bench.stats().loads_checked > 0 && bench.stats().stores_retired > 0, "no load or store");
+}
+
+// two contexts store and load alternate halfwords of the same physical blocks, so every write
+// must keep to its strobes
+Outcome shared_block(uint64_t seed) {
+  Cfg cfg = base_cfg("shared block", seed);
+  cfg.ctx_on[2] = cfg.ctx_on[3] = false;
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+  const uint64_t vpn = 0x300;
+  for (int ctx = 0; ctx < 2; ++ctx) {
+    bench.model().table(ctx).map(vpn + ctx, 0x35000, true, true);
+    const uint64_t base = (vpn + ctx) * kPage + 2 * ctx;
+    for (int n = 0; n < 80; ++n) {
+      const uint64_t at = base + 128 * rng.below(16);
+      MemOp st = strided_op(Kind::kStore, false, at, 4);
+      random_data(rng, &st);
+      bench.script(ctx).push_back(memory_op(st));
+      bench.script(ctx).push_back(memory_op(strided_op(Kind::kLoad, false, base + 128 * rng.below(16), 4)));
+    }
+  }
+  bench.run();
+  return finish(bench, bench.stats().loads_checked >= 100, "loads not checked");
+}
+
 // faults at every element position of one mode and size
 
 enum class FaultKind { kUnmapped, kPermission, kMisaligned, kReadError };
@@ -799,6 +842,8 @@ std::map<std::string, TestFn> registry() {
   misaligned.p_misalign = 0.25;
   tests["lsu_misaligned"] = [misaligned](uint64_t seed) { return random_mix(seed, false, 0.0, misaligned, 150); };
   tests["lsu_reset_traffic"] = reset_traffic;
+  tests["lsu_backpressure"] = backpressure;
+  tests["lsu_shared_block"] = shared_block;
   tests["lsu_faults_unit"] = [](uint64_t seed) { return fault_positions(seed, Mode::kUnit, false); };
   tests["lsu_faults_strided_h"] = [](uint64_t seed) { return fault_positions(seed, Mode::kStrided, false); };
   tests["lsu_faults_strided_w"] = [](uint64_t seed) { return fault_positions(seed, Mode::kStrided, true); };
