@@ -176,8 +176,6 @@ void Bench::note(const char* fmt, ...) {
   fail(text);
 }
 
-bool Bench::in_window() const { return cycle_ >= cfg_.measure_from && cycle_ < cfg_.measure_to; }
-
 // reset and clearing
 
 void Bench::reset(int cycles) {
@@ -625,13 +623,12 @@ void Bench::drive_vector_unit() {
     packet.is_void = is_void;
     packet.sent = 0;
     packet.beats.clear();
-    op->index_started = true;
     for (int b = 0; b < need; ++b) {
       Beat beat{};
       for (int w = 0; w < kBeatWords && !is_void; ++w) beat.word[w] = op->op.index[kBeatWords * b + w];
       packet.beats.push_back(beat);
     }
-    ++(is_void ? stats_.void_packets : stats_.index_packets);
+    if (is_void) ++stats_.void_packets;
     index_credit_[ctx] -= need;
   }
   int beat_ctx = index_hold_ ? index_beat_ctx_ : -1;
@@ -889,7 +886,6 @@ void Bench::observe() {
     ++packet.sent;
     if (packet.beats.empty()) {
       const int ctx = index_beat_ctx_;
-      packet.op->index_done = true;
       if (index_pos_[ctx].empty() || index_pos_[ctx].front() != packet.op) {
         fail("index packet bookkeeping");
       } else {
@@ -978,7 +974,6 @@ void Bench::observe() {
 
 void Bench::check_fault_mask(const Op& op, uint32_t mask, const char* what) {
   const jv::lsu::Plan& plan = op.plan;
-  ++stats_.faults_checked;
   if (plan.first_fault < 0) {
     if (mask != 0) note("ctx %d %s: fault mask %#x on a clean op", op.ctx, what, mask);
     return;
@@ -1022,14 +1017,8 @@ void Bench::observe_load_beat() {
   op->beat[index] = out_.load_data;
   op->user |= (out_.load_user & 0xFFFFu) << (16 * index);
   op->beat_cycle = cycle_;
-  ++stats_.load_beats;
-  ++stats_.load_beats_ctx[ctx];
   load_beat_cycles.push_back(cycle_);
   load_beat_ctx.push_back(ctx);
-  if (in_window()) {
-    ++stats_.window_load_beats;
-    ++stats_.window_load_beats_ctx[ctx];
-  }
   if (op->dead()) {
     bool zero = out_.load_user == 0;
     for (uint32_t word : out_.load_data.word) zero &= word == 0;
@@ -1082,7 +1071,6 @@ void Bench::observe_read_request() {
   const int ctx = out_.arid;
   ++stats_.ar_count;
   ar_cycles.push_back(cycle_);
-  if (first_ar_cycle < 0) first_ar_cycle = cycle_;
   const int beats = out_.arlen + 1;
   if (ctx >= kCtx) note("ARID %d", ctx);
   if (beats > jv::lsu::kMaxBurst) note("read burst of %d beats", beats);
@@ -1189,9 +1177,7 @@ void Bench::observe_write_data() {
   bool address_owed = out_.awvalid;
   for (const auto& txn : aw_order_) address_owed |= txn->got < txn->beats;
   if (!address_owed) fail("W beat ahead of its write address");
-  ++stats_.w_beats;
   w_beat_cycles.push_back(cycle_);
-  if (in_window()) ++stats_.window_w_beats;
   w_early_.emplace_back(out_.wdata, out_.wstrb);
   w_early_last_.push_back(out_.wlast);
   pair_writes();

@@ -21,7 +21,6 @@ using jv::lsu::Mode;
 
 constexpr int kCtx = jv::lsu::kContexts;
 constexpr int kBeatWords = 8;
-constexpr int kQueueDepth = 8;
 constexpr int kAfullWrites = 3;
 constexpr int kLookupPorts = 2;
 constexpr int kFixedLatency = 24;
@@ -242,30 +241,19 @@ struct Cfg {
   bool break_contract = false;    // the cores ignore almost-full and write into full queues
   bool check_registers = true;    // error bits, store-error record, counters and idle bits after the drain
 
-  // measurement windows, in cycles of the load stream and the W channel
-  int64_t measure_from = -1;
-  int64_t measure_to = -1;
 };
 
 struct Stats {
-  int64_t load_beats = 0;
-  int64_t load_beats_ctx[kCtx] = {};
-  int64_t w_beats = 0;
   int64_t ar_count = 0;
   int64_t aw_count = 0;
   int64_t walks = 0;
   int64_t walks_port[kLookupPorts] = {};
   int64_t traps = 0;
-  int64_t faults_checked = 0;
   int64_t loads_checked = 0;
   int64_t stores_retired = 0;
   int64_t resets = 0;
   int64_t max_pending_stores = 0;
-  int64_t window_load_beats = 0;
-  int64_t window_load_beats_ctx[kCtx] = {};
-  int64_t window_w_beats = 0;
   int64_t void_packets = 0;
-  int64_t index_packets = 0;
   int64_t squashed_mid_packet = 0;
   int64_t bytes_compared = 0;
   int64_t read_errors = 0;
@@ -317,9 +305,7 @@ class Bench {
   // directed-test probes
   void release_held(int ctx, bool trap);
   int index_beats_sent(int ctx) const;            // beats of the packet in flight of ctx, -1 if none
-  int walks_outstanding() const { return static_cast<int>(walks_.size()); }
   bool walk_in_flight(int ctx, uint64_t vpn) const;
-  int64_t first_ar_cycle = -1;
   std::vector<int64_t> ar_cycles;
   std::vector<int64_t> load_beat_cycles;
   std::vector<int> load_beat_ctx;
@@ -439,7 +425,6 @@ class Bench {
   void clear_after_reset();
   bool idle() const;
   Beat read_block(uint64_t block) const;
-  bool in_window() const;
   void note(const char* fmt, ...);
   void trace() const;
   bool trace_ = false;
@@ -471,8 +456,6 @@ struct Op {
   bool issued = false;
   int64_t retire_at = -1;
   size_t ar_index = 0;
-  bool index_started = false;
-  bool index_done = false;
 
   bool live() const { return fate == Fate::kTaken && !squashed; }
   bool dead() const { return fate != Fate::kTaken; }
