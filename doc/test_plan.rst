@@ -331,7 +331,7 @@ The models of the environment:
 - The memory accepts addresses with random ready, answers after a random or a fixed 24-cycle latency, in order per ID and in any order and interleaved across IDs, and answers the 32-byte blocks marked bad with SLVERR or DECERR. A read returns memory as it was at the address handshake, and a write takes effect at its response.
 - The walker answers after a random latency in any order, from the context's table as it was at the request, or youngest first where a test asks for it.
 
-Every test checks, at every transfer: the load beats and checks of every op at its position with the model's fault mask (exactly the lowest faulting element's slots), zero beats and masks of dead ops, the load data of every retired load byte by byte, every read against the accesses of the context's loads in program order (no read of a dead op, none past a translation or alignment fault), every write against the accesses of the retired stores of its ID in order, strobes and data included, no write before its store's retire, the AXI4 attributes, bursts of at most three beats inside 4 KiB, W after its address, RREADY and BREADY high, index credit never above four, one walk per context and port, at most 16 stores of a context checked and not yet written, and the reset rules (outputs quiet and ``req_afull`` high during reset, every port ready and an APB access completing in the first cycle after it). After the drain it compares every memory byte with the model and reads every error bit, the store-error record, the counters, the idle bits, ``irq`` and an unmapped address. The bound checker ``dv/checkers/jv_lsu_port_chk.sv`` adds the valid and payload stability of every handshake, the same burst, credit and walk rules, WLAST against AWLEN, and that a context writes only after it has retired a store.
+Every test checks, at every transfer: the load beats and checks of every op at its position with the model's fault mask (exactly the lowest faulting element's slots), zero beats and masks of dead ops, the load data of every retired load byte by byte, every read against the accesses of the context's loads in program order (no read of a dead op, none past a translation or alignment fault), every write against the accesses of the retired stores of its ID in order, strobes and data included, no write before its store's retire, the AXI4 attributes, bursts of at most three beats inside 4 KiB, W after its address, RREADY and BREADY high, index credit never above four, one walk per context and port and only for a page that an op of the context looks up on that port (none past an alignment or translation fault), at most 16 stores of a context checked and not yet written, and the reset rules (outputs quiet and ``req_afull`` high during reset, every port ready and an APB access completing in the first cycle after it). After the drain it compares every memory byte with the model and reads every error bit, the store-error record, the counters, the idle bits, ``irq`` and an unmapped address. The bound checker ``dv/checkers/jv_lsu_port_chk.sv`` adds the valid and payload stability of every handshake, the same burst, credit and walk rules, WLAST against AWLEN, and that a context writes only after it has retired a store.
 
 .. list-table::
    :header-rows: 1

@@ -469,6 +469,15 @@ void Bench::drive_cores() {
     op->serial = model_.request(ctx, op->op, op->fate);
     if (op->dead()) ++stats_.dead_ops;
     op->plan = model_.find(op->serial)->plan;
+
+    // a taken op looks up its elements up to its first alignment or translation fault
+    if (op->fate == Fate::kTaken) {
+      for (const auto& element : op->plan.elements) {
+        walk_pages_[ctx][0].insert(element.va >> jv::lsu::kPageBits);
+        const bool early = element.fault != jv::lsu::Fault::kNone && element.fault != jv::lsu::Fault::kReadError;
+        if (early) break;
+      }
+    }
     if (op->op.kind == Kind::kLoad) {
       load_pos_[ctx].push_back(op);
       op->ar_index = ar_loads_[ctx].size();
@@ -554,6 +563,8 @@ void Bench::retire_and_trap(int ctx) {
   in_.retire_valid[ctx] = true;
   in_.retire_store[ctx] = true;
   const std::vector<Access>& writes = model_.last_writes();
+  for (const Access& access : head->plan.accesses)
+    walk_pages_[ctx][1].insert(head->plan.elements[access.first_element].va >> jv::lsu::kPageBits);
   for (size_t k = 0; k < writes.size(); ++k) {
     expected_writes_[ctx].push_back(writes[k]);
     write_owner_[ctx].push_back(head);
@@ -1229,6 +1240,9 @@ void Bench::observe_walk_request() {
   ++stats_.walks_port[port];
   ++tlb_misses_[ctx];
   walk_log.emplace_back(ctx * kLookupPorts + port, out_.walk_req_vpn);
+  if (walk_pages_[ctx][port].count(out_.walk_req_vpn) == 0)
+    note("walk of ctx %d port %d for page %#llx, which no op of the context looks up there", ctx, port,
+         (unsigned long long)out_.walk_req_vpn);
   for (const auto& walk : walks_) {
     if (walk->ctx == ctx && walk->port == port) note("second walk of ctx %d port %d in flight", ctx, port);
   }

@@ -390,8 +390,9 @@ class Bench {
   std::deque<std::pair<int, Beat>> stray_index_;
   bool stray_active_ = false;
 
-  // walker
+  // walker; the pages each context and lookup port may walk
   std::vector<std::unique_ptr<Walk>> walks_;
+  std::set<uint64_t> walk_pages_[kCtx][kLookupPorts];
   Walk* walk_active_ = nullptr;
 
   // APB
