@@ -236,7 +236,6 @@ enum class FaultKind { kUnmapped, kPermission, kMisaligned, kReadError };
 Outcome fault_positions(uint64_t seed, Mode mode, bool word) {
   Cfg cfg = base_cfg("faults", seed);
   cfg.pause_in_trap = true;
-  cfg.ctx_on[1] = cfg.ctx_on[2] = cfg.ctx_on[3] = true;
   Bench bench(cfg);
   standard_space(bench);
   Rng& rng = bench.rng();
@@ -316,7 +315,6 @@ Outcome faulting_sts_then_st(uint64_t seed) {
   Cfg cfg = base_cfg("L1", seed);
   cfg.walk_latency_min = 5;
   cfg.walk_latency_max = 80;
-  cfg.ctx_on[1] = cfg.ctx_on[2] = cfg.ctx_on[3] = true;
   Bench bench(cfg);
   standard_space(bench);
   Rng& rng = bench.rng();
@@ -419,7 +417,6 @@ Outcome trap_mid_index_packet(uint64_t seed) {
   cfg.p_index_start = 1.0;
   cfg.p_index_beat = 1.0;
   cfg.pause_in_trap = true;
-  cfg.ctx_on[1] = cfg.ctx_on[2] = cfg.ctx_on[3] = true;
   Bench bench(cfg);
   standard_space(bench);
   Rng& rng = bench.rng();
