@@ -821,6 +821,7 @@ Outcome isolation(uint64_t seed) {
                 alone, indexed, alone > 0 ? indexed / alone : 0.0, strided, alone > 0 ? strided / alone : 0.0);
   outcome.pass = alone > 0 && indexed >= 0.9 * alone && strided >= 0.9 * alone;
   outcome.note = std::string("  ") + text;
+  if (alone < 0 || indexed < 0 || strided < 0) outcome.note += "\n  a run with a negative rate failed its own checks";
   return outcome;
 }
 
