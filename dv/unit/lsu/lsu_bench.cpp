@@ -11,65 +11,14 @@ namespace lsutb {
 namespace {
 
 constexpr int kMaxMessages = 10;
-constexpr int kArsize = 5;
-constexpr int kBurstIncr = 1;
-constexpr int kRespSlverr = 2;
-constexpr int kRespDecerr = 3;
 constexpr int kInitialIndexCredit = 4;
-constexpr int kReverseWait = 200;
-constexpr int kCache = 3;
 constexpr size_t kMaxLoadsOwed = 31;
 constexpr int kPendingStores = 16;
 
-uint64_t page_of(uint64_t pa) { return pa >> jv::lsu::kPageBits; }
-
-bool burst_in_page(uint64_t addr, int beats) {
-  const uint64_t first = addr & ~uint64_t{jv::lsu::kBlockBytes - 1};
-  return page_of(first) == page_of(first + uint64_t{jv::lsu::kBlockBytes} * beats - 1);
-}
-
-uint8_t beat_byte(const Beat& beat, int byte) { return static_cast<uint8_t>(beat.word[byte / 4] >> (8 * (byte % 4))); }
-
-void set_beat_byte(Beat* beat, int byte, uint8_t value) {
-  uint32_t& word = beat->word[byte / 4];
-  word = (word & ~(0xFFu << (8 * (byte % 4)))) | (uint32_t{value} << (8 * (byte % 4)));
-}
+using jv::env::beat_byte;
+using jv::env::set_beat_byte;
 
 }  // namespace
-
-struct Bench::ReadTxn {
-  int id;
-  uint64_t addr;
-  int beats;
-  int sent = 0;
-  int64_t ready_at;
-  Beat data[jv::lsu::kMaxBurst];
-  int resp[jv::lsu::kMaxBurst];
-};
-
-struct Bench::WriteTxn {
-  int id;
-  uint64_t addr;
-  int beats;
-  int got = 0;
-  int64_t ready_at = 0;
-  Access expect;
-  OpPtr owner;
-  bool last_of_store = false;
-  Beat data[jv::lsu::kMaxBurst];
-  uint32_t strobe[jv::lsu::kMaxBurst];
-};
-
-struct Bench::Walk {
-  int ctx;
-  int port;
-  uint64_t vpn;
-  int64_t ready_at;
-  int64_t order;
-  bool mapped;
-  jv::lsu::Mapping mapping;
-  bool paired = false;
-};
 
 uint64_t private_ppn(int ctx, uint64_t vpn) {
   return 0x10000 + 0x1000 * static_cast<uint64_t>(ctx) + ((vpn * 0x9E5) & 0xFFF);
@@ -103,15 +52,20 @@ void random_data(Rng& rng, MemOp* op) {
   for (auto& byte : op->data) byte = static_cast<uint8_t>(rng.next());
 }
 
-Bench::Bench(const Cfg& cfg) : cfg_(cfg), rng_(cfg.seed), dut_(make_dut(cfg.seed)) {
+Bench::Bench(const Cfg& cfg)
+    : cfg_(cfg), rng_(cfg.seed), dut_(make_dut(cfg.seed)), memory_(cfg.memory, cfg.seed), walker_(cfg.walker, cfg.seed) {
+  memory_.fail = [this](const std::string& what) { fail(what); };
+  memory_.on_read = [this](int ctx, uint64_t block, int beats) { observe_read_request(ctx, block, beats); };
+  memory_.on_write_address = [this](jv::env::WriteTxn& txn) { observe_write_address(txn); };
+  memory_.on_write_beat = [this](const jv::env::WriteTxn& txn, int beat, bool) { observe_write_beat(txn, beat); };
+  memory_.on_write_response = [this](const jv::env::WriteTxn& txn, bool error) { observe_write_response(txn, error); };
+  walker_.fail = memory_.fail;
+  walker_.lookup = [this](int ctx, uint64_t vpn) { return model_.table(ctx).find(vpn); };
+  walker_.on_request = [this](int ctx, int port, uint64_t vpn) { observe_walk_request(ctx, port, vpn); };
   const char* trace = std::getenv("LSU_TRACE");
   trace_ = trace != nullptr && trace[0] == '1';
   assertion_base_ = dut_->assertion_errors();
   index_credit_max_ = kInitialIndexCredit;
-  if (cfg_.fixed_latency) {
-    cfg_.read_latency_min = cfg_.read_latency_max = kFixedLatency;
-    cfg_.write_latency_min = cfg_.write_latency_max = kFixedLatency;
-  }
 }
 
 Bench::~Bench() = default;
@@ -133,29 +87,29 @@ void Bench::trace() const {
   if (out_.load_valid && in_.load_ready)
     std::printf("%lld load beat ctx %d last %d user %#x\n", t, out_.load_id, out_.load_last, out_.load_user);
   if (in_.store_valid && out_.store_ready) std::printf("%lld store beat ctx %d last %d\n", t, in_.store_id, in_.store_last);
-  if (out_.arvalid && in_.arready)
-    std::printf("%lld AR id %d addr %#llx len %d\n", t, out_.arid, (unsigned long long)out_.araddr, out_.arlen);
-  if (in_.rvalid && out_.rready) std::printf("%lld R id %d resp %d last %d\n", t, in_.rid, in_.rresp, in_.rlast);
-  if (out_.awvalid && in_.awready)
-    std::printf("%lld AW id %d addr %#llx len %d\n", t, out_.awid, (unsigned long long)out_.awaddr, out_.awlen);
-  if (out_.wvalid && in_.wready) std::printf("%lld W strb %#x last %d\n", t, out_.wstrb, out_.wlast);
-  if (in_.bvalid && out_.bready) std::printf("%lld B id %d resp %d\n", t, in_.bid, in_.bresp);
-  if (out_.walk_req_valid && in_.walk_req_ready)
-    std::printf("%lld walk ctx %d port %d vpn %#llx\n", t, out_.walk_req_ctx, out_.walk_req_port,
-                (unsigned long long)out_.walk_req_vpn);
-  if (in_.walk_rsp_valid)
-    std::printf("%lld walk response ctx %d port %d ppn %#llx nomap %d\n", t, in_.walk_rsp_ctx, in_.walk_rsp_port,
-                (unsigned long long)in_.walk_rsp_ppn, in_.walk_rsp_nomap);
+  if (out_.axi.arvalid && in_.axi.arready)
+    std::printf("%lld AR id %d addr %#llx len %d\n", t, out_.axi.arid, (unsigned long long)out_.axi.araddr, out_.axi.arlen);
+  if (in_.axi.rvalid && out_.axi.rready) std::printf("%lld R id %d resp %d last %d\n", t, in_.axi.rid, in_.axi.rresp, in_.axi.rlast);
+  if (out_.axi.awvalid && in_.axi.awready)
+    std::printf("%lld AW id %d addr %#llx len %d\n", t, out_.axi.awid, (unsigned long long)out_.axi.awaddr, out_.axi.awlen);
+  if (out_.axi.wvalid && in_.axi.wready) std::printf("%lld W strb %#x last %d\n", t, out_.axi.wstrb, out_.axi.wlast);
+  if (in_.axi.bvalid && out_.axi.bready) std::printf("%lld B id %d resp %d\n", t, in_.axi.bid, in_.axi.bresp);
+  if (out_.walk.req_valid && in_.walk.req_ready)
+    std::printf("%lld walk ctx %d port %d vpn %#llx\n", t, out_.walk.req_ctx, out_.walk.req_port,
+                (unsigned long long)out_.walk.req_vpn);
+  if (in_.walk.rsp_valid)
+    std::printf("%lld walk response ctx %d port %d ppn %#llx nomap %d\n", t, in_.walk.rsp_ctx, in_.walk.rsp_port,
+                (unsigned long long)in_.walk.rsp_ppn, in_.walk.rsp_nomap);
 }
 
 void Bench::poison_read(uint64_t pa) {
   model_.memory().poison_read(pa);
-  phys_.poison_read(pa);
+  memory_.phys().poison_read(pa);
 }
 
 void Bench::poison_write(uint64_t pa) {
   model_.memory().poison_write(pa);
-  phys_.poison_write(pa);
+  memory_.phys().poison_write(pa);
 }
 
 int Bench::errors() const {
@@ -194,16 +148,16 @@ void Bench::reset(int cycles) {
     in_.store_valid = rng_.chance(0.5);
     in_.check_ready = rng_.chance(0.5);
     in_.load_ready = rng_.chance(0.5);
-    in_.rvalid = rng_.chance(0.5);
-    in_.bvalid = rng_.chance(0.5);
-    in_.arready = rng_.chance(0.5);
-    in_.awready = rng_.chance(0.5);
-    in_.wready = rng_.chance(0.5);
-    in_.walk_req_ready = rng_.chance(0.5);
-    in_.walk_rsp_valid = rng_.chance(0.5);
+    in_.axi.rvalid = rng_.chance(0.5);
+    in_.axi.bvalid = rng_.chance(0.5);
+    in_.axi.arready = rng_.chance(0.5);
+    in_.axi.awready = rng_.chance(0.5);
+    in_.axi.wready = rng_.chance(0.5);
+    in_.walk.req_ready = rng_.chance(0.5);
+    in_.walk.rsp_valid = rng_.chance(0.5);
     if (n == cycles - 1 && cfg_.apb_after_reset) {
-      in_.psel = true;
-      in_.paddr = kRegId;
+      in_.apb.psel = true;
+      in_.apb.paddr = kRegId;
     }
     dut_->apply(in_);
     dut_->eval();
@@ -211,10 +165,10 @@ void Bench::reset(int cycles) {
     for (int ctx = 0; ctx < kCtx; ++ctx) {
       if (!out_.afull[ctx]) fail("afull low in reset");
     }
-    if (out_.check_valid || out_.load_valid || out_.arvalid || out_.awvalid || out_.wvalid || out_.walk_req_valid)
+    if (out_.check_valid || out_.load_valid || out_.axi.arvalid || out_.axi.awvalid || out_.axi.wvalid || out_.walk.req_valid)
       fail("valid output high in reset");
-    if (out_.index_ready || out_.store_ready || out_.rready || out_.bready) fail("ready high in reset");
-    if (out_.pready) fail("PREADY high in reset");
+    if (out_.index_ready || out_.store_ready || out_.axi.rready || out_.axi.bready) fail("ready high in reset");
+    if (out_.apb.pready) fail("PREADY high in reset");
     if (out_.irq) fail("irq high in reset");
     for (int ctx = 0; ctx < kCtx; ++ctx) {
       if (out_.index_credit[ctx]) fail("index credit pulse in reset");
@@ -241,8 +195,6 @@ void Bench::clear_after_reset() {
     index_pos_[ctx].clear();
     ar_loads_[ctx].clear();
     read_states_[ctx] = {{0, 0}};
-    reads_[ctx].clear();
-    writes_[ctx].clear();
     expected_writes_[ctx].clear();
     write_owner_[ctx].clear();
     index_credit_[ctx] = index_credit_max_;
@@ -257,20 +209,14 @@ void Bench::clear_after_reset() {
   store_beat_parity_ = 0;
   index_hold_ = false;
   store_hold_ = false;
-  r_hold_ = false;
-  b_hold_ = -1;
-  read_active_ = nullptr;
-  aw_order_.clear();
-  w_early_.clear();
-  w_early_last_.clear();
-  walks_.clear();
-  walk_active_ = nullptr;
+  memory_.reset();
+  walker_.reset();
   apb_phase_ = 0;
   apb_probe_ = false;
   stray_index_.clear();
   stray_active_ = false;
   for (int ctx = 0; ctx < kCtx; ++ctx) {
-    load_ops_[ctx] = store_ops_[ctx] = read_beats_[ctx] = write_beats_[ctx] = tlb_misses_[ctx] = 0;
+    load_ops_[ctx] = store_ops_[ctx] = tlb_misses_[ctx] = 0;
     error_bits_[ctx] = 0;
     store_error_seen_[ctx] = false;
     write_last_[ctx].clear();
@@ -280,8 +226,8 @@ void Bench::clear_after_reset() {
   model_.reset();
   std::vector<uint64_t> addresses;
   for (const auto& entry : model_.memory().written()) addresses.push_back(entry.first);
-  for (const auto& entry : phys_.written()) addresses.push_back(entry.first);
-  for (uint64_t pa : addresses) model_.memory().write(pa, phys_.read(pa));
+  for (const auto& entry : memory_.phys().written()) addresses.push_back(entry.first);
+  for (uint64_t pa : addresses) model_.memory().write(pa, memory_.phys().read(pa));
 }
 
 // one cycle
@@ -300,16 +246,16 @@ void Bench::step() {
 
   drive_vector_unit();
   drive_cores();
-  drive_memory();
-  drive_walker();
+  memory_.drive(&in_.axi, cycle_);
+  walker_.drive(&in_.walk, cycle_);
 
   if (apb_phase_ != 0) {
-    in_.psel = true;
-    in_.penable = apb_phase_ == 2;
-    in_.pwrite = apb_write_;
-    in_.paddr = apb_addr_;
-    in_.pwdata = apb_wdata_;
-    in_.pstrb = apb_strobe_;
+    in_.apb.psel = true;
+    in_.apb.penable = apb_phase_ == 2;
+    in_.apb.pwrite = apb_write_;
+    in_.apb.paddr = apb_addr_;
+    in_.apb.pwdata = apb_wdata_;
+    in_.apb.pstrb = apb_strobe_;
   }
 
   dut_->apply(in_);
@@ -353,12 +299,12 @@ void Bench::run() {
   // memory image against the model
   std::set<uint64_t> addresses;
   for (const auto& entry : model_.memory().written()) addresses.insert(entry.first);
-  for (const auto& entry : phys_.written()) addresses.insert(entry.first);
+  for (const auto& entry : memory_.phys().written()) addresses.insert(entry.first);
   int mismatches = 0;
   for (uint64_t pa : addresses) {
     ++stats_.bytes_compared;
-    if (model_.memory().read(pa) != phys_.read(pa) && mismatches++ < 4)
-      note("memory byte %#llx is %#x, model %#x", static_cast<unsigned long long>(pa), phys_.read(pa),
+    if (model_.memory().read(pa) != memory_.phys().read(pa) && mismatches++ < 4)
+      note("memory byte %#llx is %#x, model %#x", static_cast<unsigned long long>(pa), memory_.phys().read(pa),
            model_.memory().read(pa));
   }
   if (mismatches > 4) note("%d memory bytes differ from the model", mismatches);
@@ -393,7 +339,8 @@ void Bench::check_registers() {
       uint32_t expected;
       const char* name;
     } counters[] = {{kRegLoadOps, load_ops_[ctx], "LOAD_OPS"},     {kRegStoreOps, store_ops_[ctx], "STORE_OPS"},
-                    {kRegReadBeats, read_beats_[ctx], "READ_BEATS"}, {kRegWriteBeats, write_beats_[ctx], "WRITE_BEATS"},
+                    {kRegReadBeats, memory_.read_beats[ctx], "READ_BEATS"},
+                    {kRegWriteBeats, memory_.write_beats[ctx], "WRITE_BEATS"},
                     {kRegTlbMisses, tlb_misses_[ctx], "TLB_MISSES"}};
     for (const auto& counter : counters) {
       const uint32_t value = apb_read(context_reg(ctx, counter.reg));
@@ -410,14 +357,13 @@ void Bench::check_registers() {
 bool Bench::idle() const {
   for (int ctx = 0; ctx < kCtx; ++ctx) {
     if (!program_[ctx].empty() || !load_pos_[ctx].empty() || !check_pos_[ctx].empty() || !index_pos_[ctx].empty() ||
-        !reads_[ctx].empty() || !writes_[ctx].empty() || !expected_writes_[ctx].empty())
+        !expected_writes_[ctx].empty())
       return false;
   }
   for (const auto& packet : index_tx_) {
     if (packet.op) return false;
   }
-  return stray_index_.empty() && store_stream_.empty() && aw_order_.empty() && w_early_.empty() && walks_.empty() &&
-         apb_phase_ == 0;
+  return stray_index_.empty() && store_stream_.empty() && memory_.idle() && walker_.idle() && apb_phase_ == 0;
 }
 
 bool Bench::drain(int64_t limit) {
@@ -717,117 +663,10 @@ std::set<std::pair<size_t, size_t>> Bench::read_closure(int ctx) const {
   return states;
 }
 
-bool Bench::walk_in_flight(int ctx, uint64_t vpn) const {
-  for (const auto& walk : walks_) {
-    if (walk->ctx == ctx && walk->vpn == vpn) return true;
-  }
-  return false;
-}
+bool Bench::walk_in_flight(int ctx, uint64_t vpn) const { return walker_.in_flight(ctx, vpn); }
 
 int Bench::index_beats_sent(int ctx) const {
   return index_tx_[ctx].op ? index_tx_[ctx].sent : -1;
-}
-
-// memory
-
-Beat Bench::read_block(uint64_t block) const {
-  Beat beat{};
-  for (int byte = 0; byte < jv::lsu::kBlockBytes; ++byte) set_beat_byte(&beat, byte, phys_.read(block + byte));
-  return beat;
-}
-
-void Bench::drive_memory() {
-  in_.arready = rng_.chance(cfg_.p_arready);
-  in_.awready = rng_.chance(cfg_.p_awready);
-  in_.wready = rng_.chance(cfg_.p_wready);
-
-  // read data: in order per ID, any order and interleaved across IDs
-  if (!r_hold_) {
-    const bool keep = read_active_ && read_active_->sent > 0 && !rng_.chance(cfg_.p_interleave);
-    if (!keep) {
-      std::vector<int> ready;
-      for (int ctx = 0; ctx < kCtx; ++ctx) {
-        if (!reads_[ctx].empty() && reads_[ctx].front()->ready_at <= cycle_) ready.push_back(ctx);
-      }
-      read_active_ = ready.empty() ? nullptr : reads_[ready[rng_.below(static_cast<int>(ready.size()))]].front().get();
-      if (read_active_ && read_active_->sent == 0 && !rng_.chance(0.9)) read_active_ = nullptr;
-    }
-  }
-  if (read_active_) {
-    in_.rvalid = true;
-    in_.rid = read_active_->id;
-    in_.rdata = read_active_->data[read_active_->sent];
-    in_.rresp = read_active_->resp[read_active_->sent];
-    in_.rlast = read_active_->sent == read_active_->beats - 1;
-  }
-
-  // write responses: in order per ID
-  int b_ctx = b_hold_;
-  if (b_ctx < 0) {
-    std::vector<int> ready;
-    for (int ctx = 0; ctx < kCtx; ++ctx) {
-      if (!writes_[ctx].empty() && writes_[ctx].front()->ready_at <= cycle_) ready.push_back(ctx);
-    }
-    if (!ready.empty()) b_ctx = ready[rng_.below(static_cast<int>(ready.size()))];
-  }
-  if (b_ctx >= 0) {
-    const WriteTxn& txn = *writes_[b_ctx].front();
-    bool error = false;
-    for (int beat = 0; beat < txn.beats; ++beat) error |= phys_.write_error(txn.expect.block(beat));
-    in_.bvalid = true;
-    in_.bid = b_ctx;
-    in_.bresp = error ? (((txn.addr >> 5) & 1) ? kRespDecerr : kRespSlverr) : 0;
-  }
-}
-
-void Bench::complete_write(WriteTxn& txn) {
-  for (int beat = 0; beat < txn.beats; ++beat) {
-    const uint64_t block = txn.expect.block(beat);
-    if (phys_.write_error(block)) {
-      ++stats_.write_errors;
-      continue;
-    }
-    for (int byte = 0; byte < jv::lsu::kBlockBytes; ++byte) {
-      if ((txn.strobe[beat] >> byte) & 1) phys_.write(block + byte, beat_byte(txn.data[beat], byte));
-    }
-  }
-  if (txn.last_of_store) {
-    --pending_stores_[txn.id];
-    ++store_ops_[txn.id];
-  }
-}
-
-// walker
-
-void Bench::drive_walker() {
-  in_.walk_req_ready = rng_.chance(cfg_.p_walk_ready);
-  if (!walk_active_ && cfg_.walk_reverse && !walks_.empty()) {
-    // the youngest walk is answered first; a lone walk waits for a second one or kReverseWait cycles
-    Walk* youngest = walks_.front().get();
-    for (auto& walk : walks_) {
-      if (walk->order > youngest->order) youngest = walk.get();
-    }
-    if (walks_.size() >= 2) {
-      for (auto& walk : walks_) walk->paired = true;
-    }
-    const bool lone = !youngest->paired && youngest->ready_at + kReverseWait > cycle_;
-    if (youngest->ready_at <= cycle_ && !lone) walk_active_ = youngest;
-  } else if (!walk_active_) {
-    std::vector<Walk*> ready;
-    for (auto& walk : walks_) {
-      if (walk->ready_at <= cycle_) ready.push_back(walk.get());
-    }
-    if (!ready.empty()) walk_active_ = ready[rng_.below(static_cast<int>(ready.size()))];
-  }
-  if (walk_active_) {
-    in_.walk_rsp_valid = true;
-    in_.walk_rsp_ctx = walk_active_->ctx;
-    in_.walk_rsp_port = walk_active_->port;
-    in_.walk_rsp_nomap = !walk_active_->mapped;
-    in_.walk_rsp_ppn = walk_active_->mapped ? walk_active_->mapping.ppn : rng_.next() & ((1ull << 28) - 1);
-    in_.walk_rsp_read = walk_active_->mapped && walk_active_->mapping.read;
-    in_.walk_rsp_write = walk_active_->mapped && walk_active_->mapping.write;
-  }
 }
 
 // APB
@@ -866,20 +705,18 @@ void Bench::observe() {
     }
     if (!out_.index_ready) fail("index stream not ready in the first cycle after reset");
     if (!out_.store_ready) fail("store stream not ready in the first cycle after reset");
-    if (apb_probe_ && !out_.pready) fail("APB access not completed in the first cycle after reset");
+    if (apb_probe_ && !out_.apb.pready) fail("APB access not completed in the first cycle after reset");
   }
-  if (!out_.rready) fail("RREADY low");
-  if (!out_.bready) fail("BREADY low");
+  if (!out_.axi.rready) fail("RREADY low");
+  if (!out_.axi.bready) fail("BREADY low");
 
   index_hold_ = in_.index_valid && !out_.index_ready && index_beat_ctx_ >= 0;
   store_hold_ = in_.store_valid && !out_.store_ready;
-  r_hold_ = in_.rvalid && !out_.rready;
-  b_hold_ = in_.bvalid && !out_.bready ? in_.bid : -1;
 
   // apb
-  if (apb_phase_ == 2 && out_.pready) {
-    apb_rdata_ = out_.prdata;
-    apb_slverr_ = out_.pslverr;
+  if (apb_phase_ == 2 && out_.apb.pready) {
+    apb_rdata_ = out_.apb.prdata;
+    apb_slverr_ = out_.apb.pslverr;
     apb_phase_ = 0;
     if (apb_probe_) {
       apb_probe_ = false;
@@ -926,50 +763,15 @@ void Bench::observe() {
   if (out_.check_valid && in_.check_ready) observe_check();
   if (out_.load_valid && in_.load_ready) observe_load_beat();
 
-  // AXI
-  if (out_.arvalid && in_.arready) observe_read_request();
-  if (in_.rvalid && out_.rready) {
-    ++read_beats_[read_active_->id];
-    if (++read_active_->sent == read_active_->beats) {
-      auto& queue = reads_[read_active_->id];
-      queue.pop_front();
-      read_active_ = nullptr;
-    }
-  }
-  if (out_.awvalid && in_.awready) observe_write_address();
-  if (out_.wvalid && in_.wready) observe_write_data();
-  if (in_.bvalid && out_.bready) {
-    auto& queue = writes_[in_.bid];
-    if (in_.bresp >= kRespSlverr) {
-      error_bits_[in_.bid] |= kErrorWrite;
-      if (!store_error_seen_[in_.bid]) {
-        store_error_seen_[in_.bid] = true;
-        store_error_tag_[in_.bid] = queue.front()->owner ? static_cast<uint32_t>(queue.front()->owner->serial & 0xFF) : 0;
-        store_error_addr_[in_.bid] = queue.front()->addr;
-        store_error_virtual_[in_.bid] = false;
-      }
-    }
-    complete_write(*queue.front());
-    queue.pop_front();
-  }
-
-  // walker
-  if (out_.walk_req_valid && in_.walk_req_ready) observe_walk_request();
-  if (in_.walk_rsp_valid && out_.walk_rsp_ready) {
-    for (const auto& walk : walks_) {
-      if (walk->ctx == walk_active_->ctx && walk->order < walk_active_->order) {
-        ++stats_.reversed_walks;
-        break;
-      }
-    }
-    for (auto it = walks_.begin(); it != walks_.end(); ++it) {
-      if (it->get() == walk_active_) {
-        walks_.erase(it);
-        break;
-      }
-    }
-    walk_active_ = nullptr;
-  }
+  memory_.observe(in_.axi, out_.axi, cycle_);
+  walker_.observe(in_.walk, out_.walk, cycle_);
+  stats_.ar_count = memory_.reads;
+  stats_.aw_count = memory_.writes;
+  stats_.read_errors = memory_.read_errors;
+  stats_.write_errors = memory_.write_errors;
+  stats_.walks = walker_.requests;
+  for (int port = 0; port < kLookupPorts; ++port) stats_.walks_port[port] = walker_.requests_port[port];
+  stats_.reversed_walks = walker_.reversed;
 
   int64_t pending = 0;
   for (int ctx = 0; ctx < kCtx; ++ctx) {
@@ -1078,23 +880,8 @@ void Bench::check_load_data(Op& op) {
   }
 }
 
-void Bench::observe_read_request() {
-  const int ctx = out_.arid;
-  ++stats_.ar_count;
-  ar_cycles.push_back(cycle_);
-  const int beats = out_.arlen + 1;
-  if (ctx >= kCtx) note("ARID %d", ctx);
-  if (beats > jv::lsu::kMaxBurst) note("read burst of %d beats", beats);
-  if (out_.arsize != kArsize || out_.arburst != kBurstIncr || out_.arlock != 0 || out_.arcache != kCache ||
-      out_.arprot != 0)
-    note("AR size %d burst %d lock %d cache %d prot %d", out_.arsize, out_.arburst, out_.arlock, out_.arcache,
-         out_.arprot);
-  if (out_.araddr % jv::lsu::kBlockBytes != 0) note("ARADDR %#llx not a block address", (unsigned long long)out_.araddr);
-  if (!burst_in_page(out_.araddr, beats)) note("read burst at %#llx crosses 4 KiB", (unsigned long long)out_.araddr);
-  if (ctx >= kCtx || beats > jv::lsu::kMaxBurst) return;
-
+void Bench::observe_read_request(int ctx, uint64_t block, int beats) {
   // every assignment of the reads so far to the context's loads that keeps program order
-  const uint64_t block = out_.araddr & ~uint64_t{jv::lsu::kBlockBytes - 1};
   const auto& loads = ar_loads_[ctx];
   std::set<std::pair<size_t, size_t>> next;
   int elements = -1;
@@ -1109,8 +896,7 @@ void Bench::observe_read_request() {
   }
   ar_elements.push_back(elements);
   if (next.empty()) {
-    note("ctx %d read %#llx len %d matches no read owed in program order", ctx, (unsigned long long)out_.araddr,
-         out_.arlen);
+    note("ctx %d read %#llx len %d matches no read owed in program order", ctx, (unsigned long long)block, beats - 1);
     const auto states = read_closure(ctx);
     int shown = 0;
     for (const auto& state : states) {
@@ -1126,136 +912,66 @@ void Bench::observe_read_request() {
   } else {
     read_states_[ctx] = next;
   }
-
-  auto txn = std::make_unique<ReadTxn>();
-  txn->id = ctx;
-  txn->addr = out_.araddr;
-  txn->beats = beats;
-  txn->ready_at = cycle_ + rng_.range(cfg_.read_latency_min, cfg_.read_latency_max);
-  for (int beat = 0; beat < beats; ++beat) {
-    const uint64_t at = block + uint64_t{jv::lsu::kBlockBytes} * beat;
-    txn->data[beat] = read_block(at);
-    txn->resp[beat] = 0;
-    if (phys_.read_error(at)) {
-      ++stats_.read_errors;
-      txn->resp[beat] = rng_.chance(0.5) ? kRespSlverr : kRespDecerr;
-      for (auto& word : txn->data[beat].word) word = static_cast<uint32_t>(rng_.next());
-    }
-  }
-  reads_[ctx].push_back(std::move(txn));
 }
 
-void Bench::observe_write_address() {
-  const int ctx = out_.awid;
-  ++stats_.aw_count;
-  const int beats = out_.awlen + 1;
-  if (ctx >= kCtx) note("AWID %d", ctx);
-  if (beats > jv::lsu::kMaxBurst) note("write burst of %d beats", beats);
-  if (out_.awsize != kArsize || out_.awburst != kBurstIncr || out_.awlock != 0 || out_.awcache != kCache ||
-      out_.awprot != 0)
-    note("AW size %d burst %d lock %d cache %d prot %d", out_.awsize, out_.awburst, out_.awlock, out_.awcache,
-         out_.awprot);
-  if (out_.awaddr % jv::lsu::kBlockBytes != 0) note("AWADDR %#llx not a block address", (unsigned long long)out_.awaddr);
-  if (!burst_in_page(out_.awaddr, beats)) note("write burst at %#llx crosses 4 KiB", (unsigned long long)out_.awaddr);
-  if (ctx >= kCtx || beats > jv::lsu::kMaxBurst) return;
-
-  auto txn = std::make_unique<WriteTxn>();
-  txn->id = ctx;
-  txn->addr = out_.awaddr;
-  txn->beats = beats;
+void Bench::observe_write_address(jv::env::WriteTxn& txn) {
+  const int ctx = txn.id;
   if (expected_writes_[ctx].empty()) {
-    note("ctx %d write %#llx with no retired store owed", ctx, (unsigned long long)out_.awaddr);
-    txn->expect = Access{};
-    txn->expect.pa = out_.awaddr;
-    txn->expect.beats = beats;
-  } else {
-    txn->expect = expected_writes_[ctx].front();
-    txn->owner = write_owner_[ctx].front();
-    txn->last_of_store = write_last_[ctx].front();
-    expected_writes_[ctx].pop_front();
-    write_owner_[ctx].pop_front();
-    write_last_[ctx].pop_front();
-    const uint64_t block = out_.awaddr & ~uint64_t{jv::lsu::kBlockBytes - 1};
-    if (block != txn->expect.block(0) || beats != txn->expect.beats)
-      note("ctx %d write %#llx len %d, model %#llx len %d", ctx, (unsigned long long)out_.awaddr, out_.awlen,
-           (unsigned long long)txn->expect.block(0), txn->expect.beats - 1);
-  }
-  aw_order_.push_back(std::move(txn));
-  pair_writes();
-}
-
-void Bench::observe_write_data() {
-  bool address_owed = out_.awvalid;
-  for (const auto& txn : aw_order_) address_owed |= txn->got < txn->beats;
-  if (!address_owed) fail("W beat ahead of its write address");
-  w_beat_cycles.push_back(cycle_);
-  w_early_.emplace_back(out_.wdata, out_.wstrb);
-  w_early_last_.push_back(out_.wlast);
-  pair_writes();
-}
-
-void Bench::pair_writes() {
-  while (!aw_order_.empty() && !w_early_.empty()) {
-    WriteTxn& txn = *aw_order_.front();
-    const Beat data = w_early_.front().first;
-    const uint32_t strobe = w_early_.front().second;
-    const bool last = w_early_last_.front();
-    w_early_.pop_front();
-    w_early_last_.erase(w_early_last_.begin());
-    const int beat = txn.got;
-    ++write_beats_[txn.id];
-    if (last != (beat == txn.beats - 1)) note("ctx %d WLAST %d on beat %d of %d", txn.id, last, beat, txn.beats);
-    if (beat < jv::lsu::kMaxBurst) {
-      txn.data[beat] = data;
-      txn.strobe[beat] = strobe;
-      if (strobe != txn.expect.strobe[beat]) {
-        note("ctx %d write %#llx beat %d WSTRB %#x, model %#x", txn.id, (unsigned long long)txn.addr, beat, strobe,
-             txn.expect.strobe[beat]);
-      } else {
-        for (int byte = 0; byte < jv::lsu::kBlockBytes; ++byte) {
-          if (((strobe >> byte) & 1) && beat_byte(data, byte) != txn.expect.data[beat][byte]) {
-            note("ctx %d write %#llx beat %d byte %d is %#x, model %#x", txn.id, (unsigned long long)txn.addr, beat,
-                 byte, beat_byte(data, byte), txn.expect.data[beat][byte]);
-            break;
-          }
-        }
-      }
-    }
-    if (++txn.got >= txn.beats) {
-      txn.ready_at = cycle_ + rng_.range(cfg_.write_latency_min, cfg_.write_latency_max);
-      writes_[txn.id].push_back(std::move(aw_order_.front()));
-      aw_order_.pop_front();
-    }
-  }
-}
-
-void Bench::observe_walk_request() {
-  const int ctx = out_.walk_req_ctx;
-  const int port = out_.walk_req_port;
-  ++stats_.walks;
-  if (ctx >= kCtx || port >= kLookupPorts) {
-    note("walk request tag ctx %d port %d", ctx, port);
+    note("ctx %d write %#llx with no retired store owed", ctx, (unsigned long long)txn.addr);
     return;
   }
-  ++stats_.walks_port[port];
-  ++tlb_misses_[ctx];
-  walk_log.emplace_back(ctx * kLookupPorts + port, out_.walk_req_vpn);
-  if (walk_pages_[ctx][port].count(out_.walk_req_vpn) == 0)
-    note("walk of ctx %d port %d for page %#llx, which no op of the context looks up there", ctx, port,
-         (unsigned long long)out_.walk_req_vpn);
-  for (const auto& walk : walks_) {
-    if (walk->ctx == ctx && walk->port == port) note("second walk of ctx %d port %d in flight", ctx, port);
+  txn.expect = expected_writes_[ctx].front();
+  txn.owner = write_owner_[ctx].front()->serial;
+  txn.last_of_store = write_last_[ctx].front();
+  expected_writes_[ctx].pop_front();
+  write_owner_[ctx].pop_front();
+  write_last_[ctx].pop_front();
+  const uint64_t block = txn.addr & ~uint64_t{jv::lsu::kBlockBytes - 1};
+  if (block != txn.expect.block(0) || txn.beats != txn.expect.beats)
+    note("ctx %d write %#llx len %d, model %#llx len %d", ctx, (unsigned long long)txn.addr, txn.beats - 1,
+         (unsigned long long)txn.expect.block(0), txn.expect.beats - 1);
+}
+
+void Bench::observe_write_beat(const jv::env::WriteTxn& txn, int beat) {
+  const Beat& data = txn.data[beat];
+  const uint32_t strobe = txn.strobe[beat];
+  if (strobe != txn.expect.strobe[beat]) {
+    note("ctx %d write %#llx beat %d WSTRB %#x, model %#x", txn.id, (unsigned long long)txn.addr, beat, strobe,
+         txn.expect.strobe[beat]);
+    return;
   }
-  auto walk = std::make_unique<Walk>();
-  walk->ctx = ctx;
-  walk->port = port;
-  walk->vpn = out_.walk_req_vpn;
-  walk->ready_at = cycle_ + rng_.range(cfg_.walk_latency_min, cfg_.walk_latency_max);
-  walk->order = stats_.walks;
-  const jv::lsu::Mapping* mapping = model_.table(ctx).find(walk->vpn);
-  walk->mapped = mapping != nullptr;
-  if (mapping) walk->mapping = *mapping;
-  walks_.push_back(std::move(walk));
+  for (int byte = 0; byte < jv::lsu::kBlockBytes; ++byte) {
+    if (((strobe >> byte) & 1) && beat_byte(data, byte) != txn.expect.data[beat][byte]) {
+      note("ctx %d write %#llx beat %d byte %d is %#x, model %#x", txn.id, (unsigned long long)txn.addr, beat, byte,
+           beat_byte(data, byte), txn.expect.data[beat][byte]);
+      return;
+    }
+  }
+}
+
+void Bench::observe_write_response(const jv::env::WriteTxn& txn, bool error) {
+  const int ctx = txn.id;
+  if (error) {
+    error_bits_[ctx] |= kErrorWrite;
+    if (!store_error_seen_[ctx]) {
+      store_error_seen_[ctx] = true;
+      store_error_tag_[ctx] = static_cast<uint32_t>(txn.owner & 0xFF);
+      store_error_addr_[ctx] = txn.addr;
+      store_error_virtual_[ctx] = false;
+    }
+  }
+  if (txn.last_of_store) {
+    --pending_stores_[ctx];
+    ++store_ops_[ctx];
+  }
+}
+
+void Bench::observe_walk_request(int ctx, int port, uint64_t vpn) {
+  ++tlb_misses_[ctx];
+  walk_log.emplace_back(ctx * kLookupPorts + port, vpn);
+  if (walk_pages_[ctx][port].count(vpn) == 0)
+    note("walk of ctx %d port %d for page %#llx, which no op of the context looks up there", ctx, port,
+         (unsigned long long)vpn);
 }
 
 }  // namespace lsutb

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "jv_lsu_model.h"
+#include "lsu_env.h"
 
 namespace lsutb {
 
@@ -20,10 +21,9 @@ using jv::lsu::MemOp;
 using jv::lsu::Mode;
 
 constexpr int kCtx = jv::lsu::kContexts;
-constexpr int kBeatWords = 8;
+constexpr int kBeatWords = jv::env::kBeatWords;
 constexpr int kAfullWrites = 3;
-constexpr int kLookupPorts = 2;
-constexpr int kFixedLatency = 24;
+constexpr int kLookupPorts = jv::env::kLookupPorts;
 
 // load-store registers, offsets within the unit's APB window
 constexpr uint32_t kRegId = 0x000;
@@ -52,9 +52,7 @@ constexpr uint32_t kStoreErrorVirtual = 0x100;
 constexpr uint32_t kStoreErrorValid = 0x80000000u;
 inline uint32_t context_reg(int ctx, uint32_t reg) { return 0x100 + 0x40 * static_cast<uint32_t>(ctx) + reg; }
 
-struct Beat {
-  uint32_t word[kBeatWords];
-};
+using Beat = jv::env::Beat;
 
 // the DUT's inputs, driven once per cycle before evaluation
 struct Drive {
@@ -81,33 +79,9 @@ struct Drive {
   bool trap_valid[kCtx] = {};
   bool trap_ack[kCtx] = {};
 
-  bool arready = false;
-  bool rvalid = false;
-  Beat rdata{};
-  int rid = 0;
-  int rresp = 0;
-  bool rlast = false;
-  bool awready = false;
-  bool wready = false;
-  bool bvalid = false;
-  int bid = 0;
-  int bresp = 0;
-
-  bool walk_req_ready = false;
-  bool walk_rsp_valid = false;
-  int walk_rsp_ctx = 0;
-  int walk_rsp_port = 0;
-  uint64_t walk_rsp_ppn = 0;
-  bool walk_rsp_read = false;
-  bool walk_rsp_write = false;
-  bool walk_rsp_nomap = false;
-
-  bool psel = false;
-  bool penable = false;
-  bool pwrite = false;
-  uint32_t paddr = 0;
-  uint32_t pwdata = 0;
-  int pstrb = 0;
+  jv::env::AxiIn axi;
+  jv::env::WalkIn walk;
+  jv::env::ApbIn apb;
 };
 
 // the DUT's outputs, sampled after evaluation
@@ -126,40 +100,9 @@ struct Sample {
   uint32_t load_user = 0;
   bool store_ready = false;
 
-  bool arvalid = false;
-  uint64_t araddr = 0;
-  int arlen = 0;
-  int arsize = 0;
-  int arburst = 0;
-  int arid = 0;
-  int arlock = 0;
-  int arcache = 0;
-  int arprot = 0;
-  bool rready = false;
-  bool awvalid = false;
-  uint64_t awaddr = 0;
-  int awlen = 0;
-  int awsize = 0;
-  int awburst = 0;
-  int awid = 0;
-  int awlock = 0;
-  int awcache = 0;
-  int awprot = 0;
-  bool wvalid = false;
-  Beat wdata{};
-  uint32_t wstrb = 0;
-  bool wlast = false;
-  bool bready = false;
-
-  bool walk_req_valid = false;
-  int walk_req_ctx = 0;
-  int walk_req_port = 0;
-  uint64_t walk_req_vpn = 0;
-  bool walk_rsp_ready = true;
-
-  bool pready = false;
-  uint32_t prdata = 0;
-  bool pslverr = false;
+  jv::env::AxiOut axi;
+  jv::env::WalkOut walk;
+  jv::env::ApbOut apb;
   bool irq = false;
 };
 
@@ -218,22 +161,8 @@ struct Cfg {
   int trap_window_max = 4;        // cycles from trap_valid rising to trap_ack
   bool pause_in_trap = false;     // the core writes nothing while trap_valid is high
 
-  // memory
-  bool fixed_latency = false;
-  int read_latency_min = 2;
-  int read_latency_max = 40;
-  int write_latency_min = 2;
-  int write_latency_max = 40;
-  double p_arready = 0.8;
-  double p_awready = 0.8;
-  double p_wready = 0.8;
-  double p_interleave = 0.3;
-
-  // walker
-  int walk_latency_min = 2;
-  int walk_latency_max = 30;
-  double p_walk_ready = 0.8;
-  bool walk_reverse = false;   // answer the youngest outstanding walk first
+  jv::env::MemoryConfig memory;
+  jv::env::WalkerConfig walker;
   int64_t index_hold_until[kCtx] = {};  // no index packet of the context starts before this cycle
 
   double p_reset = 0.0;
@@ -306,23 +235,19 @@ class Bench {
   void release_held(int ctx, bool trap);
   int index_beats_sent(int ctx) const;            // beats of the packet in flight of ctx, -1 if none
   bool walk_in_flight(int ctx, uint64_t vpn) const;
-  std::vector<int64_t> ar_cycles;
+  const jv::env::AxiMemory& memory() const { return memory_; }
   std::vector<int64_t> load_beat_cycles;
   std::vector<int> load_beat_ctx;
-  std::vector<int64_t> w_beat_cycles;
   std::vector<std::pair<int, uint64_t>> walk_log;  // (context and port, VPN) of each walk request
   std::vector<int> ar_elements;                    // elements served by each matched read
 
  private:
-  struct ReadTxn;
-  struct WriteTxn;
-  struct Walk;
-
   Cfg cfg_;
   Rng rng_;
   std::unique_ptr<Dut> dut_;
   jv::lsu::LsuModel model_;
-  jv::lsu::Memory phys_;
+  jv::env::AxiMemory memory_;
+  jv::env::Walker walker_;
   Drive in_;
   Sample out_;
   int64_t cycle_ = 0;
@@ -360,17 +285,9 @@ class Bench {
   int store_beat_parity_ = 0;
   bool index_hold_ = false;
   bool store_hold_ = false;
-  bool r_hold_ = false;
-  int b_hold_ = -1;
   int load_beat_index_[kCtx] = {};
 
   // memory
-  std::deque<std::unique_ptr<ReadTxn>> reads_[kCtx];
-  ReadTxn* read_active_ = nullptr;
-  std::deque<std::unique_ptr<WriteTxn>> aw_order_;    // accepted AWs waiting for their W beats
-  std::deque<std::pair<Beat, uint32_t>> w_early_;     // W beats ahead of their AW
-  std::vector<bool> w_early_last_;
-  std::deque<std::unique_ptr<WriteTxn>> writes_[kCtx];  // complete writes waiting for B
   std::deque<Access> expected_writes_[kCtx];
   std::deque<OpPtr> write_owner_[kCtx];
   std::deque<bool> write_last_[kCtx];
@@ -379,8 +296,6 @@ class Bench {
   // register expectations since the last reset
   uint32_t load_ops_[kCtx] = {};
   uint32_t store_ops_[kCtx] = {};
-  uint32_t read_beats_[kCtx] = {};
-  uint32_t write_beats_[kCtx] = {};
   uint32_t tlb_misses_[kCtx] = {};
   uint32_t error_bits_[kCtx] = {};
   bool store_error_seen_[kCtx] = {};
@@ -390,10 +305,8 @@ class Bench {
   std::deque<std::pair<int, Beat>> stray_index_;
   bool stray_active_ = false;
 
-  // walker; the pages each context and lookup port may walk
-  std::vector<std::unique_ptr<Walk>> walks_;
+  // the pages each context and lookup port may walk
   std::set<uint64_t> walk_pages_[kCtx][kLookupPorts];
-  Walk* walk_active_ = nullptr;
 
   // APB
   int apb_phase_ = 0;
@@ -407,25 +320,21 @@ class Bench {
 
   void drive_cores();
   void drive_vector_unit();
-  void drive_memory();
-  void drive_walker();
   void observe();
   void observe_load_beat();
   void observe_check();
-  void observe_read_request();
-  void observe_write_address();
-  void observe_write_data();
-  void observe_walk_request();
+  void observe_read_request(int ctx, uint64_t block, int beats);
+  void observe_write_address(jv::env::WriteTxn& txn);
+  void observe_write_beat(const jv::env::WriteTxn& txn, int beat);
+  void observe_write_response(const jv::env::WriteTxn& txn, bool error);
+  void observe_walk_request(int ctx, int port, uint64_t vpn);
   void retire_and_trap(int ctx);
   void trap(int ctx);
   void issue_stores(int ctx);
-  void pair_writes();
-  void complete_write(WriteTxn& txn);
   void check_fault_mask(const Op& op, uint32_t mask, const char* what);
   void check_load_data(Op& op);
   void clear_after_reset();
   bool idle() const;
-  Beat read_block(uint64_t block) const;
   void note(const char* fmt, ...);
   void trace() const;
   bool trace_ = false;

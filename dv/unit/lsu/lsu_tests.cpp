@@ -190,13 +190,13 @@ Outcome random_mix(uint64_t seed, bool errors, double p_reset, const Mix& mix, i
 Outcome backpressure(uint64_t seed) {
   Cfg cfg = base_cfg("backpressure", seed);
   cfg.p_load_ready = 0.3;
-  cfg.p_arready = 0.3;
-  cfg.p_awready = 0.3;
-  cfg.p_wready = 0.3;
-  cfg.p_walk_ready = 0.3;
+  cfg.memory.p_arready = 0.3;
+  cfg.memory.p_awready = 0.3;
+  cfg.memory.p_wready = 0.3;
+  cfg.walker.p_ready = 0.3;
   cfg.p_index_beat = 0.4;
   cfg.p_store_beat = 0.5;
-  cfg.p_interleave = 0.8;
+  cfg.memory.p_interleave = 0.8;
   Bench bench(cfg);
   standard_space(bench);
   Mix mix;
@@ -313,8 +313,8 @@ Outcome fault_positions(uint64_t seed, Mode mode, bool word) {
 // L1: a faulting STS followed by STs, with walks of random latency
 Outcome faulting_sts_then_st(uint64_t seed) {
   Cfg cfg = base_cfg("L1", seed);
-  cfg.walk_latency_min = 5;
-  cfg.walk_latency_max = 80;
+  cfg.walker.latency_min = 5;
+  cfg.walker.latency_max = 80;
   Bench bench(cfg);
   standard_space(bench);
   Rng& rng = bench.rng();
@@ -348,10 +348,10 @@ Outcome faulting_sts_then_st(uint64_t seed) {
 // L3: the store-write walk of a retired STS and a younger load's walk, answered in reverse
 Outcome walks_reordered(uint64_t seed) {
   Cfg cfg = base_cfg("L3", seed);
-  cfg.walk_reverse = true;
+  cfg.walker.reverse = true;
   cfg.ctx_on[1] = cfg.ctx_on[2] = cfg.ctx_on[3] = false;
-  cfg.walk_latency_min = 20;
-  cfg.walk_latency_max = 20;
+  cfg.walker.latency_min = 20;
+  cfg.walker.latency_max = 20;
   Bench bench(cfg);
   standard_space(bench);
   Rng& rng = bench.rng();
@@ -385,8 +385,8 @@ Outcome walks_reordered(uint64_t seed) {
 // L4: page-crossing unit-stride stores onto non-adjacent physical pages, then loads of each part
 Outcome page_cross_store_load(uint64_t seed) {
   Cfg cfg = base_cfg("L4", seed);
-  cfg.write_latency_min = 40;
-  cfg.write_latency_max = 90;
+  cfg.memory.write_latency_min = 40;
+  cfg.memory.write_latency_max = 90;
   cfg.ctx_on[2] = cfg.ctx_on[3] = false;
   Bench bench(cfg);
   standard_space(bench);
@@ -412,8 +412,8 @@ Outcome page_cross_store_load(uint64_t seed) {
 // L5: a trap in the middle of an LDX.H packet while the context's index credit is short
 Outcome trap_mid_index_packet(uint64_t seed) {
   Cfg cfg = base_cfg("L5", seed);
-  cfg.walk_latency_min = 30;
-  cfg.walk_latency_max = 60;
+  cfg.walker.latency_min = 30;
+  cfg.walker.latency_max = 60;
   cfg.p_index_start = 1.0;
   cfg.p_index_beat = 1.0;
   cfg.pause_in_trap = true;
@@ -522,8 +522,8 @@ Outcome write_errors(uint64_t seed) {
 // an invalidation while a walk of the context is in flight: the walk serves its access only
 Outcome invalidate_walk(uint64_t seed) {
   Cfg cfg = base_cfg("invalidate", seed);
-  cfg.walk_latency_min = 100;
-  cfg.walk_latency_max = 100;
+  cfg.walker.latency_min = 100;
+  cfg.walker.latency_max = 100;
   cfg.ctx_on[2] = cfg.ctx_on[3] = false;
   Bench bench(cfg);
   standard_space(bench);
@@ -604,7 +604,7 @@ double rate_over(const std::vector<int64_t>& cycles, size_t first, size_t last) 
 
 Cfg target_cfg(const std::string& name, uint64_t seed) {
   Cfg cfg = base_cfg(name, seed);
-  cfg.fixed_latency = true;
+  cfg.memory.fixed_latency = true;
   cfg.p_write = 1.0;
   cfg.p_load_ready = 1.0;
   cfg.p_check_ready = 1.0;
@@ -613,13 +613,13 @@ Cfg target_cfg(const std::string& name, uint64_t seed) {
   cfg.p_store_issue = 1.0;
   cfg.p_store_beat = 1.0;
   cfg.retire_delay_max = 0;
-  cfg.p_arready = 1.0;
-  cfg.p_awready = 1.0;
-  cfg.p_wready = 1.0;
-  cfg.p_walk_ready = 1.0;
-  cfg.walk_latency_min = 10;
-  cfg.walk_latency_max = 10;
-  cfg.p_interleave = 0.0;
+  cfg.memory.p_arready = 1.0;
+  cfg.memory.p_awready = 1.0;
+  cfg.memory.p_wready = 1.0;
+  cfg.walker.p_ready = 1.0;
+  cfg.walker.latency_min = 10;
+  cfg.walker.latency_max = 10;
+  cfg.memory.p_interleave = 0.0;
   for (bool& on : cfg.ctx_on) on = false;
   cfg.ctx_on[0] = true;
   return cfg;
@@ -652,7 +652,7 @@ Outcome store_rate(uint64_t seed) {
     bench.script(0).push_back(memory_op(st));
   }
   bench.run();
-  const double rate = rate_over(bench.w_beat_cycles, 2 * kWarmOps, 2 * (kWarmOps + kMeasuredOps) - 1);
+  const double rate = rate_over(bench.memory().w_beat_cycles, 2 * kWarmOps, 2 * (kWarmOps + kMeasuredOps) - 1);
   char text[128];
   std::snprintf(text, sizeof(text), "unit-stride store stream %.3f W beats per cycle, target 0.9, peak pending stores %lld",
                 rate, (long long)bench.stats().max_pending_stores);
@@ -690,9 +690,9 @@ Outcome strided_rate(uint64_t seed) {
   for (size_t k = 0; k < cases.size(); ++k) {
     std::vector<int64_t> cycles;
     std::vector<int> elements;
-    for (size_t n = 0; n < bench.ar_cycles.size(); ++n) {
-      if (bench.ar_cycles[n] >= gap * static_cast<int64_t>(k + 1) && bench.ar_cycles[n] < gap * static_cast<int64_t>(k + 2)) {
-        cycles.push_back(bench.ar_cycles[n]);
+    for (size_t n = 0; n < bench.memory().ar_cycles.size(); ++n) {
+      if (bench.memory().ar_cycles[n] >= gap * static_cast<int64_t>(k + 1) && bench.memory().ar_cycles[n] < gap * static_cast<int64_t>(k + 2)) {
+        cycles.push_back(bench.memory().ar_cycles[n]);
         if (n < bench.ar_elements.size()) elements.push_back(bench.ar_elements[n]);
       }
     }
@@ -768,8 +768,8 @@ Outcome fair_share(uint64_t seed) {
 double streaming_rate(uint64_t seed, int flood) {
   Cfg cfg = target_cfg("isolation", seed);
   for (bool& on : cfg.ctx_on) on = true;
-  cfg.walk_latency_min = 40;
-  cfg.walk_latency_max = 40;
+  cfg.walker.latency_min = 40;
+  cfg.walker.latency_max = 40;
   cfg.p_reset = 0.0;
   Bench bench(cfg);
   standard_space(bench);

@@ -17,7 +17,7 @@ fi
 rtl=(rtl/jv_lsu*.v rtl/jv_ram_1r1w.v)
 [ -f rtl/jv_lsu.f ] && rtl=(-f rtl/jv_lsu.f)
 model=()
-for f in dv/model/jv_lsu_model.cpp; do model+=("$f"); done
+for f in dv/model/jv_lsu_model.cpp dv/models/lsu_env.cpp; do model+=("$f"); done
 mkdir -p "$out/logs"
 rm -f "$out"/logs/*.log "$out"/logs/*.rc
 
@@ -25,7 +25,7 @@ if ! verilator --cc --exe --build -j "$jobs" -O2 --assert --x-assign unique --x-
     -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module jv_lsu --prefix Vjv_lsu -Mdir "$out/obj" -o tb_lsu \
     "${rtl[@]}" dv/models/fakeregfile_64x64.v dv/checkers/jv_lsu*.sv \
     dv/unit/lsu/lsu_bench.cpp dv/unit/lsu/lsu_dut.cpp dv/unit/lsu/lsu_tests.cpp "${model[@]}" \
-    -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/unit/lsu" > "$out/build.log" 2>&1; then
+    -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/models -I$PWD/dv/unit/lsu" > "$out/build.log" 2>&1; then
   grep -E '%Error|error:' "$out/build.log" | head -n 20
   echo "FAIL build: see $out/build.log"
   echo "0 passed, $count failed"
