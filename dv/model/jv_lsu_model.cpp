@@ -209,6 +209,17 @@ const OpRecord* LsuModel::oldest(int ctx) const {
   return nullptr;
 }
 
+void LsuModel::set_store_data(uint64_t serial, const uint8_t data[kRegBytes]) {
+  for (auto& queue : ops_) {
+    for (auto& record : queue) {
+      if (record.serial != serial) continue;
+      std::memcpy(record.op.data, data, kRegBytes);
+      return;
+    }
+  }
+  fail("set_store_data of no pending op");
+}
+
 void LsuModel::retire(int ctx) {
   auto& queue = ops_[ctx];
   while (!queue.empty() && queue.front().cancelled) queue.pop_front();

@@ -146,6 +146,8 @@ class LsuModel {
   const OpRecord* find(uint64_t serial) const;
   // the oldest op of ctx that is neither retired nor cancelled
   const OpRecord* oldest(int ctx) const;
+  // register image of a store, known only once the ops before it have executed
+  void set_store_data(uint64_t serial, const uint8_t data[kRegBytes]);
   // retire of the oldest live op of ctx; a clean store writes the image
   void retire(int ctx);
   // trap of ctx: every op without a retire is cancelled

@@ -1,0 +1,83 @@
+#!/usr/bin/env bash
+# cluster testbench of jv_cluster; run from the repository root
+# CLUSTER_FILES names a file list to build in place of the RTL, for compile checks of the testbench
+set -u
+out=build/cluster
+list=dv/cluster/tests.txt
+known=dv/cluster/known_failures.txt
+jobs=${JOBS:-2}
+tests=$(grep -v '^\s*#' "$list" | awk 'NF >= 2 { print $1, $2 }')
+count=$(echo "$tests" | grep -c .)
+
+if [ -n "${CLUSTER_FILES:-}" ]; then
+  rtl=(-f "$CLUSTER_FILES")
+else
+  for file in rtl/jv_cluster.v rtl/jv_lsu.v; do
+    if [ ! -f "$file" ]; then
+      echo "FAIL build: jv_cluster not built ($file is missing)"
+      echo "0 passed, $count failed"
+      exit 1
+    fi
+  done
+  rtl=(-f rtl/jv.f rtl/jv_cluster.v)
+  if [ -f rtl/jv_lsu.f ]; then rtl+=(-f rtl/jv_lsu.f rtl/jv_lsu.v); else rtl+=(rtl/jv_lsu*.v); fi
+fi
+
+# the vector unit's checkers that report to its own testbench are left out
+checkers=()
+for file in dv/checkers/*.sv; do
+  grep -q 'import "DPI-C"' "$file" || checkers+=("$file")
+done
+model=(dv/model/jv_model.cpp dv/model/jv_fp.cpp dv/model/jv_lsu_model.cpp dv/models/lsu_env.cpp dv/tb/tb_core.cpp)
+mkdir -p "$out/logs"
+rm -f "$out"/logs/*.log "$out"/logs/*.rc
+
+if ! verilator --cc --exe --build -j "$jobs" -O2 --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module jv_cluster --prefix Vjv_cluster -Mdir "$out/obj" -o tb_cluster \
+    "${rtl[@]}" dv/models/fakeregfile_64x64.v "${checkers[@]}" dv/cluster/jv_cluster_mon.sv \
+    dv/cluster/cluster_bench.cpp dv/cluster/cluster_dut.cpp dv/cluster/cluster_tests.cpp "${model[@]}" \
+    -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/models -I$PWD/dv/tb -I$PWD/dv/cluster -I$PWD/sw" \
+    > "$out/build.log" 2>&1; then
+  grep -E '%Error|error:' "$out/build.log" | head -n 20
+  echo "FAIL build: see $out/build.log"
+  echo "0 passed, $count failed"
+  exit 1
+fi
+
+run_one() {
+  timeout 1800 "$1/obj/tb_cluster" +test="$2" +seed="$3" +verilator+rand+reset+2 +verilator+seed+"$3" \
+    > "$1/logs/$2.$3.log" 2>&1
+  echo $? > "$1/logs/$2.$3.rc"
+}
+export -f run_one
+echo "$tests" | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2"' "$out"
+
+passed=0
+failed=0
+expected=0
+while read -r name seed; do
+  log="$out/logs/$name.$seed.log"
+  rc=$(cat "$out/logs/$name.$seed.rc" 2> /dev/null || echo 1)
+  reason=$(awk -v a="$name/$seed" -v b="$name" '$1 == a || $1 == b { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
+  if [ "$rc" = 0 ] && grep -q "^RESULT $name $seed PASS" "$log"; then
+    if [ -n "$reason" ]; then
+      echo "XPASS $name/$seed: listed as a known failure but passed"
+      failed=$((failed + 1))
+    else
+      echo "PASS  $name/$seed"
+      passed=$((passed + 1))
+    fi
+  else
+    first=$(grep -m 1 -E 'error at|%Error|RESULT' "$log" || echo "exit $rc, no result line")
+    if [ -n "$reason" ]; then
+      echo "XFAIL $name/$seed: $reason"
+      expected=$((expected + 1))
+    else
+      echo "FAIL  $name/$seed: $first"
+      failed=$((failed + 1))
+    fi
+  fi
+done <<< "$tests"
+
+echo "$passed passed, $failed failed, $expected expected failures"
+[ "$failed" -eq 0 ]
