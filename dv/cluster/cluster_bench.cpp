@@ -11,7 +11,6 @@ namespace cltb {
 
 namespace {
 
-constexpr int kMaxMessages = 12;
 constexpr int kIndexCredit = 4;
 constexpr int64_t kSquashedReadWindow = 2000;
 constexpr unsigned kTopErrorOverflow = 0x1;
@@ -117,9 +116,11 @@ Bench::Bench(const Cfg& cfg)
   assertion_base_ = dut_->assertion_errors();
   memory_.fail = [this](const std::string& what) { fail(what); };
   memory_.on_read = [this](int ctx, uint64_t block, int beats) { observe_read(ctx, block, beats); };
-  memory_.on_write_address = [this](jv::env::WriteTxn& txn) { observe_write_address(txn); };
-  memory_.on_write_beat = [this](const jv::env::WriteTxn& txn, int beat, bool) { observe_write_beat(txn, beat); };
-  memory_.on_write_response = [this](const jv::env::WriteTxn& txn, bool error) { observe_write_response(txn, error); };
+  writes_.fail = memory_.fail;
+  writes_.unknown = [this](uint64_t pa) { return unknown_bytes_.count(pa) != 0; };
+  memory_.on_write_address = [this](jv::env::WriteTxn& txn) { writes_.on_address(txn); };
+  memory_.on_write_beat = [this](const jv::env::WriteTxn& txn, int beat, bool) { writes_.on_beat(txn, beat); };
+  memory_.on_write_response = [this](const jv::env::WriteTxn& txn, bool error) { writes_.on_response(txn, error); };
   walker_.fail = memory_.fail;
   walker_.lookup = [this](int ctx, uint64_t vpn) { return lsu_.table(ctx).find(vpn); };
   walker_.on_request = [this](int ctx, int, uint64_t) { ++tlb_misses_[ctx]; };
@@ -133,21 +134,8 @@ Bench::Bench(const Cfg& cfg)
 
 Bench::~Bench() = default;
 
-int Bench::errors() const { return errors_ + static_cast<int>(dut_->assertion_errors() - assertion_base_); }
+int Bench::errors() const { return report_.errors() + static_cast<int>(dut_->assertion_errors() - assertion_base_); }
 
-void Bench::fail(const std::string& what) {
-  ++errors_;
-  if (messages_++ < kMaxMessages) std::printf("  error at cycle %lld: %s\n", static_cast<long long>(cycle_), what.c_str());
-}
-
-void Bench::note(const char* fmt, ...) {
-  char text[320];
-  va_list args;
-  va_start(args, fmt);
-  std::vsnprintf(text, sizeof(text), fmt, args);
-  va_end(args);
-  fail(text);
-}
 
 void Bench::map(int ctx, uint64_t vpn, uint64_t ppn, bool read, bool write) { lsu_.table(ctx).map(vpn, ppn, read, write); }
 
@@ -159,13 +147,11 @@ void Bench::preload(uint64_t pa, uint8_t value) {
 }
 
 void Bench::poison_read(uint64_t pa) {
-  lsu_.memory().poison_read(pa);
-  memory_.phys().poison_read(pa);
+  memory_.poison(&lsu_.memory(), pa, true);
 }
 
 void Bench::poison_write(uint64_t pa) {
-  lsu_.memory().poison_write(pa);
-  memory_.phys().poison_write(pa);
+  memory_.poison(&lsu_.memory(), pa, false);
 }
 
 void Bench::push(int ctx, const ClusterOp& op) {
@@ -192,17 +178,8 @@ void Bench::reset(int cycles) {
       in_.op[ctx] = rng_.next() & ((uint64_t{1} << tb::kOpBits) - 1);
       in_.trap_ack[ctx] = rng_.chance(0.3);
     }
-    in_.axi.rvalid = rng_.chance(0.5);
-    in_.axi.bvalid = rng_.chance(0.5);
-    in_.axi.arready = rng_.chance(0.5);
-    in_.axi.awready = rng_.chance(0.5);
-    in_.axi.wready = rng_.chance(0.5);
-    in_.walk.req_ready = rng_.chance(0.5);
-    in_.walk.rsp_valid = rng_.chance(0.5);
-    if (n == cycles - 1) {
-      in_.apb.psel = true;
-      in_.apb.paddr = kLsuWindow + JV_LSU_REG_ID;
-    }
+    jv::env::scramble_in_reset(&in_.axi, &in_.walk, rng_.next());
+    if (n == cycles - 1) apb_.setup_in_reset(&in_.apb, kLsuWindow + JV_LSU_REG_ID);
     dut_->apply(in_);
     dut_->eval();
     dut_->sample(&out_);
@@ -222,9 +199,7 @@ void Bench::reset(int cycles) {
   }
   clear_after_reset();
   first_after_reset_ = true;
-  apb_phase_ = 2;
-  apb_write_ = false;
-  apb_addr_ = kLsuWindow + JV_LSU_REG_ID;
+  apb_.setup_in_reset(&in_.apb, kLsuWindow + JV_LSU_REG_ID);
   apb_probe_ = true;
 }
 
@@ -235,14 +210,10 @@ void Bench::clear_after_reset() {
     check_pos_[ctx].clear();
     index_pos_[ctx].clear();
     reads_open_[ctx].clear();
-    expected_writes_[ctx].clear();
-    write_owner_[ctx].clear();
-    write_last_[ctx].clear();
     index_beat_[ctx] = 0;
     index_credit_[ctx] = kIndexCredit;
-    load_ops_[ctx] = store_ops_[ctx] = tlb_misses_[ctx] = 0;
+    load_ops_[ctx] = tlb_misses_[ctx] = 0;
     lsu_error_[ctx] = top_error_[ctx] = trap_count_[ctx] = 0;
-    store_error_seen_[ctx] = false;
     manual_ack_[ctx] = false;
     prev_trap_valid_[ctx] = false;
     tb::Core& core = core_[ctx];
@@ -253,16 +224,14 @@ void Bench::clear_after_reset() {
   written_.clear();
   memory_.reset();
   walker_.reset();
-  apb_phase_ = 0;
+  writes_.clear();
+  apb_.clear();
   apb_probe_ = false;
 
   // writes in flight are lost with the memory's reset, so the image restarts from memory
   vector_.reset();
   lsu_.reset();
-  std::vector<uint64_t> addresses;
-  for (const auto& entry : lsu_.memory().written()) addresses.push_back(entry.first);
-  for (const auto& entry : memory_.phys().written()) addresses.push_back(entry.first);
-  for (uint64_t pa : addresses) lsu_.memory().write(pa, memory_.phys().read(pa));
+  memory_.restart(&lsu_.memory());
 }
 
 // one cycle
@@ -286,14 +255,7 @@ void Bench::step() {
   drive_cores();
   memory_.drive(&in_.axi, cycle_);
   walker_.drive(&in_.walk, cycle_);
-  if (apb_phase_ != 0) {
-    in_.apb.psel = true;
-    in_.apb.penable = apb_phase_ == 2;
-    in_.apb.pwrite = apb_write_;
-    in_.apb.paddr = apb_addr_;
-    in_.apb.pwdata = apb_wdata_;
-    in_.apb.pstrb = apb_write_ ? 0xF : 0;
-  }
+  apb_.drive(&in_.apb);
 
   dut_->apply(in_);
   dut_->eval();
@@ -345,17 +307,10 @@ void Bench::observe_ports() {
   if (!out_.axi.rready) fail("RREADY low");
   if (!out_.axi.bready) fail("BREADY low");
 
-  if (apb_phase_ == 2 && out_.apb.pready) {
-    apb_rdata_ = out_.apb.prdata;
-    apb_slverr_ = out_.apb.pslverr;
-    apb_phase_ = 0;
-    if (apb_probe_) {
-      apb_probe_ = false;
-      ++stats_.apb_first_cycle;
-      if (apb_rdata_ != JV_LSU_ID_RESET || apb_slverr_) note("LSU_ID read after reset gave %#x", apb_rdata_);
-    }
-  } else if (apb_phase_ == 1) {
-    apb_phase_ = 2;
+  if (apb_.observe(out_.apb) && apb_probe_) {
+    apb_probe_ = false;
+    ++stats_.apb_first_cycle;
+    if (apb_.rdata != JV_LSU_ID_RESET || apb_.slverr) note("LSU_ID read after reset gave %#x", apb_.rdata);
   }
 
   memory_.observe(in_.axi, out_.axi, cycle_);
@@ -547,24 +502,6 @@ jv::Outcome Bench::step_model(int ctx, const Entry& entry, bool* load_known) {
   return vector_.step(ctx);
 }
 
-void Bench::check_load(const Entry& entry) {
-  uint8_t expect[kRegBytes];
-  uint32_t known = 0;
-  lsu_.load_value(entry.serial, expect, &known);
-  ++stats_.loads_checked;
-  for (int slot = 0; slot < jv::lsu::kSlots; ++slot) {
-    if (((known >> slot) & 1) == 0) continue;
-    for (int byte = 2 * slot; byte < 2 * slot + 2; ++byte) {
-      const uint8_t got = beat_byte(entry.beat[byte / kBlockBytes], byte % kBlockBytes);
-      if (got != expect[byte]) {
-        note("load at %#llx (mode %d): byte %d is %#x, model %#x", (unsigned long long)entry.op.mem.base,
-             static_cast<int>(entry.op.mem.mode), byte, got, expect[byte]);
-        return;
-      }
-    }
-  }
-}
-
 void Bench::retire(int ctx) {
   retire_cycles[ctx].push_back(cycle_);
   ++stats_.retires;
@@ -590,7 +527,11 @@ void Bench::retire(int ctx) {
 
   if (e->op.mem.kind == Kind::kLoad) {
     if (e->beats < 2) note("ctx %d load tag %02x retired with %d of its beats", ctx, outcome.tag, e->beats);
-    check_load(*e);
+    std::string what;
+    ++stats_.loads_checked;
+    if (!jv::env::compare_load(lsu_, e->serial, e->beat, &what))
+      note("ctx %d load at %#llx (mode %d): %s", ctx, (unsigned long long)e->op.mem.base,
+           static_cast<int>(e->op.mem.mode), what.c_str());
     for (size_t k = 0; k < e->plan.accesses.size(); ++k) {
       if (!e->read_made[k] && !e->plan.accesses[k].optional) {
         note("ctx %d load at %#llx retired without its read of %#llx", ctx, (unsigned long long)e->op.mem.base,
@@ -611,11 +552,7 @@ void Bench::retire(int ctx) {
   lsu_.retire(ctx);
   ++stats_.stores_retired;
   const std::vector<jv::lsu::Access>& writes = lsu_.last_writes();
-  for (size_t k = 0; k < writes.size(); ++k) {
-    expected_writes_[ctx].push_back(writes[k]);
-    write_owner_[ctx].push_back(outcome.tag);
-    write_last_[ctx].push_back(k + 1 == writes.size());
-  }
+  writes_.expect(ctx, writes, outcome.tag);
 
   // bytes from register words the model does not know cannot be compared
   const int bytes = jv::lsu::element_bytes(e->op.mem);
@@ -633,15 +570,7 @@ void Bench::retire(int ctx) {
       }
     }
   }
-  if (!lsu_.last_lookup_failures().empty()) {
-    lsu_error_[ctx] |= JV_LSU_ERROR_WRITE_LOOKUP;
-    if (!store_error_seen_[ctx]) {
-      store_error_seen_[ctx] = true;
-      store_error_tag_[ctx] = outcome.tag;
-      store_error_addr_[ctx] = lsu_.last_lookup_failures().front();
-      store_error_virtual_[ctx] = true;
-    }
-  }
+  if (!lsu_.last_lookup_failures().empty()) writes_.lookup_failure(ctx, outcome.tag, lsu_.last_lookup_failures().front());
 }
 
 void Bench::trap(int ctx) {
@@ -691,72 +620,17 @@ void Bench::observe_read(int ctx, uint64_t block, int beats) {
        beats - 1);
 }
 
-void Bench::observe_write_address(jv::env::WriteTxn& txn) {
-  const int ctx = txn.id;
-  if (expected_writes_[ctx].empty()) {
-    note("ctx %d write %#llx with no retired store owed", ctx, (unsigned long long)txn.addr);
-    return;
-  }
-  txn.expect = expected_writes_[ctx].front();
-  txn.owner = write_owner_[ctx].front();
-  txn.last_of_store = write_last_[ctx].front();
-  expected_writes_[ctx].pop_front();
-  write_owner_[ctx].pop_front();
-  write_last_[ctx].pop_front();
-  const uint64_t block = txn.addr & ~uint64_t{kBlockBytes - 1};
-  if (block != txn.expect.block(0) || txn.beats != txn.expect.beats)
-    note("ctx %d write %#llx len %d, model %#llx len %d", ctx, (unsigned long long)txn.addr, txn.beats - 1,
-         (unsigned long long)txn.expect.block(0), txn.expect.beats - 1);
-}
-
-void Bench::observe_write_beat(const jv::env::WriteTxn& txn, int beat) {
-  const uint32_t strobe = txn.strobe[beat];
-  if (strobe != txn.expect.strobe[beat]) {
-    note("ctx %d write %#llx beat %d WSTRB %#x, model %#x", txn.id, (unsigned long long)txn.addr, beat, strobe,
-         txn.expect.strobe[beat]);
-    return;
-  }
-  for (int byte = 0; byte < kBlockBytes; ++byte) {
-    const uint64_t pa = txn.expect.block(beat) + byte;
-    if (((strobe >> byte) & 1) && unknown_bytes_.count(pa) == 0 &&
-        beat_byte(txn.data[beat], byte) != txn.expect.data[beat][byte]) {
-      note("ctx %d write %#llx beat %d byte %d is %#x, model %#x", txn.id, (unsigned long long)txn.addr, beat, byte,
-           beat_byte(txn.data[beat], byte), txn.expect.data[beat][byte]);
-      return;
-    }
-  }
-}
-
-void Bench::observe_write_response(const jv::env::WriteTxn& txn, bool error) {
-  const int ctx = txn.id;
-  if (error) {
-    lsu_error_[ctx] |= JV_LSU_ERROR_WRITE;
-    if (!store_error_seen_[ctx]) {
-      store_error_seen_[ctx] = true;
-      store_error_tag_[ctx] = static_cast<uint32_t>(txn.owner & 0xFF);
-      store_error_addr_[ctx] = txn.addr;
-      store_error_virtual_[ctx] = false;
-    }
-  }
-  if (txn.last_of_store) ++store_ops_[ctx];
-}
-
 // running and draining
 
 bool Bench::idle() const {
   for (int ctx = 0; ctx < kCtx; ++ctx) {
     if (!program_[ctx].empty() || !load_pos_[ctx].empty() || !check_pos_[ctx].empty() || !index_pos_[ctx].empty() ||
-        !expected_writes_[ctx].empty() || !core_[ctx].script.empty() || out_.trap_valid[ctx])
+        writes_.owed(ctx) || !core_[ctx].script.empty() || out_.trap_valid[ctx])
       return false;
   }
-  return written_.empty() && memory_.idle() && walker_.idle() && apb_phase_ == 0;
+  return written_.empty() && memory_.idle() && walker_.idle() && apb_.idle();
 }
 
-bool Bench::drain(int64_t limit) {
-  const int64_t end = cycle_ + limit;
-  while (cycle_ < end && !idle()) step();
-  return idle();
-}
 
 void Bench::run() {
   reset(4 + rng_.below(4));
@@ -782,7 +656,7 @@ void Bench::lsu_error_w1c(int ctx, uint32_t bits) {
   apb_write(kLsuWindow + JV_LSU_CTX_BASE + JV_LSU_CTX_STRIDE * ctx + JV_LSU_REG_ERROR, bits);
   lsu_error_[ctx] &= ~bits;
   expect_lsu_error[ctx] &= ~bits;
-  if ((lsu_error_[ctx] & (JV_LSU_ERROR_WRITE | JV_LSU_ERROR_WRITE_LOOKUP)) == 0) store_error_seen_[ctx] = false;
+  writes_.clear_errors(ctx, bits);
 }
 
 void Bench::final_checks() {
@@ -791,7 +665,7 @@ void Bench::final_checks() {
     for (int ctx = 0; ctx < kCtx; ++ctx) {
       note("ctx %d: script %zu, program %zu, beats owed %zu, checks owed %zu, packets owed %zu, writes owed %zu, trap %d",
            ctx, core_[ctx].script.size(), program_[ctx].size(), load_pos_[ctx].size(), check_pos_[ctx].size(),
-           index_pos_[ctx].size(), expected_writes_[ctx].size(), out_.trap_valid[ctx]);
+           index_pos_[ctx].size(), writes_.owed_count(ctx), out_.trap_valid[ctx]);
     }
     return;
   }
@@ -799,17 +673,7 @@ void Bench::final_checks() {
   if (!idle()) fail("activity after the drain");
 
   // memory image against the model
-  std::set<uint64_t> addresses;
-  for (const auto& entry : lsu_.memory().written()) addresses.insert(entry.first);
-  for (const auto& entry : memory_.phys().written()) addresses.insert(entry.first);
-  int mismatches = 0;
-  for (uint64_t pa : addresses) {
-    if (unknown_bytes_.count(pa)) continue;
-    ++stats_.bytes_compared;
-    if (lsu_.memory().read(pa) != memory_.phys().read(pa) && mismatches++ < 4)
-      note("memory byte %#llx is %#x, model %#x", (unsigned long long)pa, memory_.phys().read(pa), lsu_.memory().read(pa));
-  }
-  if (mismatches > 4) note("%d memory bytes differ from the model", mismatches);
+  memory_.compare(lsu_.memory(), [this](uint64_t pa) { return unknown_bytes_.count(pa) != 0; }, &stats_.bytes_compared);
   if (!cfg_.check_registers) return;
 
   // vector-unit registers
@@ -831,41 +695,16 @@ void Bench::final_checks() {
   const uint32_t enable = apb_read(kLsuWindow + JV_LSU_REG_IRQ_ENABLE) & JV_LSU_IRQ_ENABLE_MASK;
   bool irq = false;
   for (int ctx = 0; ctx < kCtx; ++ctx) {
-    const uint32_t expected = lsu_error_[ctx] | expect_lsu_error[ctx];
+    const uint32_t expected = lsu_error_[ctx] | writes_.error_bits[ctx] | expect_lsu_error[ctx];
     const uint32_t error = apb_read(kLsuWindow + JV_LSU_CTX_BASE + JV_LSU_CTX_STRIDE * ctx + JV_LSU_REG_ERROR);
     if (error != expected) note("ctx %d LSU ERROR %#x, expected %#x", ctx, error, expected);
     irq |= error != 0 && ((enable >> ctx) & 1);
     const auto reg = [&](uint32_t offset) {
       return apb_read(kLsuWindow + JV_LSU_CTX_BASE + JV_LSU_CTX_STRIDE * ctx + offset);
     };
-    const uint32_t info = reg(JV_LSU_REG_STORE_ERROR_INFO);
-    const uint64_t addr =
-        reg(JV_LSU_REG_STORE_ERROR_ADDR_LO) | (uint64_t{reg(JV_LSU_REG_STORE_ERROR_ADDR_HI) & 0xFFFF} << 32);
-    if (store_error_seen_[ctx]) {
-      const bool valid = (info & JV_LSU_STORE_ERROR_VALID) != 0;
-      const bool virt = (info & JV_LSU_STORE_ERROR_VIRTUAL) != 0;
-      if (!valid || virt != store_error_virtual_[ctx] || addr != store_error_addr_[ctx] ||
-          (info & JV_LSU_STORE_ERROR_TAG_MASK) != store_error_tag_[ctx])
-        note("ctx %d STORE_ERROR %#x at %#llx, expected tag %02x virtual %d at %#llx", ctx, info,
-             (unsigned long long)addr, store_error_tag_[ctx], store_error_virtual_[ctx],
-             (unsigned long long)store_error_addr_[ctx]);
-    } else if ((info & JV_LSU_STORE_ERROR_VALID) != 0 &&
-               (expect_lsu_error[ctx] & (JV_LSU_ERROR_WRITE | JV_LSU_ERROR_WRITE_LOOKUP)) == 0) {
-      note("ctx %d STORE_ERROR valid with no store error", ctx);
-    }
-    const struct {
-      uint32_t offset;
-      uint32_t expected;
-      const char* name;
-    } counters[] = {{JV_LSU_REG_LOAD_OPS, load_ops_[ctx], "LOAD_OPS"},
-                    {JV_LSU_REG_STORE_OPS, store_ops_[ctx], "STORE_OPS"},
-                    {JV_LSU_REG_READ_BEATS, memory_.read_beats[ctx], "READ_BEATS"},
-                    {JV_LSU_REG_WRITE_BEATS, memory_.write_beats[ctx], "WRITE_BEATS"},
-                    {JV_LSU_REG_TLB_MISSES, tlb_misses_[ctx], "TLB_MISSES"}};
-    for (const auto& counter : counters) {
-      const uint32_t value = reg(counter.offset);
-      if (value != counter.expected) note("ctx %d %s %u, expected %u", ctx, counter.name, value, counter.expected);
-    }
+    const bool error_expected = (expect_lsu_error[ctx] & (JV_LSU_ERROR_WRITE | JV_LSU_ERROR_WRITE_LOOKUP)) != 0;
+    writes_.check_registers(ctx, reg, error_expected,
+                            {load_ops_[ctx], memory_.read_beats[ctx], memory_.write_beats[ctx], tlb_misses_[ctx]});
   }
   step();
   if (out_.irq != irq) note("irq %d with the error bits read, expected %d", out_.irq, irq);
@@ -879,28 +718,7 @@ void Bench::final_checks() {
 
 // APB
 
-void Bench::apb_start(bool write, uint32_t addr, uint32_t data) {
-  apb_phase_ = 1;
-  apb_write_ = write;
-  apb_addr_ = addr;
-  apb_wdata_ = data;
-}
+void Bench::apb_start(bool write, uint32_t addr, uint32_t data) { apb_.start(write, addr, data); }
 
-void Bench::apb_write(uint32_t addr, uint32_t data) {
-  apb_start(true, addr, data);
-  while (apb_phase_ != 0) step();
-  if (apb_slverr_) note("PSLVERR on write of %#x", addr);
-}
-
-uint32_t Bench::apb_read(uint32_t addr, bool* slverr) {
-  apb_start(false, addr, 0);
-  while (apb_phase_ != 0) step();
-  if (slverr) {
-    *slverr = apb_slverr_;
-  } else if (apb_slverr_) {
-    note("PSLVERR on read of %#x", addr);
-  }
-  return apb_rdata_;
-}
 
 }  // namespace cltb

@@ -139,7 +139,7 @@ struct Stats {
   int64_t void_packets = 0;
 };
 
-class Bench {
+class Bench : public jv::env::BenchBase {
  public:
   explicit Bench(const Cfg& cfg);
   ~Bench();
@@ -170,21 +170,14 @@ class Bench {
   int64_t last_store_beat() const { return last_store_beat_; }
   void clear_scripts();
   void reset(int cycles);
-  void step();
-  bool drain(int64_t limit);
-  bool idle() const;
+  void step() override;
+  bool idle() const override;
   void final_checks();
-  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
-  void apb_write(uint32_t addr, uint32_t data);
   void apb_start(bool write, uint32_t addr, uint32_t data);
-  bool apb_idle() const { return apb_phase_ == 0; }
   void manual_ack(int ctx) { manual_ack_[ctx] = true; }
 
   int errors() const;
-  void fail(const std::string& what);
-  void note(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
   const Stats& stats() const { return stats_; }
-  int64_t cycle() const { return cycle_; }
   const Sample& out() const { return out_; }
   tb::Rng& rng() { return rng_; }
   Cfg& cfg() { return cfg_; }
@@ -233,9 +226,6 @@ class Bench {
   jv::env::Walker walker_;
   Drive in_;
   Sample out_;
-  int64_t cycle_ = 0;
-  int errors_ = 0;
-  int messages_ = 0;
   uint64_t assertion_base_ = 0;
   Stats stats_;
   bool first_after_reset_ = false;
@@ -254,30 +244,16 @@ class Bench {
   std::deque<EntryPtr> reads_open_[kCtx];  // live loads whose reads may still come
   int index_beat_[kCtx] = {};
   int index_credit_[kCtx] = {};
-  std::deque<jv::lsu::Access> expected_writes_[kCtx];
-  std::deque<uint64_t> write_owner_[kCtx];
-  std::deque<bool> write_last_[kCtx];
+  jv::env::WriteCheck writes_;
   std::set<uint64_t> unknown_bytes_;       // written from register words the model does not know
 
   // register expectations since the last reset
   uint32_t load_ops_[kCtx] = {};
-  uint32_t store_ops_[kCtx] = {};
   uint32_t tlb_misses_[kCtx] = {};
   uint32_t lsu_error_[kCtx] = {};
   uint32_t top_error_[kCtx] = {};
   uint32_t trap_count_[kCtx] = {};
-  bool store_error_seen_[kCtx] = {};
-  uint32_t store_error_tag_[kCtx] = {};
-  uint64_t store_error_addr_[kCtx] = {};
-  bool store_error_virtual_[kCtx] = {};
 
-  // APB
-  int apb_phase_ = 0;
-  bool apb_write_ = false;
-  uint32_t apb_addr_ = 0;
-  uint32_t apb_wdata_ = 0;
-  uint32_t apb_rdata_ = 0;
-  bool apb_slverr_ = false;
   bool apb_probe_ = false;
 
   void clear_after_reset();
@@ -288,11 +264,7 @@ class Bench {
   void retire(int ctx);
   void trap(int ctx);
   jv::Outcome step_model(int ctx, const Entry& entry, bool* load_known);
-  void check_load(const Entry& entry);
   void observe_read(int ctx, uint64_t block, int beats);
-  void observe_write_address(jv::env::WriteTxn& txn);
-  void observe_write_beat(const jv::env::WriteTxn& txn, int beat);
-  void observe_write_response(const jv::env::WriteTxn& txn, bool error);
 };
 
 // pages and helpers shared by the tests

@@ -1,5 +1,3 @@
-#include <memory>
-
 #include "Vjv_cluster.h"
 #include "Vjv_cluster__Dpi.h"
 #include "cluster_bench.h"
@@ -41,19 +39,10 @@ uint32_t get_bits(const T& word, int lo, int width) {
 
 class VerilatedCluster : public Dut {
  public:
-  explicit VerilatedCluster(uint64_t seed) {
-    context_ = std::make_unique<VerilatedContext>();
-    context_->fatalOnError(false);
-    context_->errorLimit(1 << 30);
-    context_->randReset(2);
-    context_->randSeed(static_cast<int>(seed));
-    if (g_argv) context_->commandArgs(g_argc, g_argv);
-    top_ = std::make_unique<Vjv_cluster>(context_.get(), "top");
-    start_ = context_->errorCount();
-  }
+  explicit VerilatedCluster(uint64_t seed) : dut_(seed, g_argc, g_argv) {}
 
   void apply(const Drive& in) override {
-    Vjv_cluster& t = *top_;
+    Vjv_cluster& t = dut_.top();
     t.rst_n = in.rst_n;
     t.issue_wr_en = 0;
     t.trap_ack = 0;
@@ -67,10 +56,10 @@ class VerilatedCluster : public Dut {
     jv::env::apply_memory_ports(t, in.axi, in.walk, in.apb);
   }
 
-  void eval() override { top_->eval(); }
+  void eval() override { dut_.eval(); }
 
   void sample(Sample* out) override {
-    const Vjv_cluster& t = *top_;
+    const Vjv_cluster& t = dut_.top();
     for (int ctx = 0; ctx < kCtx; ++ctx) {
       out->afull[ctx] = get_bits(t.issue_afull, ctx, 1);
       out->trap_valid[ctx] = get_bits(t.trap_valid, ctx, 1);
@@ -86,21 +75,11 @@ class VerilatedCluster : public Dut {
     out->irq = t.irq;
   }
 
-  void clock() override {
-    top_->clk = 1;
-    top_->eval();
-    context_->timeInc(1);
-    top_->clk = 0;
-    top_->eval();
-    context_->timeInc(1);
-  }
-
-  uint64_t assertion_errors() override { return context_->errorCount() - start_; }
+  void clock() override { dut_.clock(); }
+  uint64_t assertion_errors() override { return dut_.errors(); }
 
  private:
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vjv_cluster> top_;
-  uint64_t start_ = 0;
+  jv::env::VerilatedTop<Vjv_cluster> dut_;
 };
 
 }  // namespace

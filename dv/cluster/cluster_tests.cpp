@@ -11,6 +11,7 @@
 
 #include "cluster_bench.h"
 #include "jv_regs.h"
+#include "test_main.h"
 
 namespace cltb {
 namespace {
@@ -31,10 +32,7 @@ constexpr uint64_t kData = kDataVpn * kPage;
 constexpr int kIndexSets = kIndexPages * 32;  // 128-byte index sets in the index area
 constexpr int kDataRegs = 24;                 // v0..v23 carry data, v24..v31 indices
 
-struct Outcome {
-  bool pass = true;
-  std::string note;
-};
+using Outcome = jv::env::TestOutcome;
 
 uint64_t private_ppn(int ctx, uint64_t vpn) { return data_ppn(ctx, vpn); }
 
@@ -903,7 +901,7 @@ Outcome target_lsu_isolation(uint64_t seed) {
   return outcome;
 }
 
-std::map<std::string, std::function<Outcome(uint64_t)>> registry() {
+jv::env::TestRegistry registry() {
   return {
       {"cluster_smoke", cluster_smoke},
       {"cluster_vector_ops", cluster_vector_ops},
@@ -935,27 +933,6 @@ std::map<std::string, std::function<Outcome(uint64_t)>> registry() {
 }  // namespace cltb
 
 int main(int argc, char** argv) {
-  std::string name;
-  uint64_t seed = 1;
-  bool list = false;
-  for (int n = 1; n < argc; ++n) {
-    if (std::strncmp(argv[n], "+test=", 6) == 0) name = argv[n] + 6;
-    if (std::strncmp(argv[n], "+seed=", 6) == 0) seed = std::strtoull(argv[n] + 6, nullptr, 0);
-    if (std::strcmp(argv[n], "+list") == 0) list = true;
-  }
   cltb::command_args(argc, argv);
-  const auto tests = cltb::registry();
-  if (list) {
-    for (const auto& entry : tests) std::printf("%s\n", entry.first.c_str());
-    return 0;
-  }
-  auto it = tests.find(name);
-  if (it == tests.end()) {
-    std::printf("RESULT %s %llu FAIL unknown test\n", name.c_str(), (unsigned long long)seed);
-    return 1;
-  }
-  const cltb::Outcome outcome = it->second(seed);
-  std::printf("%s\n", outcome.note.c_str());
-  std::printf("RESULT %s %llu %s\n", name.c_str(), (unsigned long long)seed, outcome.pass ? "PASS" : "FAIL");
-  return outcome.pass ? 0 : 1;
+  return jv::env::test_main(argc, argv, cltb::registry());
 }

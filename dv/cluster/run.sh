@@ -2,6 +2,7 @@
 # cluster testbench of jv_cluster; run from the repository root
 # CLUSTER_FILES names a file list to build in place of the RTL, for compile checks of the testbench
 set -u
+source dv/results.sh
 out=build/cluster
 list=dv/cluster/tests.txt
 known=dv/cluster/known_failures.txt
@@ -52,32 +53,4 @@ run_one() {
 export -f run_one
 echo "$tests" | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2"' "$out"
 
-passed=0
-failed=0
-expected=0
-while read -r name seed; do
-  log="$out/logs/$name.$seed.log"
-  rc=$(cat "$out/logs/$name.$seed.rc" 2> /dev/null || echo 1)
-  reason=$(awk -v a="$name/$seed" -v b="$name" '$1 == a || $1 == b { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
-  if [ "$rc" = 0 ] && grep -q "^RESULT $name $seed PASS" "$log"; then
-    if [ -n "$reason" ]; then
-      echo "XPASS $name/$seed: listed as a known failure but passed"
-      failed=$((failed + 1))
-    else
-      echo "PASS  $name/$seed"
-      passed=$((passed + 1))
-    fi
-  else
-    first=$(grep -m 1 -E 'error at|%Error|RESULT' "$log" || echo "exit $rc, no result line")
-    if [ -n "$reason" ]; then
-      echo "XFAIL $name/$seed: $reason"
-      expected=$((expected + 1))
-    else
-      echo "FAIL  $name/$seed: $first"
-      failed=$((failed + 1))
-    fi
-  fi
-done <<< "$tests"
-
-echo "$passed passed, $failed failed, $expected expected failures"
-[ "$failed" -eq 0 ]
+summarize "$out/logs" "$known" 'error at|%Error|RESULT' <<< "$tests"

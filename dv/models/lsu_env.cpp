@@ -2,6 +2,9 @@
 
 #include <cstdarg>
 #include <cstdio>
+#include <set>
+
+#include "jv_regs.h"
 
 namespace jv {
 namespace env {
@@ -74,6 +77,38 @@ void AxiMemory::reset() {
   aw_order_.clear();
   w_early_.clear();
   w_early_last_.clear();
+}
+
+void AxiMemory::restart(lsu::Memory* image) const {
+  std::vector<uint64_t> addresses;
+  for (const auto& entry : image->written()) addresses.push_back(entry.first);
+  for (const auto& entry : phys_.written()) addresses.push_back(entry.first);
+  for (uint64_t pa : addresses) image->write(pa, phys_.read(pa));
+}
+
+int AxiMemory::compare(const lsu::Memory& image, const std::function<bool(uint64_t)>& skip, int64_t* compared) {
+  std::set<uint64_t> addresses;
+  for (const auto& entry : image.written()) addresses.insert(entry.first);
+  for (const auto& entry : phys_.written()) addresses.insert(entry.first);
+  int mismatches = 0;
+  for (uint64_t pa : addresses) {
+    if (skip && skip(pa)) continue;
+    ++*compared;
+    if (image.read(pa) != phys_.read(pa) && mismatches++ < 4)
+      note("memory byte %#llx is %#x, model %#x", (unsigned long long)pa, phys_.read(pa), image.read(pa));
+  }
+  if (mismatches > 4) note("%d memory bytes differ from the model", mismatches);
+  return mismatches;
+}
+
+void AxiMemory::poison(lsu::Memory* image, uint64_t pa, bool read) {
+  if (read) {
+    image->poison_read(pa);
+    phys_.poison_read(pa);
+  } else {
+    image->poison_write(pa);
+    phys_.poison_write(pa);
+  }
 }
 
 bool AxiMemory::idle() const {
@@ -338,6 +373,238 @@ void Walker::observe(const WalkIn& in, const WalkOut& out, int64_t cycle) {
     }
     active_ = nullptr;
   }
+}
+
+// reporting
+
+void Report::fail(int64_t cycle, const std::string& what) {
+  constexpr int kShown = 12;
+  ++errors_;
+  if (shown_++ < kShown) std::printf("  error at cycle %lld: %s\n", static_cast<long long>(cycle), what.c_str());
+}
+
+std::string format(const char* fmt, va_list args) {
+  char text[320];
+  std::vsnprintf(text, sizeof(text), fmt, args);
+  return text;
+}
+
+// shared testbench parts
+
+bool BenchBase::drain(int64_t limit) {
+  const int64_t end = cycle_ + limit;
+  while (cycle_ < end && !idle()) step();
+  return idle();
+}
+
+void BenchBase::note(const char* fmt, ...) {
+  va_list args;
+  va_start(args, fmt);
+  const std::string text = format(fmt, args);
+  va_end(args);
+  fail(text);
+}
+
+void BenchBase::apb_write(uint32_t addr, uint32_t data) {
+  apb_.transfer(true, addr, data, [this] { step(); });
+  if (apb_.slverr) note("PSLVERR on write of %#x", addr);
+}
+
+uint32_t BenchBase::apb_read(uint32_t addr, bool* slverr) {
+  const uint32_t data = apb_.transfer(false, addr, 0, [this] { step(); });
+  if (slverr) *slverr = apb_.slverr;
+  if (!slverr && apb_.slverr) note("PSLVERR on read of %#x", addr);
+  return data;
+}
+
+void scramble_in_reset(AxiIn* axi, WalkIn* walk, uint64_t bits) {
+  axi->rvalid = bits & 1;
+  axi->bvalid = (bits >> 1) & 1;
+  axi->arready = (bits >> 2) & 1;
+  axi->awready = (bits >> 3) & 1;
+  axi->wready = (bits >> 4) & 1;
+  walk->req_ready = (bits >> 5) & 1;
+  walk->rsp_valid = (bits >> 6) & 1;
+}
+
+// APB
+
+uint32_t ApbDriver::transfer(bool write, uint32_t addr, uint32_t data, const std::function<void()>& step) {
+  start(write, addr, data);
+  while (!idle()) step();
+  return rdata;
+}
+
+void ApbDriver::start(bool write, uint32_t addr, uint32_t data, int strobe) {
+  phase_ = 1;
+  write_ = write;
+  addr_ = addr;
+  wdata_ = data;
+  strobe_ = write ? strobe : 0;
+}
+
+void ApbDriver::setup_in_reset(ApbIn* in, uint32_t addr) {
+  start(false, addr, 0);
+  drive(in);
+  phase_ = 2;
+}
+
+void ApbDriver::drive(ApbIn* in) const {
+  if (phase_ == 0) return;
+  in->psel = true;
+  in->penable = phase_ == 2;
+  in->pwrite = write_;
+  in->paddr = addr_;
+  in->pwdata = wdata_;
+  in->pstrb = strobe_;
+}
+
+bool ApbDriver::observe(const ApbOut& out) {
+  if (phase_ == 2 && out.pready) {
+    rdata = out.prdata;
+    slverr = out.pslverr;
+    phase_ = 0;
+    return true;
+  }
+  if (phase_ == 1) phase_ = 2;
+  return false;
+}
+
+// store writes
+
+void WriteCheck::clear() {
+  for (int ctx = 0; ctx < kContexts; ++ctx) {
+    writes_[ctx].clear();
+    error_bits[ctx] = 0;
+    store_ops[ctx] = 0;
+    record_seen_[ctx] = false;
+  }
+}
+
+void WriteCheck::expect(int ctx, const std::vector<lsu::Access>& writes, uint32_t tag) {
+  for (size_t k = 0; k < writes.size(); ++k) writes_[ctx].push_back({writes[k], tag, k + 1 == writes.size()});
+}
+
+void WriteCheck::record(int ctx, uint32_t tag, uint64_t addr, bool is_virtual) {
+  if (record_seen_[ctx]) return;
+  record_seen_[ctx] = true;
+  record_tag_[ctx] = tag & 0xFF;
+  record_addr_[ctx] = addr;
+  record_virtual_[ctx] = is_virtual;
+}
+
+void WriteCheck::lookup_failure(int ctx, uint32_t tag, uint64_t va) {
+  error_bits[ctx] |= JV_LSU_ERROR_WRITE_LOOKUP;
+  record(ctx, tag, va, true);
+}
+
+void WriteCheck::clear_errors(int ctx, uint32_t bits) {
+  error_bits[ctx] &= ~bits;
+  if ((error_bits[ctx] & (JV_LSU_ERROR_WRITE | JV_LSU_ERROR_WRITE_LOOKUP)) == 0) record_seen_[ctx] = false;
+}
+
+void WriteCheck::on_address(WriteTxn& txn) {
+  char text[160];
+  const int ctx = txn.id;
+  if (writes_[ctx].empty()) {
+    std::snprintf(text, sizeof(text), "ctx %d write %#llx with no retired store owed", ctx, (unsigned long long)txn.addr);
+    if (fail) fail(text);
+    return;
+  }
+  const Owed& owed = writes_[ctx].front();
+  txn.expect = owed.access;
+  txn.owner = owed.tag;
+  txn.last_of_store = owed.last;
+  writes_[ctx].pop_front();
+  const uint64_t block = txn.addr & ~uint64_t{lsu::kBlockBytes - 1};
+  if (block != txn.expect.block(0) || txn.beats != txn.expect.beats) {
+    std::snprintf(text, sizeof(text), "ctx %d write %#llx len %d, model %#llx len %d", ctx, (unsigned long long)txn.addr,
+                  txn.beats - 1, (unsigned long long)txn.expect.block(0), txn.expect.beats - 1);
+    if (fail) fail(text);
+  }
+}
+
+void WriteCheck::on_beat(const WriteTxn& txn, int beat) {
+  char text[160];
+  const uint32_t strobe = txn.strobe[beat];
+  if (strobe != txn.expect.strobe[beat]) {
+    std::snprintf(text, sizeof(text), "ctx %d write %#llx beat %d WSTRB %#x, model %#x", txn.id,
+                  (unsigned long long)txn.addr, beat, strobe, txn.expect.strobe[beat]);
+    if (fail) fail(text);
+    return;
+  }
+  for (int byte = 0; byte < lsu::kBlockBytes; ++byte) {
+    if (((strobe >> byte) & 1) == 0 || (unknown && unknown(txn.expect.block(beat) + byte))) continue;
+    if (beat_byte(txn.data[beat], byte) != txn.expect.data[beat][byte]) {
+      std::snprintf(text, sizeof(text), "ctx %d write %#llx beat %d byte %d is %#x, model %#x", txn.id,
+                    (unsigned long long)txn.addr, beat, byte, beat_byte(txn.data[beat], byte),
+                    txn.expect.data[beat][byte]);
+      if (fail) fail(text);
+      return;
+    }
+  }
+}
+
+void WriteCheck::on_response(const WriteTxn& txn, bool error) {
+  if (error) {
+    error_bits[txn.id] |= JV_LSU_ERROR_WRITE;
+    record(txn.id, static_cast<uint32_t>(txn.owner), txn.addr, false);
+  }
+  if (txn.last_of_store) ++store_ops[txn.id];
+}
+
+void WriteCheck::check_registers(int ctx, const std::function<uint32_t(uint32_t)>& read, bool error_expected,
+                                 const Counters& counters) const {
+  char text[200];
+  const uint32_t info = read(JV_LSU_REG_STORE_ERROR_INFO);
+  const uint64_t addr = read(JV_LSU_REG_STORE_ERROR_ADDR_LO) |
+                        (uint64_t{read(JV_LSU_REG_STORE_ERROR_ADDR_HI) & JV_LSU_STORE_ERROR_ADDR_HI_MASK} << 32);
+  if (record_seen_[ctx]) {
+    const uint32_t want = JV_LSU_STORE_ERROR_VALID | (record_virtual_[ctx] ? JV_LSU_STORE_ERROR_VIRTUAL : 0) | record_tag_[ctx];
+    if (info != want || addr != record_addr_[ctx]) {
+      std::snprintf(text, sizeof(text), "ctx %d STORE_ERROR %#x at %#llx, expected %#x at %#llx", ctx, info,
+                    (unsigned long long)addr, want, (unsigned long long)record_addr_[ctx]);
+      if (fail) fail(text);
+    }
+  } else if ((info & JV_LSU_STORE_ERROR_VALID) != 0 && !error_expected) {
+    std::snprintf(text, sizeof(text), "ctx %d STORE_ERROR valid with no store error", ctx);
+    if (fail) fail(text);
+  }
+  const struct {
+    uint32_t offset;
+    uint32_t expected;
+    const char* name;
+  } list[] = {{JV_LSU_REG_LOAD_OPS, counters.load_ops, "LOAD_OPS"},
+              {JV_LSU_REG_STORE_OPS, store_ops[ctx], "STORE_OPS"},
+              {JV_LSU_REG_READ_BEATS, counters.read_beats, "READ_BEATS"},
+              {JV_LSU_REG_WRITE_BEATS, counters.write_beats, "WRITE_BEATS"},
+              {JV_LSU_REG_TLB_MISSES, counters.tlb_misses, "TLB_MISSES"}};
+  for (const auto& counter : list) {
+    const uint32_t value = read(counter.offset);
+    if (value != counter.expected) {
+      std::snprintf(text, sizeof(text), "ctx %d %s %u, expected %u", ctx, counter.name, value, counter.expected);
+      if (fail) fail(text);
+    }
+  }
+}
+
+bool compare_load(const lsu::LsuModel& model, uint64_t serial, const Beat beat[2], std::string* what) {
+  uint8_t expect[lsu::kRegBytes];
+  uint32_t known = 0;
+  model.load_value(serial, expect, &known);
+  for (int slot = 0; slot < lsu::kSlots; ++slot) {
+    if (((known >> slot) & 1) == 0) continue;
+    for (int byte = 2 * slot; byte < 2 * slot + 2; ++byte) {
+      const uint8_t got = beat_byte(beat[byte / lsu::kBlockBytes], byte % lsu::kBlockBytes);
+      if (got != expect[byte]) {
+        char text[96];
+        std::snprintf(text, sizeof(text), "byte %d is %#x, model %#x", byte, got, expect[byte]);
+        *what = text;
+        return false;
+      }
+    }
+  }
+  return true;
 }
 
 }  // namespace env

@@ -1,4 +1,5 @@
 #pragma once
+#include <cstdarg>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -154,6 +155,11 @@ class AxiMemory {
   Fail fail;
 
   void reset();                  // every transaction is lost with the memory's reset
+  // the model's image restarts from memory after a reset, because writes in flight are lost
+  void restart(lsu::Memory* image) const;
+  // every byte either side has written against the model's image; returns the differing bytes
+  int compare(const lsu::Memory& image, const std::function<bool(uint64_t)>& skip, int64_t* compared);
+  void poison(lsu::Memory* image, uint64_t pa, bool read);
   void drive(AxiIn* in, int64_t cycle);
   void observe(const AxiIn& in, const AxiOut& out, int64_t cycle);
   bool idle() const;
@@ -246,6 +252,113 @@ class Walker {
   std::vector<std::unique_ptr<Walk>> walks_;
   Walk* active_ = nullptr;
 };
+
+// failures of a test, the first few printed
+class Report {
+ public:
+  void fail(int64_t cycle, const std::string& what);
+  int errors() const { return errors_; }
+
+ private:
+  int errors_ = 0;
+  int shown_ = 0;
+};
+std::string format(const char* fmt, va_list args);
+
+// APB4 requester: one transfer at a time, PSTRB zero on reads
+class ApbDriver {
+ public:
+  void start(bool write, uint32_t addr, uint32_t data, int strobe = 0xF);
+  // a whole transfer, stepping the testbench until it completes; returns read data
+  uint32_t transfer(bool write, uint32_t addr, uint32_t data, const std::function<void()>& step);
+  // the setup phase driven in the last reset cycle, so that the access phase is the first cycle after it
+  void setup_in_reset(ApbIn* in, uint32_t addr);
+  void drive(ApbIn* in) const;
+  bool observe(const ApbOut& out);  // true in the cycle the transfer completes
+  bool idle() const { return phase_ == 0; }
+  void clear() { phase_ = 0; }
+  bool write() const { return write_; }
+  uint32_t addr() const { return addr_; }
+  uint32_t rdata = 0;
+  bool slverr = false;
+
+ private:
+  int phase_ = 0;
+  bool write_ = false;
+  uint32_t addr_ = 0;
+  uint32_t wdata_ = 0;
+  int strobe_ = 0;
+};
+
+// the writes that retired stores owe, per AXI ID in program order, checked as the memory sees them,
+// and the store-error registers they lead to
+class WriteCheck {
+ public:
+  Fail fail;
+  std::function<bool(uint64_t pa)> unknown;  // bytes whose value the model cannot give
+
+  void expect(int ctx, const std::vector<lsu::Access>& writes, uint32_t tag);
+  void lookup_failure(int ctx, uint32_t tag, uint64_t va);
+  void on_address(WriteTxn& txn);
+  void on_beat(const WriteTxn& txn, int beat);
+  void on_response(const WriteTxn& txn, bool error);
+  void clear_errors(int ctx, uint32_t bits);
+  void clear();
+  bool owed(int ctx) const { return !writes_[ctx].empty(); }
+  size_t owed_count(int ctx) const { return writes_[ctx].size(); }
+
+  uint32_t error_bits[kContexts] = {};  // write error and write lookup
+  uint32_t store_ops[kContexts] = {};
+
+  // STORE_ERROR registers and the counters against the expectations; read takes a context register offset
+  struct Counters {
+    uint32_t load_ops;
+    uint32_t read_beats;
+    uint32_t write_beats;
+    uint32_t tlb_misses;
+  };
+  void check_registers(int ctx, const std::function<uint32_t(uint32_t)>& read, bool error_expected,
+                       const Counters& counters) const;
+
+ private:
+  struct Owed {
+    lsu::Access access;
+    uint32_t tag;
+    bool last;
+  };
+  std::deque<Owed> writes_[kContexts];
+  bool record_seen_[kContexts] = {};
+  uint32_t record_tag_[kContexts] = {};
+  uint64_t record_addr_[kContexts] = {};
+  bool record_virtual_[kContexts] = {};
+  void record(int ctx, uint32_t tag, uint64_t addr, bool is_virtual);
+};
+
+// what the load-store testbenches share: time, failures, APB transfers and the drain
+class BenchBase {
+ public:
+  virtual ~BenchBase() = default;
+  virtual void step() = 0;
+  virtual bool idle() const = 0;
+  bool drain(int64_t limit);
+  void fail(const std::string& what) { report_.fail(cycle_, what); }
+  void note(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
+  void apb_write(uint32_t addr, uint32_t data);
+  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
+  bool apb_idle() const { return apb_.idle(); }
+  int64_t cycle() const { return cycle_; }
+
+ protected:
+  int64_t cycle_ = 0;
+  Report report_;
+  ApbDriver apb_;
+};
+
+// inputs of the memory and the walker toggled at random during reset, where nothing may be taken
+void scramble_in_reset(AxiIn* axi, WalkIn* walk, uint64_t bits);
+
+// the bytes of a load against the model, for the slots that hold data
+bool compare_load(const lsu::LsuModel& model, uint64_t serial, const Beat beat[2], std::string* what);
 
 }  // namespace env
 }  // namespace jv

@@ -1,9 +1,48 @@
 #pragma once
+#include <memory>
+
 #include "lsu_env.h"
 #include "verilated.h"
 
 namespace jv {
 namespace env {
+
+// a Verilated top in its own context, random initial state from the seed, assertions counted
+// rather than fatal
+template <typename Top>
+class VerilatedTop {
+ public:
+  VerilatedTop(uint64_t seed, int argc, char** argv) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->fatalOnError(false);
+    context_->errorLimit(1 << 30);
+    context_->randReset(2);
+    context_->randSeed(static_cast<int>(seed));
+    if (argv) context_->commandArgs(argc, argv);
+    top_ = std::make_unique<Top>(context_.get(), "top");
+    start_ = context_->errorCount();
+  }
+
+  Top& top() { return *top_; }
+  const Top& top() const { return *top_; }
+  void eval() { top_->eval(); }
+
+  void clock() {
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+    top_->clk = 0;
+    top_->eval();
+    context_->timeInc(1);
+  }
+
+  uint64_t errors() const { return context_->errorCount() - start_; }
+
+ private:
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Top> top_;
+  uint64_t start_ = 0;
+};
 
 // port adapters; both tops name their AXI4, walk and APB ports alike
 template <size_t N>

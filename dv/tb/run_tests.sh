@@ -2,6 +2,7 @@
 # builds the top-level testbench once and runs every test of tests.txt in parallel
 set -u
 cd "$(dirname "$0")/../.."
+source dv/results.sh
 
 build=${TB_BUILD:-build/tb}
 list=${TB_LIST:-dv/tb/tests.txt}
@@ -61,32 +62,4 @@ export -f run_one
 export known
 echo "$tests" | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2"' "$build"
 
-passed=0
-failed=0
-expected=0
-while read -r name seed; do
-  log="$build/logs/$name.$seed.log"
-  rc=$(cat "$build/logs/$name.$seed.rc" 2> /dev/null || echo 1)
-  reason=$(awk -v a="$name/$seed" -v b="$name" '$1 == a || $1 == b { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
-  if [ "$rc" = 0 ] && grep -q "^RESULT $name $seed PASS" "$log"; then
-    if [ -n "$reason" ]; then
-      echo "XPASS $name/$seed: listed as a known failure but passed"
-      failed=$((failed + 1))
-    else
-      echo "PASS  $name/$seed"
-      passed=$((passed + 1))
-    fi
-  else
-    first=$(grep -m 1 -E '^ERROR|%Error|RESULT' "$log" || echo "exit $rc, no result line")
-    if [ -n "$reason" ]; then
-      echo "XFAIL $name/$seed: $reason"
-      expected=$((expected + 1))
-    else
-      echo "FAIL  $name/$seed: $first"
-      failed=$((failed + 1))
-    fi
-  fi
-done <<< "$tests"
-
-echo "$passed passed, $failed failed, $expected expected failures"
-[ "$failed" -eq 0 ]
+summarize "$build/logs" "$known" '^ERROR|%Error|RESULT' <<< "$tests"

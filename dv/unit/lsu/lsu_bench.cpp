@@ -10,7 +10,6 @@ namespace lsutb {
 
 namespace {
 
-constexpr int kMaxMessages = 10;
 constexpr int kInitialIndexCredit = 4;
 constexpr size_t kMaxLoadsOwed = 31;
 constexpr int kPendingStores = 16;
@@ -56,8 +55,9 @@ Bench::Bench(const Cfg& cfg)
     : cfg_(cfg), rng_(cfg.seed), dut_(make_dut(cfg.seed)), memory_(cfg.memory, cfg.seed), walker_(cfg.walker, cfg.seed) {
   memory_.fail = [this](const std::string& what) { fail(what); };
   memory_.on_read = [this](int ctx, uint64_t block, int beats) { observe_read_request(ctx, block, beats); };
-  memory_.on_write_address = [this](jv::env::WriteTxn& txn) { observe_write_address(txn); };
-  memory_.on_write_beat = [this](const jv::env::WriteTxn& txn, int beat, bool) { observe_write_beat(txn, beat); };
+  writes_.fail = memory_.fail;
+  memory_.on_write_address = [this](jv::env::WriteTxn& txn) { writes_.on_address(txn); };
+  memory_.on_write_beat = [this](const jv::env::WriteTxn& txn, int beat, bool) { writes_.on_beat(txn, beat); };
   memory_.on_write_response = [this](const jv::env::WriteTxn& txn, bool error) { observe_write_response(txn, error); };
   walker_.fail = memory_.fail;
   walker_.lookup = [this](int ctx, uint64_t vpn) { return model_.table(ctx).find(vpn); };
@@ -103,32 +103,15 @@ void Bench::trace() const {
 }
 
 void Bench::poison_read(uint64_t pa) {
-  model_.memory().poison_read(pa);
-  memory_.phys().poison_read(pa);
+  memory_.poison(&model_.memory(), pa, true);
 }
 
 void Bench::poison_write(uint64_t pa) {
-  model_.memory().poison_write(pa);
-  memory_.phys().poison_write(pa);
+  memory_.poison(&model_.memory(), pa, false);
 }
 
-int Bench::errors() const {
-  return errors_ + static_cast<int>(dut_->assertion_errors() - assertion_base_);
-}
+int Bench::errors() const { return report_.errors() + static_cast<int>(dut_->assertion_errors() - assertion_base_); }
 
-void Bench::fail(const std::string& what) {
-  ++errors_;
-  if (messages_++ < kMaxMessages) std::printf("  error at cycle %lld: %s\n", static_cast<long long>(cycle_), what.c_str());
-}
-
-void Bench::note(const char* fmt, ...) {
-  char text[256];
-  va_list args;
-  va_start(args, fmt);
-  std::vsnprintf(text, sizeof(text), fmt, args);
-  va_end(args);
-  fail(text);
-}
 
 // reset and clearing
 
@@ -148,17 +131,8 @@ void Bench::reset(int cycles) {
     in_.store_valid = rng_.chance(0.5);
     in_.check_ready = rng_.chance(0.5);
     in_.load_ready = rng_.chance(0.5);
-    in_.axi.rvalid = rng_.chance(0.5);
-    in_.axi.bvalid = rng_.chance(0.5);
-    in_.axi.arready = rng_.chance(0.5);
-    in_.axi.awready = rng_.chance(0.5);
-    in_.axi.wready = rng_.chance(0.5);
-    in_.walk.req_ready = rng_.chance(0.5);
-    in_.walk.rsp_valid = rng_.chance(0.5);
-    if (n == cycles - 1 && cfg_.apb_after_reset) {
-      in_.apb.psel = true;
-      in_.apb.paddr = kRegId;
-    }
+    jv::env::scramble_in_reset(&in_.axi, &in_.walk, rng_.next());
+    if (n == cycles - 1 && cfg_.apb_after_reset) apb_.setup_in_reset(&in_.apb, kRegId);
     dut_->apply(in_);
     dut_->eval();
     dut_->sample(&out_);
@@ -179,10 +153,7 @@ void Bench::reset(int cycles) {
   clear_after_reset();
   first_after_reset_ = true;
   if (cfg_.apb_after_reset) {
-    apb_phase_ = 2;
-    apb_write_ = false;
-    apb_addr_ = kRegId;
-    apb_strobe_ = 0xF;
+    apb_.setup_in_reset(&in_.apb, kRegId);
     apb_probe_ = true;
   }
 }
@@ -195,8 +166,6 @@ void Bench::clear_after_reset() {
     index_pos_[ctx].clear();
     ar_loads_[ctx].clear();
     read_states_[ctx] = {{0, 0}};
-    expected_writes_[ctx].clear();
-    write_owner_[ctx].clear();
     index_credit_[ctx] = index_credit_max_;
     afull_writes_[ctx] = 0;
     trap_active_[ctx] = false;
@@ -211,23 +180,19 @@ void Bench::clear_after_reset() {
   store_hold_ = false;
   memory_.reset();
   walker_.reset();
-  apb_phase_ = 0;
+  apb_.clear();
   apb_probe_ = false;
+  writes_.clear();
   stray_index_.clear();
   stray_active_ = false;
   for (int ctx = 0; ctx < kCtx; ++ctx) {
-    load_ops_[ctx] = store_ops_[ctx] = tlb_misses_[ctx] = 0;
+    load_ops_[ctx] = tlb_misses_[ctx] = 0;
     error_bits_[ctx] = 0;
-    store_error_seen_[ctx] = false;
-    write_last_[ctx].clear();
   }
 
   // writes in flight are lost with the memory's reset, so the image restarts from memory
   model_.reset();
-  std::vector<uint64_t> addresses;
-  for (const auto& entry : model_.memory().written()) addresses.push_back(entry.first);
-  for (const auto& entry : memory_.phys().written()) addresses.push_back(entry.first);
-  for (uint64_t pa : addresses) model_.memory().write(pa, memory_.phys().read(pa));
+  memory_.restart(&model_.memory());
 }
 
 // one cycle
@@ -249,14 +214,7 @@ void Bench::step() {
   memory_.drive(&in_.axi, cycle_);
   walker_.drive(&in_.walk, cycle_);
 
-  if (apb_phase_ != 0) {
-    in_.apb.psel = true;
-    in_.apb.penable = apb_phase_ == 2;
-    in_.apb.pwrite = apb_write_;
-    in_.apb.paddr = apb_addr_;
-    in_.apb.pwdata = apb_wdata_;
-    in_.apb.pstrb = apb_strobe_;
-  }
+  apb_.drive(&in_.apb);
 
   dut_->apply(in_);
   dut_->eval();
@@ -286,7 +244,7 @@ void Bench::run() {
         continue;
       note("ctx %d: program %zu, beats owed %zu, checks owed %zu, packets owed %zu, writes owed %zu", ctx,
            program_[ctx].size(), load_pos_[ctx].size(), check_pos_[ctx].size(), index_pos_[ctx].size(),
-           expected_writes_[ctx].size());
+           writes_.owed_count(ctx));
     }
     return;
   }
@@ -297,17 +255,7 @@ void Bench::run() {
   }
 
   // memory image against the model
-  std::set<uint64_t> addresses;
-  for (const auto& entry : model_.memory().written()) addresses.insert(entry.first);
-  for (const auto& entry : memory_.phys().written()) addresses.insert(entry.first);
-  int mismatches = 0;
-  for (uint64_t pa : addresses) {
-    ++stats_.bytes_compared;
-    if (model_.memory().read(pa) != memory_.phys().read(pa) && mismatches++ < 4)
-      note("memory byte %#llx is %#x, model %#x", static_cast<unsigned long long>(pa), memory_.phys().read(pa),
-           model_.memory().read(pa));
-  }
-  if (mismatches > 4) note("%d memory bytes differ from the model", mismatches);
+  memory_.compare(model_.memory(), nullptr, &stats_.bytes_compared);
   if (cfg_.check_registers) check_registers();
 }
 
@@ -318,34 +266,13 @@ void Bench::check_registers() {
   const uint32_t enable = apb_read(kRegIrqEnable) & 0xF;
   for (int ctx = 0; ctx < kCtx; ++ctx) {
     const uint32_t error = apb_read(context_reg(ctx, kRegError));
-    const uint32_t expected = error_bits_[ctx] | expect_error[ctx];
+    const uint32_t expected = error_bits_[ctx] | writes_.error_bits[ctx] | expect_error[ctx];
     if (error != expected) note("ctx %d ERROR %#x, expected %#x", ctx, error, expected);
     irq_expected |= error != 0 && ((enable >> ctx) & 1);
 
-    const uint32_t info = apb_read(context_reg(ctx, kRegStoreErrorInfo));
-    const uint64_t addr = apb_read(context_reg(ctx, kRegStoreErrorAddrLo)) |
-                          (uint64_t{apb_read(context_reg(ctx, kRegStoreErrorAddrHi)) & 0xFFFF} << 32);
-    if (store_error_seen_[ctx]) {
-      const uint32_t want = kStoreErrorValid | (store_error_virtual_[ctx] ? kStoreErrorVirtual : 0) | store_error_tag_[ctx];
-      if (info != want || addr != store_error_addr_[ctx])
-        note("ctx %d STORE_ERROR %#x at %#llx, expected %#x at %#llx", ctx, info, (unsigned long long)addr, want,
-             (unsigned long long)store_error_addr_[ctx]);
-    } else if ((info & kStoreErrorValid) != 0 && (expect_error[ctx] & (kErrorWrite | kErrorWriteLookup)) == 0) {
-      note("ctx %d STORE_ERROR valid with no store error", ctx);
-    }
-
-    const struct {
-      uint32_t reg;
-      uint32_t expected;
-      const char* name;
-    } counters[] = {{kRegLoadOps, load_ops_[ctx], "LOAD_OPS"},     {kRegStoreOps, store_ops_[ctx], "STORE_OPS"},
-                    {kRegReadBeats, memory_.read_beats[ctx], "READ_BEATS"},
-                    {kRegWriteBeats, memory_.write_beats[ctx], "WRITE_BEATS"},
-                    {kRegTlbMisses, tlb_misses_[ctx], "TLB_MISSES"}};
-    for (const auto& counter : counters) {
-      const uint32_t value = apb_read(context_reg(ctx, counter.reg));
-      if (value != counter.expected) note("ctx %d %s %u, expected %u", ctx, counter.name, value, counter.expected);
-    }
+    const auto read = [&](uint32_t offset) { return apb_read(context_reg(ctx, offset)); };
+    writes_.check_registers(ctx, read, (expect_error[ctx] & (kErrorWrite | kErrorWriteLookup)) != 0,
+                            {load_ops_[ctx], memory_.read_beats[ctx], memory_.write_beats[ctx], tlb_misses_[ctx]});
   }
   step();
   if (out_.irq != irq_expected) note("irq %d with the error bits read, expected %d", out_.irq, irq_expected);
@@ -357,20 +284,15 @@ void Bench::check_registers() {
 bool Bench::idle() const {
   for (int ctx = 0; ctx < kCtx; ++ctx) {
     if (!program_[ctx].empty() || !load_pos_[ctx].empty() || !check_pos_[ctx].empty() || !index_pos_[ctx].empty() ||
-        !expected_writes_[ctx].empty())
+        writes_.owed(ctx))
       return false;
   }
   for (const auto& packet : index_tx_) {
     if (packet.op) return false;
   }
-  return stray_index_.empty() && store_stream_.empty() && memory_.idle() && walker_.idle() && apb_phase_ == 0;
+  return stray_index_.empty() && store_stream_.empty() && memory_.idle() && walker_.idle() && apb_.idle();
 }
 
-bool Bench::drain(int64_t limit) {
-  const int64_t end = cycle_ + limit;
-  while (cycle_ < end && !idle()) step();
-  return idle();
-}
 
 // cores
 
@@ -492,7 +414,10 @@ void Bench::retire_and_trap(int ctx) {
       trap(ctx);
       return;
     }
-    check_load_data(*head);
+    std::string what;
+    ++stats_.loads_checked;
+    if (!jv::env::compare_load(model_, head->serial, head->beat, &what))
+      note("ctx %d load at %#llx: %s", ctx, static_cast<unsigned long long>(head->op.base), what.c_str());
     model_.retire(ctx);
     in_.retire_valid[ctx] = true;
     program_[ctx].pop_front();
@@ -511,20 +436,9 @@ void Bench::retire_and_trap(int ctx) {
   const std::vector<Access>& writes = model_.last_writes();
   for (const Access& access : head->plan.accesses)
     walk_pages_[ctx][1].insert(head->plan.elements[access.first_element].va >> jv::lsu::kPageBits);
-  for (size_t k = 0; k < writes.size(); ++k) {
-    expected_writes_[ctx].push_back(writes[k]);
-    write_owner_[ctx].push_back(head);
-    write_last_[ctx].push_back(k + 1 == writes.size());
-  }
-  if (!model_.last_lookup_failures().empty()) {
-    error_bits_[ctx] |= kErrorWriteLookup;
-    if (!store_error_seen_[ctx]) {
-      store_error_seen_[ctx] = true;
-      store_error_tag_[ctx] = static_cast<uint32_t>(head->serial & 0xFF);
-      store_error_addr_[ctx] = model_.last_lookup_failures().front();
-      store_error_virtual_[ctx] = true;
-    }
-  }
+  writes_.expect(ctx, writes, static_cast<uint32_t>(head->serial & 0xFF));
+  if (!model_.last_lookup_failures().empty())
+    writes_.lookup_failure(ctx, static_cast<uint32_t>(head->serial & 0xFF), model_.last_lookup_failures().front());
   if (writes.empty()) --pending_stores_[ctx];
   program_[ctx].pop_front();
 }
@@ -671,30 +585,8 @@ int Bench::index_beats_sent(int ctx) const {
 
 // APB
 
-void Bench::apb_start(bool write, uint32_t addr, uint32_t data, int strobe) {
-  apb_phase_ = 1;
-  apb_strobe_ = strobe;
-  apb_write_ = write;
-  apb_addr_ = addr;
-  apb_wdata_ = data;
-}
+void Bench::apb_start(bool write, uint32_t addr, uint32_t data, int strobe) { apb_.start(write, addr, data, strobe); }
 
-void Bench::apb_write(uint32_t addr, uint32_t data) {
-  apb_start(true, addr, data);
-  while (apb_phase_ != 0) step();
-  if (apb_slverr_) note("PSLVERR on write of %#x", addr);
-}
-
-uint32_t Bench::apb_read(uint32_t addr, bool* slverr) {
-  apb_start(false, addr, 0);
-  while (apb_phase_ != 0) step();
-  if (slverr) {
-    *slverr = apb_slverr_;
-  } else if (apb_slverr_) {
-    note("PSLVERR on read of %#x", addr);
-  }
-  return apb_rdata_;
-}
 
 // observation
 
@@ -714,17 +606,10 @@ void Bench::observe() {
   store_hold_ = in_.store_valid && !out_.store_ready;
 
   // apb
-  if (apb_phase_ == 2 && out_.apb.pready) {
-    apb_rdata_ = out_.apb.prdata;
-    apb_slverr_ = out_.apb.pslverr;
-    apb_phase_ = 0;
-    if (apb_probe_) {
-      apb_probe_ = false;
-      ++stats_.apb_probes;
-      if (apb_rdata_ != kBlockId || apb_slverr_) note("ID read after reset gave %#x", apb_rdata_);
-    }
-  } else if (apb_phase_ == 1) {
-    apb_phase_ = 2;
+  if (apb_.observe(out_.apb) && apb_probe_) {
+    apb_probe_ = false;
+    ++stats_.apb_probes;
+    if (apb_.rdata != kBlockId || apb_.slverr) note("ID read after reset gave %#x", apb_.rdata);
   }
 
   // index stream
@@ -862,24 +747,6 @@ void Bench::observe_load_beat() {
   }
 }
 
-void Bench::check_load_data(Op& op) {
-  uint8_t expect[jv::lsu::kRegBytes];
-  uint32_t known = 0;
-  model_.load_value(op.serial, expect, &known);
-  ++stats_.loads_checked;
-  for (int slot = 0; slot < jv::lsu::kSlots; ++slot) {
-    if (((known >> slot) & 1) == 0) continue;
-    for (int byte = 2 * slot; byte < 2 * slot + 2; ++byte) {
-      const uint8_t got = beat_byte(op.beat[byte / jv::lsu::kBlockBytes], byte % jv::lsu::kBlockBytes);
-      if (got != expect[byte]) {
-        note("ctx %d load at %#llx: byte %d is %#x, model %#x", op.ctx, static_cast<unsigned long long>(op.op.base),
-             byte, got, expect[byte]);
-        return;
-      }
-    }
-  }
-}
-
 void Bench::observe_read_request(int ctx, uint64_t block, int beats) {
   // every assignment of the reads so far to the context's loads that keeps program order
   const auto& loads = ar_loads_[ctx];
@@ -914,56 +781,9 @@ void Bench::observe_read_request(int ctx, uint64_t block, int beats) {
   }
 }
 
-void Bench::observe_write_address(jv::env::WriteTxn& txn) {
-  const int ctx = txn.id;
-  if (expected_writes_[ctx].empty()) {
-    note("ctx %d write %#llx with no retired store owed", ctx, (unsigned long long)txn.addr);
-    return;
-  }
-  txn.expect = expected_writes_[ctx].front();
-  txn.owner = write_owner_[ctx].front()->serial;
-  txn.last_of_store = write_last_[ctx].front();
-  expected_writes_[ctx].pop_front();
-  write_owner_[ctx].pop_front();
-  write_last_[ctx].pop_front();
-  const uint64_t block = txn.addr & ~uint64_t{jv::lsu::kBlockBytes - 1};
-  if (block != txn.expect.block(0) || txn.beats != txn.expect.beats)
-    note("ctx %d write %#llx len %d, model %#llx len %d", ctx, (unsigned long long)txn.addr, txn.beats - 1,
-         (unsigned long long)txn.expect.block(0), txn.expect.beats - 1);
-}
-
-void Bench::observe_write_beat(const jv::env::WriteTxn& txn, int beat) {
-  const Beat& data = txn.data[beat];
-  const uint32_t strobe = txn.strobe[beat];
-  if (strobe != txn.expect.strobe[beat]) {
-    note("ctx %d write %#llx beat %d WSTRB %#x, model %#x", txn.id, (unsigned long long)txn.addr, beat, strobe,
-         txn.expect.strobe[beat]);
-    return;
-  }
-  for (int byte = 0; byte < jv::lsu::kBlockBytes; ++byte) {
-    if (((strobe >> byte) & 1) && beat_byte(data, byte) != txn.expect.data[beat][byte]) {
-      note("ctx %d write %#llx beat %d byte %d is %#x, model %#x", txn.id, (unsigned long long)txn.addr, beat, byte,
-           beat_byte(data, byte), txn.expect.data[beat][byte]);
-      return;
-    }
-  }
-}
-
 void Bench::observe_write_response(const jv::env::WriteTxn& txn, bool error) {
-  const int ctx = txn.id;
-  if (error) {
-    error_bits_[ctx] |= kErrorWrite;
-    if (!store_error_seen_[ctx]) {
-      store_error_seen_[ctx] = true;
-      store_error_tag_[ctx] = static_cast<uint32_t>(txn.owner & 0xFF);
-      store_error_addr_[ctx] = txn.addr;
-      store_error_virtual_[ctx] = false;
-    }
-  }
-  if (txn.last_of_store) {
-    --pending_stores_[ctx];
-    ++store_ops_[ctx];
-  }
+  writes_.on_response(txn, error);
+  if (txn.last_of_store) --pending_stores_[txn.id];
 }
 
 void Bench::observe_walk_request(int ctx, int port, uint64_t vpn) {

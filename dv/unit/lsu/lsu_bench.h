@@ -195,7 +195,7 @@ struct Stats {
 struct Op;
 using OpPtr = std::shared_ptr<Op>;
 
-class Bench {
+class Bench : public jv::env::BenchBase {
  public:
   explicit Bench(const Cfg& cfg);
   ~Bench();
@@ -215,17 +215,11 @@ class Bench {
   void inject_index_beat(int ctx, bool last, bool is_void);  // a beat of no packet, next free cycle
   void inject_store_beats(int ctx);                          // two store beats of no store
   void reset(int cycles);
-  void step();
-  bool drain(int64_t limit);
-  void apb_write(uint32_t addr, uint32_t data);
-  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
+  void step() override;
   void apb_start(bool write, uint32_t addr, uint32_t data, int strobe = 0xF);  // non-blocking
-  bool apb_idle() const { return apb_phase_ == 0; }
 
   int errors() const;
-  void fail(const std::string& what);
   const Stats& stats() const { return stats_; }
-  int64_t cycle() const { return cycle_; }
   bool first_cycle_after_reset() const { return first_after_reset_; }
   const Sample& out() const { return out_; }
   Rng& rng() { return rng_; }
@@ -250,9 +244,6 @@ class Bench {
   jv::env::Walker walker_;
   Drive in_;
   Sample out_;
-  int64_t cycle_ = 0;
-  int errors_ = 0;
-  int messages_ = 0;
   uint64_t assertion_base_ = 0;
   Stats stats_;
 
@@ -288,35 +279,20 @@ class Bench {
   int load_beat_index_[kCtx] = {};
 
   // memory
-  std::deque<Access> expected_writes_[kCtx];
-  std::deque<OpPtr> write_owner_[kCtx];
-  std::deque<bool> write_last_[kCtx];
+  jv::env::WriteCheck writes_;
   int pending_stores_[kCtx] = {};
 
   // register expectations since the last reset
   uint32_t load_ops_[kCtx] = {};
-  uint32_t store_ops_[kCtx] = {};
   uint32_t tlb_misses_[kCtx] = {};
   uint32_t error_bits_[kCtx] = {};
-  bool store_error_seen_[kCtx] = {};
-  uint32_t store_error_tag_[kCtx] = {};
-  uint64_t store_error_addr_[kCtx] = {};
-  bool store_error_virtual_[kCtx] = {};
   std::deque<std::pair<int, Beat>> stray_index_;
   bool stray_active_ = false;
 
   // the pages each context and lookup port may walk
   std::set<uint64_t> walk_pages_[kCtx][kLookupPorts];
 
-  // APB
-  int apb_phase_ = 0;
-  bool apb_write_ = false;
-  uint32_t apb_addr_ = 0;
-  uint32_t apb_wdata_ = 0;
-  uint32_t apb_rdata_ = 0;
-  bool apb_slverr_ = false;
   bool apb_probe_ = false;
-  int apb_strobe_ = 0xF;
 
   void drive_cores();
   void drive_vector_unit();
@@ -324,18 +300,14 @@ class Bench {
   void observe_load_beat();
   void observe_check();
   void observe_read_request(int ctx, uint64_t block, int beats);
-  void observe_write_address(jv::env::WriteTxn& txn);
-  void observe_write_beat(const jv::env::WriteTxn& txn, int beat);
   void observe_write_response(const jv::env::WriteTxn& txn, bool error);
   void observe_walk_request(int ctx, int port, uint64_t vpn);
   void retire_and_trap(int ctx);
   void trap(int ctx);
   void issue_stores(int ctx);
   void check_fault_mask(const Op& op, uint32_t mask, const char* what);
-  void check_load_data(Op& op);
   void clear_after_reset();
-  bool idle() const;
-  void note(const char* fmt, ...);
+  bool idle() const override;
   void trace() const;
   bool trace_ = false;
   bool pending_reported_ = false;

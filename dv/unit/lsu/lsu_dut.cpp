@@ -19,18 +19,10 @@ using jv::env::put_bits;
 
 class VerilatedLsu : public Dut {
  public:
-  explicit VerilatedLsu(uint64_t seed) {
-    context_ = std::make_unique<VerilatedContext>();
-    context_->fatalOnError(false);
-    context_->errorLimit(1 << 30);
-    context_->randReset(2);
-    context_->randSeed(static_cast<int>(seed));
-    top_ = std::make_unique<Vjv_lsu>(context_.get(), "top");
-    start_ = context_->errorCount();
-  }
+  explicit VerilatedLsu(uint64_t seed) : dut_(seed, 0, nullptr) {}
 
   void apply(const Drive& in) override {
-    Vjv_lsu& t = *top_;
+    Vjv_lsu& t = dut_.top();
     t.rst_n = in.rst_n;
     t.req_wr_en = 0;
     t.req_mark = 0;
@@ -67,10 +59,10 @@ class VerilatedLsu : public Dut {
     jv::env::apply_memory_ports(t, in.axi, in.walk, in.apb);
   }
 
-  void eval() override { top_->eval(); }
+  void eval() override { dut_.eval(); }
 
   void sample(Sample* out) override {
-    const Vjv_lsu& t = *top_;
+    const Vjv_lsu& t = dut_.top();
     for (int ctx = 0; ctx < kCtx; ++ctx) {
       out->afull[ctx] = (t.req_afull >> ctx) & 1;
       out->full[ctx] = (t.req_full >> ctx) & 1;
@@ -91,21 +83,11 @@ class VerilatedLsu : public Dut {
     out->irq = t.irq;
   }
 
-  void clock() override {
-    top_->clk = 1;
-    top_->eval();
-    context_->timeInc(1);
-    top_->clk = 0;
-    top_->eval();
-    context_->timeInc(1);
-  }
-
-  uint64_t assertion_errors() override { return context_->errorCount() - start_; }
+  void clock() override { dut_.clock(); }
+  uint64_t assertion_errors() override { return dut_.errors(); }
 
  private:
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vjv_lsu> top_;
-  uint64_t start_ = 0;
+  jv::env::VerilatedTop<Vjv_lsu> dut_;
 };
 
 }  // namespace

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "lsu_bench.h"
+#include "test_main.h"
 
 namespace lsutb {
 namespace {
@@ -25,12 +26,8 @@ constexpr int kSharedPages = 4;
 constexpr uint64_t kSharedPpn = 0x30000;
 constexpr uint64_t kPage = jv::lsu::kPageBytes;
 
-struct Outcome {
-  bool pass = true;
-  std::string note;
-};
+using Outcome = jv::env::TestOutcome;
 
-using TestFn = std::function<Outcome(uint64_t seed)>;
 
 void standard_space(Bench& bench) {
   for (int ctx = 0; ctx < kCtx; ++ctx) {
@@ -831,8 +828,8 @@ Outcome reset_traffic(uint64_t seed) {
   return random_mix(seed, false, 0.004, mix, 150);
 }
 
-std::map<std::string, TestFn> registry() {
-  std::map<std::string, TestFn> tests;
+jv::env::TestRegistry registry() {
+  jv::env::TestRegistry tests;
   Mix mix;
   tests["lsu_random_mix"] = [mix](uint64_t seed) { return random_mix(seed, false, 0.0, mix, 250); };
   tests["lsu_random_errors"] = [mix](uint64_t seed) { return random_mix(seed, true, 0.0, mix, 250); };
@@ -866,26 +863,5 @@ std::map<std::string, TestFn> registry() {
 }  // namespace lsutb
 
 int main(int argc, char** argv) {
-  std::string name;
-  uint64_t seed = 1;
-  bool list = false;
-  for (int n = 1; n < argc; ++n) {
-    if (std::strncmp(argv[n], "+test=", 6) == 0) name = argv[n] + 6;
-    if (std::strncmp(argv[n], "+seed=", 6) == 0) seed = std::strtoull(argv[n] + 6, nullptr, 0);
-    if (std::strcmp(argv[n], "+list") == 0) list = true;
-  }
-  const auto tests = lsutb::registry();
-  if (list) {
-    for (const auto& entry : tests) std::printf("%s\n", entry.first.c_str());
-    return 0;
-  }
-  auto it = tests.find(name);
-  if (it == tests.end()) {
-    std::printf("RESULT %s %llu FAIL unknown test\n", name.c_str(), (unsigned long long)seed);
-    return 1;
-  }
-  const lsutb::Outcome outcome = it->second(seed);
-  std::printf("%s\n", outcome.note.c_str());
-  std::printf("RESULT %s %llu %s\n", name.c_str(), (unsigned long long)seed, outcome.pass ? "PASS" : "FAIL");
-  return outcome.pass ? 0 : 1;
+  return jv::env::test_main(argc, argv, lsutb::registry());
 }

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # unit testbench of jv_lsu; run from the repository root
 set -u
+source dv/results.sh
 out=build/lsu
 list=dv/unit/lsu/tests.txt
 known=dv/unit/lsu/known_failures.txt
@@ -25,7 +26,7 @@ if ! verilator --cc --exe --build -j "$jobs" -O2 --assert --x-assign unique --x-
     -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module jv_lsu --prefix Vjv_lsu -Mdir "$out/obj" -o tb_lsu \
     "${rtl[@]}" dv/models/fakeregfile_64x64.v dv/checkers/jv_lsu*.sv \
     dv/unit/lsu/lsu_bench.cpp dv/unit/lsu/lsu_dut.cpp dv/unit/lsu/lsu_tests.cpp "${model[@]}" \
-    -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/models -I$PWD/dv/unit/lsu" > "$out/build.log" 2>&1; then
+    -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/models -I$PWD/dv/unit/lsu -I$PWD/sw" > "$out/build.log" 2>&1; then
   grep -E '%Error|error:' "$out/build.log" | head -n 20
   echo "FAIL build: see $out/build.log"
   echo "0 passed, $count failed"
@@ -40,32 +41,4 @@ run_one() {
 export -f run_one
 echo "$tests" | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2"' "$out"
 
-passed=0
-failed=0
-expected=0
-while read -r name seed; do
-  log="$out/logs/$name.$seed.log"
-  rc=$(cat "$out/logs/$name.$seed.rc" 2> /dev/null || echo 1)
-  reason=$(awk -v a="$name/$seed" -v b="$name" '$1 == a || $1 == b { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
-  if [ "$rc" = 0 ] && grep -q "^RESULT $name $seed PASS" "$log"; then
-    if [ -n "$reason" ]; then
-      echo "XPASS $name/$seed: listed as a known failure but passed"
-      failed=$((failed + 1))
-    else
-      echo "PASS  $name/$seed"
-      passed=$((passed + 1))
-    fi
-  else
-    first=$(grep -m 1 -E 'error at|%Error|RESULT' "$log" || echo "exit $rc, no result line")
-    if [ -n "$reason" ]; then
-      echo "XFAIL $name/$seed: $reason"
-      expected=$((expected + 1))
-    else
-      echo "FAIL  $name/$seed: $first"
-      failed=$((failed + 1))
-    fi
-  fi
-done <<< "$tests"
-
-echo "$passed passed, $failed failed, $expected expected failures"
-[ "$failed" -eq 0 ]
+summarize "$out/logs" "$known" 'error at|%Error|RESULT' <<< "$tests"
