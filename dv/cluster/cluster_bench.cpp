@@ -120,7 +120,10 @@ Bench::Bench(const Cfg& cfg)
   writes_.unknown = [this](uint64_t pa) { return unknown_bytes_.count(pa) != 0; };
   memory_.on_write_address = [this](jv::env::WriteTxn& txn) { writes_.on_address(txn); };
   memory_.on_write_beat = [this](const jv::env::WriteTxn& txn, int beat, bool) { writes_.on_beat(txn, beat); };
-  memory_.on_write_response = [this](const jv::env::WriteTxn& txn, bool error) { writes_.on_response(txn, error); };
+  memory_.on_write_response = [this](const jv::env::WriteTxn& txn, bool error) {
+    writes_.on_response(txn, error);
+    if (txn.last_of_store) --pending_stores_[txn.id];
+  };
   walker_.fail = memory_.fail;
   walker_.lookup = [this](int ctx, uint64_t vpn) { return lsu_.table(ctx).find(vpn); };
   walker_.on_request = [this](int ctx, int, uint64_t) { ++tlb_misses_[ctx]; };
@@ -212,6 +215,7 @@ void Bench::clear_after_reset() {
     reads_open_[ctx].clear();
     index_beat_[ctx] = 0;
     index_credit_[ctx] = kIndexCredit;
+    pending_stores_[ctx] = 0;
     load_ops_[ctx] = tlb_misses_[ctx] = 0;
     lsu_error_[ctx] = top_error_[ctx] = trap_count_[ctx] = 0;
     manual_ack_[ctx] = false;
@@ -373,6 +377,10 @@ void Bench::observe_edge(const Inner& edge) {
       EntryPtr e = check_pos_[ctx].front();
       check_pos_[ctx].pop_front();
       const uint32_t want = e->fate != Fate::kTaken || e->plan.first_fault < 0 ? 0 : e->plan.fault_slots;
+      if (e->fate == Fate::kTaken && !e->squashed && want == 0) {
+        e->check_clean = true;
+        stats_.peak_pending_stores = std::max(stats_.peak_pending_stores, ++pending_stores_[ctx]);
+      }
       if ((e->fate != Fate::kTaken || !e->squashed) && edge.check_mask != want)
         note("ctx %d store check at %#llx: mask %#x, model %#x", ctx, (unsigned long long)e->op.mem.base, edge.check_mask,
              want);
@@ -387,17 +395,17 @@ void Bench::observe_edge(const Inner& edge) {
       note("index beat of ctx %d with no indexed op owed", ctx);
     } else {
       EntryPtr e = index_pos_[ctx].front();
+      const int need = (index_beat_[ctx] == 0 ? edge.index_void : e->index_void) ? 1 : (e->op.mem.word ? 2 : 4);
       if (index_beat_[ctx] == 0) {
-        e->index_started = true;
+        e->index_void = edge.index_void;
         const bool must_void = e->fate != Fate::kTaken;
         const bool may_void = must_void || e->squashed;
         if (must_void && !edge.index_void) note("ctx %d index packet of a dead op is not void", ctx);
         if (!may_void && edge.index_void) note("ctx %d void index packet for a live op", ctx);
+        if (index_credit_[ctx] < need) note("ctx %d index packet of %d beats started on %d credits", ctx, need, index_credit_[ctx]);
         if (edge.index_void) ++stats_.void_packets;
       }
       --index_credit_[ctx];
-      if (index_credit_[ctx] < 0) note("ctx %d index beat without credit", ctx);
-      const int need = edge.index_void && index_beat_[ctx] == 0 ? 1 : (e->op.mem.word ? 2 : 4);
       ++index_beat_[ctx];
       const bool last = index_beat_[ctx] == need;
       if (edge.index_last != last) note("ctx %d index beat %d of %d TLAST %d", ctx, index_beat_[ctx], need, edge.index_last);
@@ -407,6 +415,11 @@ void Bench::observe_edge(const Inner& edge) {
         ++stats_.index_packets;
       }
     }
+  }
+
+  for (int ctx = 0; ctx < kCtx; ++ctx) {
+    if (((edge.credit >> ctx) & 1) && ++index_credit_[ctx] > kIndexCredit)
+      note("ctx %d index credit above %d", ctx, kIndexCredit);
   }
 
   for (const Written& write : written_) record_write(write, edge);
@@ -599,6 +612,7 @@ void Bench::trap(int ctx) {
   for (auto& e : program_[ctx]) {
     e->squashed = true;
     e->written = cycle_;
+    if (e->check_clean) --pending_stores_[ctx];
   }
   program_[ctx].clear();
   lsu_.trap(ctx);

@@ -73,6 +73,7 @@ struct Inner {
   int index_ctx = 0;
   bool index_last = false;
   bool index_void = false;
+  unsigned credit = 0;
   unsigned req_wr_en = 0;
   unsigned req_full = 0;
   unsigned req_afull = 0;
@@ -137,6 +138,7 @@ struct Stats {
   int64_t squashed_mid_packet = 0;
   int64_t index_packets = 0;
   int64_t void_packets = 0;
+  int64_t peak_pending_stores = 0;  // stores with a clean check and no last write response, any context
 };
 
 class Bench : public jv::env::BenchBase {
@@ -206,7 +208,8 @@ class Bench : public jv::env::BenchBase {
     Beat beat[2]{};
     uint32_t user = 0;
     std::vector<bool> read_made;
-    bool index_started = false;
+    bool index_void = false;
+    bool check_clean = false;
   };
   using EntryPtr = std::shared_ptr<Entry>;
   struct Written {
@@ -244,6 +247,7 @@ class Bench : public jv::env::BenchBase {
   std::deque<EntryPtr> reads_open_[kCtx];  // live loads whose reads may still come
   int index_beat_[kCtx] = {};
   int index_credit_[kCtx] = {};
+  int64_t pending_stores_[kCtx] = {};
   jv::env::WriteCheck writes_;
   std::set<uint64_t> unknown_bytes_;       // written from register words the model does not know
 

@@ -98,7 +98,7 @@ void command_args(int argc, char** argv) {
 void jv_cluster_top_edge(int wr_en, int mark, int load_valid, int load_ready, const svBitVecVal* load_data, int load_ctx,
                          int load_last, int load_user, int check_valid, int check_ready, int check_mask, int check_ctx,
                          int store_valid, int store_ready, int store_ctx, int index_valid, int index_ready,
-                         int index_ctx, int index_last, int index_void) {
+                         int index_ctx, int index_last, int index_void, int credit) {
   cltb::Inner& edge = cltb::inner_edge();
   edge.top_seen = true;
   edge.wr_en = static_cast<unsigned>(wr_en);
@@ -117,6 +117,7 @@ void jv_cluster_top_edge(int wr_en, int mark, int load_valid, int load_ready, co
   edge.index_ctx = index_ctx;
   edge.index_last = index_last != 0;
   edge.index_void = index_void != 0;
+  edge.credit = static_cast<unsigned>(credit);
 }
 
 void jv_cluster_lsu_edge(int wr_en, int full, int afull) {

@@ -504,6 +504,7 @@ Outcome lsu_walk_reorder(uint64_t seed) {
     if (b.cycle() % 37 == 0 && b.apb_idle()) b.apb_start(true, kLsuWindow + JV_LSU_REG_TLB_INVAL, 0x1);
   });
   bench.run();
+  bench.hooks.clear();
   return finish(bench, bench.walker().requests_port[1] > 0 && bench.walker().reversed > 0,
                 "write-port walks and walks answered youngest first");
 }
@@ -753,8 +754,9 @@ Outcome target_lsu_store_stream(uint64_t seed) {
   bench.run();
   const auto& w = bench.memory().w_beat_cycles;
   const double rate = rate_between(w, 2 * kWarm, 2 * (kWarm + kMeasured) - 1);
-  char text[128];
-  std::snprintf(text, sizeof(text), "store stream %.3f W beats per cycle over %d STs (target 0.9)", rate, kMeasured);
+  char text[160];
+  std::snprintf(text, sizeof(text), "store stream %.3f W beats per cycle over %d STs (target 0.9), peak %lld stores pending",
+                rate, kMeasured, (long long)bench.stats().peak_pending_stores);
   Outcome outcome = finish(bench, rate >= 0.9, text);
   outcome.note += std::string("\n  ") + text;
   return outcome;

@@ -23,7 +23,8 @@ module jv_cluster_top_mon (
     input wire                      m_axis_index_tready,
     input wire [`JV_CTX_W-1:0]      m_axis_index_tid,
     input wire                      m_axis_index_tlast,
-    input wire                      m_axis_index_tuser
+    input wire                      m_axis_index_tuser,
+    input wire [`JV_CTX_N-1:0]      index_credit
 );
 
   import "DPI-C" function void jv_cluster_top_edge(
@@ -46,7 +47,8 @@ module jv_cluster_top_mon (
     input int index_ready,
     input int index_ctx,
     input int index_last,
-    input int index_void
+    input int index_void,
+    input int credit
   );
 
   always @(posedge clk) begin
@@ -57,7 +59,7 @@ module jv_cluster_top_mon (
                           int'(s_axis_check_tready), int'(s_axis_check_tdata), int'(s_axis_check_tid),
                           int'(m_axis_store_tvalid), int'(m_axis_store_tready), int'(m_axis_store_tid),
                           int'(m_axis_index_tvalid), int'(m_axis_index_tready), int'(m_axis_index_tid),
-                          int'(m_axis_index_tlast), int'(m_axis_index_tuser));
+                          int'(m_axis_index_tlast), int'(m_axis_index_tuser), int'(index_credit));
     end
   end
 
@@ -107,7 +109,8 @@ bind jv_top jv_cluster_top_mon u_cluster_top_mon (
     .m_axis_index_tready(m_axis_index_tready),
     .m_axis_index_tid   (m_axis_index_tid),
     .m_axis_index_tlast (m_axis_index_tlast),
-    .m_axis_index_tuser (m_axis_index_tuser)
+    .m_axis_index_tuser (m_axis_index_tuser),
+    .index_credit       (index_credit)
 );
 
 bind jv_lsu jv_cluster_lsu_mon u_cluster_lsu_mon (

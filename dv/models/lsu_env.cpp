@@ -430,6 +430,7 @@ void scramble_in_reset(AxiIn* axi, WalkIn* walk, uint64_t bits) {
 // APB
 
 uint32_t ApbDriver::transfer(bool write, uint32_t addr, uint32_t data, const std::function<void()>& step) {
+  while (!idle()) step();
   start(write, addr, data);
   while (!idle()) step();
   return rdata;
