@@ -320,7 +320,7 @@ The three invariants of the specification are checked in every top-level test, a
 Load-store unit testbench
 -------------------------
 
-``jv_lsu`` has a unit testbench of its own in ``dv/unit/lsu``, run by ``dv/unit/lsu/run.sh``. A C++ Verilator harness plays the four cores, the vector unit's side of the four streams, an AXI4 memory and the page-table walker, and the load-store part of the reference model (``dv/model/jv_lsu_model.h``) predicts every check, load beat, read, write and memory byte. The tests and seeds are in ``dv/unit/lsu/tests.txt`` and the suite's known failures in ``dv/unit/lsu/known_failures.txt``. The RTL of ``jv_lsu`` does not exist yet, so the suite has been compiled against the port list of the interface document but has not run against the unit. Until ``rtl/jv_lsu.v`` exists, ``run.sh`` fails with every test counted as failed, and the suite is not part of ``dv/run_all.sh``.
+``jv_lsu`` has a unit testbench of its own in ``dv/unit/lsu``, run by ``dv/unit/lsu/run.sh``. A C++ Verilator harness plays the four cores, the vector unit's side of the four streams, an AXI4 memory and the page-table walker (models shared with the cluster testbench in ``dv/models/lsu_env.h``), and the load-store part of the reference model (``dv/model/jv_lsu_model.h``) predicts every check, load beat, read, write and memory byte. The tests and seeds are in ``dv/unit/lsu/tests.txt`` and the suite's known failures in ``dv/unit/lsu/known_failures.txt``. The RTL of ``jv_lsu`` does not exist yet, so the suite has been compiled against the port list of the interface document but has not run against the unit. Until ``rtl/jv_lsu.v`` exists, ``run.sh`` fails with every test counted as failed, and the suite is not part of ``dv/run_all.sh``.
 
 The reference model keeps a page table per context and one physical memory image. It plans each op when it is written: the element addresses with 48-bit wrap, the translation, permission, alignment and read-error faults of every element, the lowest faulting element and its slots, and the accesses in issue order (one burst per page part of a unit-stride op, one single-beat access per 32-byte block of up to four elements otherwise). A store takes effect on the image at its retire, translated again with the tables in force then, element by element so that the higher element wins on a shared byte, and without the blocks that answer writes with an error. A load is predicted at its retire from the image and the older stores of its context that are still owed. The model's self-test, ``jv_lsu_model_test``, runs in the model suite (``dv/arith/run.sh``).
 
@@ -418,7 +418,7 @@ Every test checks, at every transfer: the load beats and checks of every op at i
      - contexts 1 to 3 streaming LDs keep 90% of their beat rate while context 0 floods indexed loads that miss or fault, and while it floods strided stores
      -
 
-The targets are measured here at the unit, with the stream models above in place of the vector unit. The cluster tests of the same names in the load-store document are still planned.
+The targets are measured here at the unit, with the stream models above in place of the vector unit. The cluster tests of the same names, which the load-store document names for its targets, are described in Cluster testbench below.
 
 Bytes that two contexts write while both stores are in flight are ordered freely, so the model cannot predict them. The random tests keep every writable page private to its context and share only read-only pages, so the order between contexts is not exercised on written bytes. The reads of a squashed load are accepted wherever some assignment of the reads to the context's loads keeps program order, and the data of squashed and dead loads is not checked.
 
@@ -571,3 +571,116 @@ The points are ``cover property`` statements in ``dv/checkers/jv_cov_points.sv``
    * - ``cp_error_clear_new``
      - 1
      - a W1C of ERROR in the cycle a new error of the same context is raised
+
+Cluster testbench
+-----------------
+
+``jv_cluster`` has a testbench of its own in ``dv/cluster``, run by ``dv/cluster/run.sh``, which prints the same closing line as the other suites. The tests and seeds are in ``dv/cluster/tests.txt`` and the suite's known failures in ``dv/cluster/known_failures.txt``. A C++ Verilator harness drives the cluster's ports only: four issue ports with base and stride, the trap acknowledges, the AXI4 port, the walk port and APB with the load-store registers at 0x1000. The cores are the vector unit's core models (``dv/tb/tb_core.h``), which keep the issue contract and the limit of 31 load ops owed and acknowledge traps after a random delay. The AXI4 memory and the page-table walker are the models of the load-store unit testbench (``dv/models/lsu_env.h``), with random or fixed latency, reordering across IDs, error blocks and walks answered in any order or youngest first.
+
+The reference model joins the vector unit's model (``dv/model/jv_model.h``) and the load-store model (``dv/model/jv_lsu_model.h``). A memory op is planned by the load-store model when it is written, with the tables in force then. At each retire pulse and each rising ``trap_valid`` the next op of the context in program order is executed by the vector unit's model, with a load's beats taken from the load-store model's memory image and its fault mask from the plan, and a store's check from the plan. The stored register, as the vector unit's model holds it at the store's retire, is the store's data, and the store takes effect on the image then. Bytes stored from register words that the model does not know are left out of every comparison. The indices that a test gives an LDX or STX are checked against the model's index register at the op.
+
+The ports between ``jv_top`` and ``jv_lsu`` are not cluster ports, so a bound monitor (``dv/cluster/jv_cluster_mon.sv``) passes the named ports of both blocks to the harness at every clock edge: the write-cycle mark, the load stream, the store checks, the store and index streams, the index credit, and ``req_wr_en`` and ``req_full`` of ``jv_lsu``. The monitor only observes. The vector unit's checkers that report to its own testbench are left out of the build, and every other bound checker is in.
+
+Every test checks, at every transfer:
+
+- every retire and trap record against the model: tag, flags, cause and element, so the trap element of every memory fault is the model's lowest faulting slot;
+- every op on the issue port reaching the blocks it must, and its mark (taken, discarded in the trap window, illegal); a memory op that meets ``req_full`` reaches neither block and sets the request-overflow bit, and a full queue or a dropped op is an error unless that core broke the contract;
+- the load beats of every load op at their position, TLAST on beat 1, never in the op's write cycle, zero data and mask for ops not taken, the model's fault mask (exactly the lowest faulting element's slots) for live loads, and every byte of every retired load against the model;
+- every store check at its position against the model's mask, every index packet at its position (void for dead ops, length and TLAST from the op, started only on credit for all its beats), and the index credit never above four;
+- every read against the accesses planned for the live loads of its context, none for dead ops, and every access of a retired load made (reads of a squashed load are accepted for 2,000 cycles after its trap);
+- every write against the writes of the retired stores of its ID in program order, address, length, strobes and data, no write before its store's retire, the AXI4 attributes and bursts inside 4 KiB, W never ahead of its address, RREADY and BREADY high;
+- the reset rules: afull high, AXI4 and walk valids low, RREADY, BREADY and PREADY low and ``irq`` low in every reset cycle, the trap and retire ports zero from the third reset cycle, and in the first cycle after reset afull low, an op taken where a test writes one on every issue port, RREADY and BREADY high and a read of LSU_ID completing.
+
+After the drain, every memory byte is compared with the model's image, and the registers are read: STATUS, ERROR, TRAP_COUNT and FLAGS of the vector unit, LSU_STATUS, ERROR, STORE_ERROR and the counters LOAD_OPS, STORE_OPS, READ_BEATS, WRITE_BEATS and TLB_MISSES of the load-store unit, ``irq`` against the error bits and IRQ_ENABLE, and an unmapped address in each window. Every test ends with register dumps, stores of all 32 registers of each context to its own page, so the memory comparison also checks every register against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 56 10
+
+   * - test
+     - seeds
+     - what it covers
+     - review
+   * - ``cluster_smoke``
+     - 1
+     - one context: LD, ST, LDS.W, STS.H with a negative stride, LDX.W and STX.H
+     -
+   * - ``cluster_vector_ops``
+     - 1
+     - moves and illegal ops in four contexts, which reach the vector unit only
+     -
+   * - ``lsu_random_mix``
+     - 1 to 4
+     - four contexts, random mixes of every mode and size whose loads and stores overlap on three private pages, page crossings, zero and negative strides, the shared read-only page, the write-only page and the hole, misalignment, illegal ops and moves, random latencies and ready
+     -
+   * - ``cluster_misaligned``
+     - 1
+     - as ``lsu_random_mix`` with a quarter of the addresses or indices odd
+     -
+   * - ``cluster_errors``
+     - 1, 2
+     - as ``lsu_random_mix`` with blocks that answer reads or writes with SLVERR or DECERR: read errors trap at their element, write errors set the error bit, STORE_ERROR and ``irq``
+     -
+   * - ``cluster_write_error_clear``
+     - 1
+     - a write error in every context, the store-error record, ``irq`` high and low after the W1C of the error bits
+     -
+   * - ``cluster_faults_unit``, ``cluster_faults_strided_h``, ``cluster_faults_strided_w``, ``cluster_faults_indexed_h``, ``cluster_faults_indexed_w``
+     - 1
+     - loads and stores with a missing mapping or a missing permission at every element position, loads with a read error at every position, misaligned elements (every position for indexed ops, positions 0 and 1 for strided ones, 0 for unit stride); every faulting op is written alone and a clean op follows its trap, and each must trap
+     -
+   * - ``lsu_page_cross_store_load``
+     - 1, 2
+     - unit-stride and strided stores across a page boundary onto a second page placed below the first and not next to it, each followed by loads of both parts, write latency 40 to 90 cycles
+     - L4
+   * - ``lsu_faulting_sts_then_st``
+     - 1, 2
+     - 24 STS ops per context with element 3 unmapped, each followed by STs and loads of their addresses, walks of 5 to 80 cycles, memory image checked
+     - L1
+   * - ``lsu_walk_reorder``
+     - 1
+     - STS ops and younger loads of one context on two pages mapped onto each other's physical pages, whole-context invalidations every 37 cycles so that the stores' writes walk on the write port, walks answered youngest first; the run fails without write-port walks and reversed answers
+     - L3
+   * - ``cluster_invalidate_walk``
+     - 1
+     - six remappings of a page while its walk is in flight, with whole-context and page invalidations; the walk serves its load with the old page and the loads written two cycles after the invalidation see the new one
+     -
+   * - ``cluster_contract_break``
+     - 1
+     - context 1 writes every cycle whatever almost-full says while walks take 150 to 250 cycles; the ops that meet a full request queue reach neither block and set the request-overflow bit, and the other contexts lose nothing
+     -
+   * - ``cluster_reset_traffic``
+     - 1 to 3
+     - eight resets per run, each while a walk, an AXI4 transaction, an index packet or store data is in flight, in turn, each followed by an op on every issue port and a read of LSU_ID in the first cycle after reset and new traffic checked against the model
+     -
+   * - ``lsu_trap_mid_index_packet``
+     - 1, 2
+     - in every context, an LDX.W whose element 0 is misaligned followed by LDX.H, STX.H and LDX.H, so that the LDX.H packet waits for credit held by the LDX.W and the LDX.W traps around the packet; the run fails unless four traps come with a packet of the context half sent, and the index-protocol bit must stay clear
+     - L5
+   * - ``target_lsu_load_stream``
+     - 1
+     - 1,000 LDs of one context after 100 that fill the TLB, fixed 24-cycle memory, load-stream beats per cycle at least 0.9
+     -
+   * - ``target_lsu_store_stream``
+     - 1
+     - 1,000 STs of one context after 100, fixed 24-cycle memory, W beats per cycle at least 0.9; reports the peak of stores with a clean check not yet written
+     - L2
+   * - ``target_lsu_strided``
+     - 1
+     - LDS.H with strides of 64 and 32 bytes and LDS.W with 128 bytes issue 32 or 16 reads in as many consecutive cycles, LDS.H with a 2-byte stride eight reads of four elements, LDX.W with indices 96 bytes apart 16 reads in 16 cycles
+     -
+   * - ``target_lsu_share``
+     - 1
+     - four contexts streaming 1,500 LDs each; every 1,024-cycle window, in steps of 64 cycles after the first, within 25% plus or minus 2 points of the load beats
+     -
+   * - ``target_lsu_isolation``
+     - 1
+     - the beats per cycle of contexts 1 to 3 streaming 600 LDs each, alone and while context 0 floods LDX.W ops whose elements all lie on unmapped pages, and while it floods STS ops; each must keep 90%
+     -
+
+The load stream is counted at ``jv_top``'s ``s_axis_load`` port through the bound monitor, and the W beats at the AXI4 port. The memory runs at a fixed 24-cycle latency with every ready high and the walker at 10 cycles for the targets.
+
+``jv_cluster`` and ``jv_lsu`` do not exist yet, so the suite has not run against the design. Until ``rtl/jv_cluster.v`` and ``rtl/jv_lsu.v`` exist, ``run.sh`` prints ``jv_cluster not built`` and counts every test as failed. The harness has been compiled against a port stub of both blocks kept outside the repository, with the real ``jv_top`` inside it. Against that stub ``cluster_vector_ops`` checks 588 retires and 30 illegal-op traps of the real vector unit against the model with no mismatch and fails only on the load-store registers that the stub does not have, and every other test fails because the stub answers no memory op. The suite is not part of ``dv/run_all.sh``.
+
+What the cluster tests do not check: HAZARD_CYCLES and the vector unit's counters other than TRAP_COUNT, and the data of squashed or dead loads. Written pages are private to their context, so the free order between contexts is not exercised on written bytes. The trap and retire ports are checked from the third reset cycle, as the vector unit's testbench does, because the interface document's "from the second reset cycle" can be read as either the second cycle or the second edge.
+

@@ -158,7 +158,7 @@ void random_traffic(Bench& bench, Writer& writer, int ctx, tb::Rng& rng, const M
     const unsigned reg = kind == Kind::kStore ? rng.below(32) : rng.below(kDataRegs);
     const bool word = rng.chance(mix.p_word);
     const int bytes = word ? 4 : 2;
-    uint64_t base = kData + kPage * rng.below(mix.hot_pages) + static_cast<uint64_t>(bytes) * rng.below(2048 / bytes);
+    uint64_t base = kData + kPage * rng.below(mix.hot_pages) + static_cast<uint64_t>(bytes) * rng.below(4096 / bytes);
     if (rng.chance(mix.p_outside)) {
       const uint64_t pages[] = {kReadOnlyVpn, kWriteOnlyVpn, kHoleVpn};
       base = pages[rng.below(3)] * kPage + static_cast<uint64_t>(bytes) * rng.below(512);
