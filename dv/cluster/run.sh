@@ -20,8 +20,8 @@ else
       exit 1
     fi
   done
-  rtl=(-f rtl/jv.f rtl/jv_cluster.v)
-  if [ -f rtl/jv_lsu.f ]; then rtl+=(-f rtl/jv_lsu.f rtl/jv_lsu.v); else rtl+=(rtl/jv_lsu*.v); fi
+  rtl=(-f rtl/jv_cluster.f)
+  grep -q 'jv_lsu.v' rtl/jv_cluster.f rtl/jv_lsu.f 2> /dev/null || rtl+=(rtl/jv_lsu.v)
 fi
 
 # the vector unit's checkers that report to its own testbench are left out
