@@ -458,8 +458,10 @@ Outcome lsu_faulting_sts_then_st(uint64_t seed) {
     writer.fill_registers();
     for (int n = 0; n < 24; ++n) {
       // element 3 of the STS lands on the hole
-      const bool word = rng.chance(0.5);
-      bench.push(ctx, op_sts(word, rng.below(kDataRegs), kHoleVpn * kPage - 3 * 512, 512));
+      // each STS waits for the trap of the one before, and the STs behind it are written at once
+      ClusterOp faulting = op_sts(rng.chance(0.5), rng.below(kDataRegs), kHoleVpn * kPage - 3 * 512, 512);
+      faulting.after_previous = true;
+      bench.push(ctx, faulting);
       for (int k = 0; k < 3; ++k) {
         const uint64_t base = kData + kPage * rng.below(4) + 64 * rng.below(64);
         bench.push(ctx, op_st(rng.below(kDataRegs), base));
@@ -688,7 +690,7 @@ Outcome lsu_trap_mid_index_packet(uint64_t seed) {
     uint32_t index[32];
     for (int n = 0; n < 40; ++n) {
       for (int i = 0; i < 32; ++i) index[i] = static_cast<uint32_t>(2 * rng.below(4096));
-      writer.set_index(26, index);
+      writer.set_index(26, index, true);
       writer.set_index(27, index + 16);
       uint32_t faulting[16];
       for (int i = 0; i < 16; ++i) faulting[i] = static_cast<uint32_t>(4 * rng.below(1024));
