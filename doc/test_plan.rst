@@ -722,7 +722,7 @@ After the drain, every memory byte is compared with the model's image, and the r
 
 The load stream is counted at ``jv_top``'s ``s_axis_load`` port through the bound monitor, and the W beats at the AXI4 port. The memory runs at a fixed 24-cycle latency with every ready high and the walker at 10 cycles for the targets.
 
-``jv_cluster`` and ``jv_lsu`` do not exist yet, so the suite has not run against the design. Until ``rtl/jv_cluster.v`` and ``rtl/jv_lsu.v`` exist, ``run.sh`` prints ``jv_cluster not built`` and counts every test as failed. The harness has been compiled against a port stub of both blocks kept outside the repository, with the real ``jv_top`` inside it. Against that stub ``cluster_vector_ops`` checks 588 retires and 30 illegal-op traps of the real vector unit against the model with no mismatch and fails only on the load-store registers that the stub does not have, and every other test fails because the stub answers no memory op. The suite is not part of ``dv/run_all.sh``.
+``jv_lsu`` does not exist yet, so the suite has not run against the design. Until ``rtl/jv_cluster.v`` and ``rtl/jv_lsu.v`` both exist, ``run.sh`` prints ``jv_cluster not built`` and counts every test as failed. The harness has been compiled with ``rtl/jv_cluster.v``, the whole vector unit and a port-only stub of ``jv_lsu`` kept outside the repository. In that build ``cluster_vector_ops`` checks 588 retires and 30 illegal-op traps of the vector unit against the model with no mismatch and fails on the load-store registers that the stub does not have, and every other test runs without a crash until a 15-second limit, because the stub answers no memory op. In the same build the vector unit's APB checker (``a_enable_select`` in ``jv_csr_chk``) fires at every access of the load-store window, because ``jv_top`` sees PENABLE high with its PSEL low. Every cluster test reads LSU_ID in the first cycle after reset, so every one will fail on it until the window decode or the checker changes. The suite is not part of ``dv/run_all.sh``.
 
 What the cluster tests do not check: HAZARD_CYCLES and the vector unit's counters other than TRAP_COUNT, and the data of squashed or dead loads. Written pages are private to their context, so the free order between contexts is not exercised on written bytes. The trap and retire ports are checked from the third reset cycle, as the vector unit's testbench does, because the interface document's "from the second reset cycle" can be read as either the second cycle or the second edge.
 
