@@ -197,3 +197,78 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - The row gives the outcomes and points to Pipeline and budgets.
      - Top-level tests ``convert_buffer_flood`` and ``load_write_starvation``.
+
+Load-store specification
+------------------------
+
+The specification of the load-store unit and the cluster (the load-store document, the load-store unit interfaces and the load-store sections of the interface document) was reviewed against the requirements and its plan by a reviewer who had no part in either, before any RTL of the unit was written. The cases were worked through the stated rules and budgets by hand. The rows continue those of the plan review. The fixes are proposed and are not yet in the specification, and the tests named are planned with the cluster testbench.
+
+.. list-table:: Review of the load-store specification
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - L6
+     - A retired ST whose page has lost its mapping fails its write-port lookup, so it sends no AW, no W beat and receives no write response. Its data rows are freed only at a W handshake and its range and pending entry only at its last write response, so all three stay allocated for good. A younger LD of the same bytes waits on the range forever and its context hangs, and sixteen such stores leave the context without a pending entry.
+     - high
+     - An access whose write-port lookup fails frees the data and index rows it would have read, as its W handshake would, and counts as answered. The range and the pending entry are released when every access of the store has received its write response or failed its lookup.
+     - Cluster test ``lsu_write_lookup_fault``: a retired ST and a retired STS whose pages the walker model unmaps before the write, then an LD of the same bytes and seventeen more stores. Checker assertion that every pending entry is released a bounded number of cycles after its last access is resolved.
+   * - L7
+     - An LD waits for a walk when an older op of its context traps, so the LD is dead and never looks up again. The response is cached and also held for the context and lookup port. The handler remaps the page and writes TLB_INVAL for the context, which clears the entry but not the held result, and the restarted LD of the same page is answered from the held result with the old physical page. Across a context switch this is another address space's page.
+     - high
+     - A held walk result is dropped at the kill of its context and by every invalidation that matches its context and page. A waiting access that then misses sends a new walk.
+     - Cluster test ``lsu_inval_after_dead_walk``: a walk in flight for an LD killed by an older trap, the walker model's mapping changed and TLB_INVAL written before the acknowledge, and the restarted LD checked against the model's new mapping.
+   * - L8
+     - An LDS.W of context 2 with sixteen TLB misses keeps access generation busy for hundreds of cycles, with an LD at the queue head and an LDX.W behind it. The vector unit sends the LDX.W packet as soon as vb is ready, while access generation sees only its current op and the queue head, so the beats count as having no indexed op waiting. They are dropped with the index-protocol error, and the LDX.W later waits forever for a packet that has already been sent. A void packet of a discarded LDX arrives early in the same way.
+     - high
+     - Access generation counts the indexed ops written per context, from a pulse of ``jv_lsu_req`` at the write, and keeps every beat that credit admits. A beat is a protocol error only when the context has received more packets than indexed ops were written. Packet length and void are checked when the op takes its packet.
+     - Cluster test ``lsu_index_packet_early`` (an LDX and a discarded LDX behind an op that waits for walks). Checker assertion that no index-protocol error is raised in legal traffic.
+   * - L9
+     - The store stream cannot reach 0.9 W beats per cycle. A pending entry is taken at the first pick P and kept until the write response. With the check in P+3 and registered on arrival as load beats are, the vector unit's store read in P+4 and P+5, commit in P+6, the retire pulse in P+7, the write pick in P+8, AW in P+11 and the response 24 cycles after AW, an entry lives at least 36 cycles, so sixteen entries give at most 0.89 beats per cycle (0.86 with the latency counted from the last W beat).
+     - medium
+     - Twenty pending stores per context, which covers a lifetime of 44 cycles at 0.9 beats per cycle. The budget table states the store round trip from pick to write response.
+     - Cluster test ``target_lsu_store_stream``, which also reports the pending-entry lifetime and the peak of pending stores.
+   * - L10
+     - The isolation target cannot be met while context 0 floods faulting indexed loads. Every faulting, killed or discarded load op is still answered with two beats, and context 0 always has a complete beat, so the round-robin load stream gives it one beat in four. Contexts 1 to 3, which fill the stream when context 0 is idle, then get 0.75 beats per cycle, 75% of their figure against the target of 90%.
+     - medium
+     - Beats of dead load ops go behind the complete beats of other contexts, with one dead beat at least every sixteen cycles so that they cannot starve. A flood then takes about 7% of the stream. The cost is that a context's first loads after its own trap wait behind its dead beats. Without this change the target must be restated as the round-robin share of the stream.
+     - Cluster test ``target_lsu_isolation`` with context 0 flooding LDX.W whose first element has no mapping and a handler that acknowledges at once.
+   * - L11
+     - One store error is reported per cycle, and a second one waits a cycle. A burst of failing write responses of context 1 arrives one per cycle while the write-port lookups of contexts 2 and 3 fail in consecutive cycles, so two lookup errors wait for one slot. One is lost, and a context whose only failure it was gets no error bit, no STORE_ERROR record and no interrupt for a store that was not written.
+     - medium
+     - ``err_store_*`` becomes two report channels, one for write responses and one for write-port lookups, both taken by ``jv_lsu_csr`` in the same cycle. Within one context the write response is recorded first.
+     - Cluster test ``lsu_store_error_burst`` with DECERR responses of one context and lookup faults of two others in consecutive cycles; every error bit and record is checked against the model.
+
+Arbitration changes for trap latency
+------------------------------------
+
+The later changes to the arbitration (exponent summary and select hold, urgent lead, urgent convert ops, per-context limit of kept turns, isolation arithmetic, and the convert reads that keep off the first ports of only the urgent op that goes first) were reviewed against the whole architecture document and the requirements' targets, before their RTL. The fixes are proposed and are not yet in the specification.
+
+.. list-table:: Review of the arbitration changes for trap latency
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 34
+     - Equal weights, conflict-free ops. The write buffers of bank 2 are full and FMA writebacks are booked to bank 2 through cycle 112. In cycle 100 context 1's CVT.N, predicted to overflow and writing bank 2, and context 0's FMAW, trap-enabled and writing bank 2, both become oldest, with the FMA slot held through cycle 100. From 101 the urgent convert forbids every new FMA grant that writes bank 2, urgent ops included, while its own groups wait for the buffer until 112 and 113. The FMAW is selected in 114 and its record appears in 124, 24 cycles after it became oldest. Before the change an urgent op was exempt from the hold of parked convert results, so the FMAW was selected by cycle 110 and recorded by 120. The ten-cycle wait states this case as two cycles.
+     - high
+     - The bank claim of an urgent convert op holds only while its next group can be selected, and it never holds an urgent FMA op, which goes first. The convert bound is then recomputed with that op's read cycles, up to six, ahead of the groups.
+     - Top-level directed test ``trap_latency_urgent_convert_bank`` (this case, and the case of the slot op being its context's oldest entry) and the trap-latency check in every test.
+   * - 35
+     - Context 0's urgent CVT.N waits for a full write buffer until O+12 as the stated left-out case allows. Context 1's urgent CVT.N, oldest in the same cycle with free buffers and ports, waits behind it because the lowest-numbered urgent op keeps the unit until its group 1 is selected. Its groups are selected in O+14 and O+15 and its record appears at O+21, outside the bound though none of its own left-out cases applies.
+     - medium
+     - An urgent op keeps the convert unit only in cycles in which its next group can be selected, and the next urgent op goes in the others.
+     - Top-level directed test ``trap_latency_two_urgent_converts``, with the first op's destination buffer full.
+   * - 36
+     - The wasted time at 4:2:1:1 is given as 6, 7, 14 and 38 cycles in whole two-cycle turns for h = 0, 2, 16 and 64. For h = 2 the share is 13 x 4 / 8 = 6.5 cycles, which is 6 or 8 in whole turns, never 7, and the expected figures of the isolation runs are taken from this list.
+     - low
+     - The list gives 8 cycles for h = 2, or states the figure in cycles without rounding to turns.
+     - The isolation runs at h = 2 (``trap_isolation_*_ack2``) report their shift beside the stated figure.
