@@ -21,7 +21,7 @@ Joinville-VPU is a vector floating-point unit shared by four scalar cores. Each 
    * - ``jv_rename``
      - round-robin rename of one op per cycle, speculative and committed maps, reorder buffers (the fields read at commit in one ``fakeregfile_64x64`` macro per context), free list, allocation rule, commit, flag merge, trap and rollback
    * - ``jv_sched``
-     - per-context FMA and convert queues (the four convert queues in one ``fakeregfile_64x64`` macro), ready bits, weighted FMA arbitration, convert arbitration, register-file port control, operand routing, bypass and convert write buffers
+     - per-context FMA and convert queues (the four convert queues in one ``fakeregfile_64x64`` macro), ready bits and exponent summaries, weighted FMA arbitration, convert arbitration, register-file port control, operand routing, bypass and convert write buffers
    * - ``jv_vrf``
      - 160 x 512 bits in four banks of two 256-bit halves, 32 ``fakeregfile_64x64`` macros behind the RAM wrapper
    * - ``jv_fma``
@@ -198,14 +198,47 @@ Every hold of a context ends at its flush, whatever trap caused it: the flush dr
 
 While held, the context's head FMA op is not selected by the arbitration, the urgent rule or the due rule, and it gives no readiness notice. It keeps a turn only in the cycles in which that op would compete without the hold (see Arbitration and isolation). A read cycle of the op already in the slot is never stopped, so the trapping op's own groups complete. The hold concerns FMA selects only, and converts, loads and stores of the held context go on and are squashed at the flush.
 
-The mark cannot stop every younger op, because the slot is free again in L1+1, the cycle after the trapping op's last read cycle L1, and the earliest mark arrives in L0+3 for group 0 and in L1+3 for the last group. One younger FMA op of the trapping context can therefore be selected and execute, and never more than one, since every op holds the slot for at least two cycles:
+The mark alone cannot stop every younger op, because the slot is free again in L1+1, the cycle after the trapping op's last read cycle L1, and the earliest mark arrives in L0+3 for group 0 and in L1+3 for the last group. The select hold below closes that gap from the register contents. Without it, one younger FMA op of the trapping context could be selected in L1+1 or L1+2 and execute all its read cycles, two to six, only to be squashed with the trap. That is still what happens when the context has the FMA to itself (see Select hold).
 
-- an op selected in L1+1 when the last group is marked, or when group 0 is marked and group 1 took a single read cycle (L0 = L1 - 1);
-- an op selected in L1+2 when only the last group is marked and nothing was selected in L1+1.
+Exponent summary
+~~~~~~~~~~~~~~~~
 
-That op issues all its read cycles, two to six, and is squashed with the trap. Its read cycles are lost lane time. Every younger FMA op that reaches the head later waits until the flush empties the queue, and executes nothing.
+The scheduler keeps three summary bits for every physical register half, beside its ready bits. A half holds sixteen 16-bit slots, and the field of a slot is its bits 14 to 7. The field of every slot is the exponent field of a bf16 element, and the field of every odd slot is also the exponent field of an fp32 element.
 
-A false mark costs the held context its FMA selects until the marked group writes back. A trap-enabled context whose every group is marked and that runs alone selects an op A in S, slips a second op B in S+2 and is held from S+3 through B's last writeback in S+10. It keeps no turn while no other context has an eligible op, so its next op is selected in S+11, two conflict-free ops every eleven cycles. With other contexts competing, a turn that it keeps during the hold is charged to its lead and allowance like the op it stands for, so a false mark also costs it share, up to one op per turn kept, and the empty turn ends in the cycle the hold ends.
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - set when
+     - read for
+   * - E190
+     - the field of some even slot is 190 or more
+     - bf16 operands (va and vb of FMAW)
+   * - O190
+     - the field of some odd slot is 190 or more
+     - bf16 operands of FMAW, fp32 operands (va and vb of FMA.VV)
+   * - O254
+     - the field of some odd slot is 254 or more
+     - the addend of every FMA op (vc, and vc+1 of FMAW) and the source pair of CVT.N
+
+The bits of a half are written from the written data in every register-file write of that half: an FMA writeback, a convert result written directly or from its write buffer, and a load beat. They are registered with the ready bit that the same write sets, so an op that finds its sources ready also finds their summaries. They depend on the data alone, so a register moved, loaded or converted into another format keeps a summary that is right for either reading. They are reset to ones, so a register read before any write counts as able to overflow. A flush changes no summary, because no squashed group writes.
+
+An FMA op is predicted to overflow when the halves that its groups read say so:
+
+- FMAW.VV: E190 or O190 in a half of va or vb, or O254 in a half of vc or vc+1;
+- FMAW.VF: the same for va, vc and vc+1, or a scalar field (bits 14 to 7 of the scalar) of 190 or more;
+- FMA.VV: O190 in a half of va or vb, or O254 in a half of vc.
+
+The prediction is never false when the mark would be set. With every field of the product operands at 189 or less, Ea + Eb is at most 378 in every lane, and with every fp32 field of the addend at 253 or less, Ec is at most 253, so the test of the mark fails in every lane. A CVT.N is predicted to overflow when O254 is set in a half of va or va+1. An fp32 value with a field of 253 or less is below 2^127 in magnitude and rounds to at most the largest bf16 value, and a field of 255 is an infinity or a NaN, which narrows without OF. CVT.W and MOV never overflow.
+
+Select hold
+~~~~~~~~~~~
+
+When an FMA op whose captured trap enable is set and that is predicted to overflow wins the slot in cycle S, its context is held from S+1 through L1+2, two cycles after the op's last read cycle L1. In L1+3 the marks of all its groups have arrived, and a marked group holds the context from there as described above, so a predicted op that no lane marks releases its context in L1+3. The select hold stops the context's head op only in cycles in which another context has an FMA op whose sources are ready and that no aged request or convert write blocks, so it never leaves the slot empty for a context that runs alone. Like the mark hold, it keeps turns (see Arbitration and isolation), it does not stop the read cycles of the op in the slot, and it ends at the flush.
+
+With other contexts competing, no younger FMA op of a trapping context is therefore selected after the trapping op, because the select hold covers L1+1 and L1+2 and the mark of the last group arrives in L1+3. Alone, the context selects its next op in L1+1 as before, and it is held from that op's own select, so still at most one younger op executes and is squashed.
+
+A false mark costs the held context its FMA selects until the marked group writes back. A trap-enabled context whose every group is marked and that runs alone selects an op A in S and a second op B in S+2, is held from S+3 through B's last writeback in S+10, and selects its next op in S+11, two conflict-free ops every eleven cycles. With other contexts competing, it is held from S+1 through A's last writeback in S+8 and keeps its turns, each charged to its lead and allowance like the op it stands for, so a false mark costs it share, up to one op per turn kept, and the empty turn ends in the cycle the hold ends. A predicted op that no lane marks costs the same for two cycles, from L1+1 through L1+2. Data of ordinary magnitude are not predicted: product operands below 2^63 and addends below 2^127 in magnitude set no bit that the prediction reads. The exception is an fp32 register read as a bf16 operand, whose low mantissa halves sit in the even slots.
 
 Trap latency
 ~~~~~~~~~~~~
@@ -216,12 +249,15 @@ For an FMA op that becomes the oldest entry in cycle O and is selected in O + w,
 
 Three rules serve this wait. The op turns urgent at a wait of eight cycles less the overrun of the other head ops (their read cycles less two), and near urgent two cycles before that. While another context has a near-urgent oldest op, convert reads keep off the read ports of the op in the slot, and they never hold a read cycle of an op in the slot that is its context's oldest entry. In a cycle in which the slot is free, they keep off the first read ports of every urgent op. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets).
 
-The ten-cycle wait then holds whenever, from O until the select, the op's context is not a whole step ahead (its lead is below its step), no other context has a due or urgent op, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns near urgent was a head op whose read cycles count in the overrun, and from then on no convert holds its read cycles, so it frees the slot by a wait of nine cycles at most, and the urgent op is selected then. The scheduler checker asserts the ten-cycle wait under exactly these conditions, and a formal proof of the FMA arbiter uses the same figure and conditions.
+The ten-cycle wait then holds whenever, from O until the select, the op's context is not a whole step ahead (its urgent lead is below its step), no other context has a due or urgent op, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns near urgent was a head op whose read cycles count in the overrun, and from then on no convert holds its read cycles, so it frees the slot by a wait of nine cycles at most, and the urgent op is selected then. The scheduler checker asserts the ten-cycle wait under exactly these conditions, and a formal proof of the FMA arbiter uses the same figure and conditions.
+
+The urgent rule compares the step with the context's urgent lead, not with its lead. The urgent lead is kept beside the lead and falls with it at every grant, by the same advance and down to zero. A grant raises it by the step only for an op that issues, so an empty kept turn does not raise it, and the context's flush clears it. Squashed ops and the turns kept for them therefore never withhold an urgent grant, and after a trap the first op of the handler that becomes the oldest entry has the full ten-cycle wait. Ops granted by the rate tier do raise the urgent lead. The reserved rate is counted in ops, and a context within its rate whose ops are oldest as soon as they are ready would otherwise take urgent grants on top of its rate grants: with rate-tier grants left out, a weight-1 context went to 14.0 to 15.0% of the slots at 4:2:1:1 in the stimulus of ``share_early_beats``, against 12.5 plus or minus 2 points. Because every grant that raises the urgent lead is an op that executed, a context whose urgent lead is below its step is less than one executed op ahead of the least-served ready context, so urgent grants move a share by at most one op in any window.
 
 The cases left out miss the wait by the cycles stated:
 
 - each due or urgent op of another context that goes first adds its read cycles, two to six; several urgent ops go in the order of the rest of the arbitration (rate, lead, ready order), so with two conflict-free urgent ops the second is selected at a wait of 11 and traps at 21 cycles;
-- a context a whole step ahead waits until other grants lower its lead below its step;
+- a context a whole step ahead waits until other grants lower its urgent lead below its step;
+- an urgent convert op (see Convert ops below) that reads a bank half of the op's read cycles delays its select by the two cycles of its groups;
 - an aged load write or store read on the op's banks delays it until that request is served, at most 16 cycles after it turned aged.
 
 Keeping converts off these ports does not break the convert's two-cycle chaining bound. A chained convert selected within two cycles of its producer's writeback reads its source from the bypass, not from the register file, so the rule delays only converts that read the register file, whose source came from a load, a convert or an older FMA result. Such a convert waits at most for the remaining read cycles of the op in the slot and the first read cycle of the urgent op.
@@ -229,6 +265,26 @@ Keeping converts off these ports does not break the convert's two-cycle chaining
 For ops with bank conflicts the bound is not met at 4:2:1:1 for a weight-1 context, because it cannot be met together with the share target. In a stream of FMA ops each op becomes the oldest entry only when its predecessor commits, which for a predecessor selected in S' with k' read cycles is O = S' + k' + 8. An op selected in S with k read cycles then traps with a latency of (S + k + 8) - (S' + k' + 8) = (S - S') + k - k', exactly the gap between the two selects when the ops are alike. Every gap must therefore be at most 20 cycles. With three read cycles per op, a weight-1 context at 4:2:1:1 may use at most 14.5% of the FMA slots, that is, 148 slots or 49 ops in a 1,024-cycle window and one op per 3 / 0.145 = 20.7 cycles on average, so some gap is at least 21 cycles. Gaps of at most 20 cycles would put at least 51 ops, 153 slots or 14.9%, in every window. The share target stands. A conflict-free op of the same context uses two slots and averages a gap of 16 cycles at 12.5%, which leaves room.
 
 An op with bank conflicts that becomes the oldest entry of an otherwise empty reorder buffer has w <= 9 available for three read cycles. At 4:2:1:1 with bank conflicts in every context, two other contexts can have urgent oldest ops of their own, holding the slot for up to six and four read cycles ahead of it, which gives w = 12 and a latency of 23 cycles. The bound is not met in that case either.
+
+Convert ops
+^^^^^^^^^^^
+
+A CVT.N that traps has both groups to select when it becomes the oldest entry in cycle O, or it has already been selected, because the converts of a context issue in order and its older converts have committed. Its record appears six cycles after the select of its group 1 (read, the two convert stages, the done report, the trap and the record), so group 1 must be selected no later than O + 14.
+
+A convert op is urgent from O+1 while it is the oldest entry of its context, its captured trap enable is set and it is predicted to overflow (see Exponent summary). CVT.W and MOV are never urgent. The convert queue entry carries the captured trap enable for this. An urgent group goes first in the convert pick, ahead of a group in the last cycle of its bypass window, and group 1 follows group 0. Among urgent ops of several contexts the lowest-numbered context goes first and keeps the unit until its group 1 is selected. While an op is urgent:
+
+- no new FMA op is granted whose read cycles use a bank half that the op's remaining groups read, or that writes the bank of its destination;
+- its register-file reads do not give way to the first ports of a due or urgent FMA op, nor to the slot's ports held for another context's near-urgent op;
+- its reads give way only to the read cycles of the FMA op already in the slot, when that op is its context's oldest entry or convert reads have already held two of its read cycles, and to an aged load write or store read.
+
+The op in the slot at O issues its last read cycle by O+5, because it has at most six read cycles and from then on no convert holds one back. Group 0 is then selected by O+6 and group 1 by O+7, and the record appears by O+13. Each urgent op of a lower-numbered context that goes first adds its two groups, so with urgent ops in all four contexts the last record appears by O+19.
+
+The cases left out miss that bound by the cycles stated:
+
+- a full write buffer on a destination half holds a group until one entry is written. New FMA selects that write the bank are held from O+1, so the last FMA writeback booked before then passes by O+12, and group 1 is selected by O+13 and recorded by O+19 when no other convert op is urgent;
+- an aged load write or store read on a source port delays the group until it is served.
+
+The urgent groups cost the other contexts little. A chained group of another context that an urgent group passes waits a cycle, or reads the register file if its bypass window has closed, and counts as waiting for a busy unit in the convert-latency check. An FMA op whose banks meet an urgent convert op waits for its two groups. Ops whose data stay below 2^127 are never urgent.
 
 Arbitration and isolation
 -------------------------
@@ -242,7 +298,7 @@ Each context also has a deficit counter at its reserved rate, the allowance. The
 Among the contexts with an eligible op, the order is:
 
 1. a head op that is due after convert reads held it off (the lowest-numbered context among several);
-2. an urgent op, which has been its context's oldest entry for eight cycles without a select, less the longest overrun of the other contexts' head ops (their read cycles less two), unless its context's lead is already a whole step or more;
+2. an urgent op, which has been its context's oldest entry for eight cycles without a select, less the longest overrun of the other contexts' head ops (their read cycles less two), unless its context's urgent lead (see Trap latency) is already a whole step or more;
 3. a context within its rate;
 4. the smaller lead;
 5. the op that has been ready longest, then round robin from the context after the last grant.
@@ -253,11 +309,11 @@ A round-based deficit order was not kept. Deficit round robin serves the context
 
 A grant is withheld for a cycle, and the slot stays empty, when a context that would go before it by rate or lead turns ready while the granted op would still hold the slot. A context is seen to turn ready in the next cycle when the last missing half of its head op's sources is written in this cycle, or when rename dispatches an FMA op into its empty queue. Every write counts: an FMA writeback (its reservation for this cycle), a convert result written directly or drained from a write buffer, and a load beat. The convert and load writes of a cycle are known in that cycle from registered state, because the write buffers book their drains a cycle ahead, a direct convert write is decided in the convert's lane stage, and a load write is a registered request of the memory path that the scheduler grants against the writes above. A context is seen to turn ready two cycles ahead when an FMA writeback of its last missing half is booked for the next cycle, and this is checked only against an op that holds the slot for more than two cycles. So a context within its rate is never held behind an op granted in the cycle before it turned ready. It can still wait behind an op granted two or more cycles earlier that holds the slot for three or more read cycles, when its last source came from a convert or a load.
 
-A held context keeps its turns. In each cycle of a hold it competes with an empty turn when its head op would compete without the hold: the op's sources are ready, no aged request blocks it, convert reads do not hold its first ports, and another context has an eligible op. When the empty turn wins, the slot stays empty for that op's read cycles, and the turn ends early in the cycle the hold ends without a flush. From its flush until its next FMA op is captured, a context that had FMA work in its queue or in the slot at the flush competes with an empty two-cycle turn in every cycle, because its readiness is no longer known. A context with no FMA op queued keeps no turns during a hold, and one whose trapping op was its last FMA op keeps none after the flush either, so its next op is not delayed past the trap-latency bound. A run of kept turns that starts at an overflow writeback or at a flush ends after 32 cycles. An empty turn is charged to the context's lead and allowance like an op. The other contexts then find the held context's turns where its ops would have competed, during the hold exactly and after the flush as far as a ready two-slot op stands for the ops it had.
+A held context keeps its turns. In each cycle of a hold it competes with an empty turn when its head op would compete without the hold: the op's sources are ready, no aged request blocks it, convert reads do not hold its first ports, and another context has an eligible op. When the empty turn wins, the slot stays empty for that op's read cycles, and the turn ends early in the cycle the hold ends without a flush. From its flush until its next FMA op is captured, a context that had FMA work in its queue or in the slot at the flush competes with an empty two-cycle turn in every cycle, because its readiness is no longer known. A context with no FMA op queued keeps no turns during a hold, and one whose trapping op was its last FMA op keeps none after the flush either, so its next op is not delayed past the trap-latency bound. Kept turns that start at an overflow writeback end at the flush or 32 cycles after the writeback, whichever comes first. Kept turns after the flush end when the handler's first FMA op is captured or when the context's TURN_LIMIT register allows no more (see the interface document, section APB registers), 256 cycles after the flush from reset, and a limit of 0 keeps none after the flush. An empty turn is charged to the context's lead and allowance like an op. The other contexts then find the held context's turns where its ops would have competed, during the hold exactly and after the flush as far as a ready two-slot op stands for the ops it had.
 
 The kept turns stay at full length although every write now gives its notice. The notices protect a context within its rate, whichever context holds the slot. They do not protect a context above its rate, which shares the slots that the rate tier leaves with the trapping context by lead. Each turn of the trapping context that is handed to such a context moves its ops earlier, and a chained stream carries the gain on to every later op. In the below-share isolation case at 4:2:1:1, context 3 runs a dependent chain that asks for about 22% of the slots at weight 1. In the top-level isolation tests with h = 0 (see below) and the mark computed by the test above, it moved by -14 to +6 cycles without kept turns, by -29 to +5 with one-cycle empty turns, and by -22 to +2 with kept turns after the flush only, against 0 to 0 with the kept turns specified here.
 
-The convert is granted round robin among ready groups, after the FMA pick, except that a group in the last cycle of its bypass window goes first and group 1 of an op follows its group 0.
+The convert is granted round robin among ready groups, after the FMA pick, except that an urgent group (see Trap latency) goes first, then a group in the last cycle of its bypass window, and group 1 of an op follows its group 0.
 
 A flooding context is held back in four places. Rename is round robin, so it waits at most three cycles for another context. The register rule keeps every other context's reserve. The FMA arbitration limits its share to its weight and puts it behind every context within its rate. Its load beats wait in its own part of the landing RAM, so they never block the shared load stream. A trapping context releases its resources in one cycle and touches no other context's state.
 
@@ -267,38 +323,27 @@ Isolation. The isolation target is measured with a handler of fixed behaviour in
 
 A trap moves no commit of a context that stays within its rate, except by an op granted two or more cycles before that context turned ready on a convert or load write, or by a kept turn after the flush where the trapping context would not have competed. A context above its rate sees the trapping context's kept turns where its ops would have competed during the hold, and as a ready two-slot op after the flush. The lane time that the trap wastes is what the trap run spends on the FMA slot beyond the trap-free run: the read cycles of younger FMA groups that executed, were squashed and are written again by the handler, plus the empty cycles of kept turns. The trapping op's own read cycles are spent in both runs, because the handler does not write it again, so they are not counted. A handler that wrote it again would add them. When the lanes are busy every cycle and the trapping context ends its stream first, the others' last commits move later by exactly the wasted time, because the same work then finishes that much later. No arbitration order changes this sum, so it comes down only by wasting less lane time. Handing the turns to the others instead does not move backlogged contexts earlier for long, because the trapping context's allowance grows while it is away, up to one op, and puts it ahead again when it returns, so it takes those slots back. A context above its rate that runs a chain is moved earlier instead, by up to 14 cycles in the below-share case at 4:2:1:1 with h = 0, which is why the turns are kept.
 
-The mark does not shorten the wasted time, because the turns that it empties are still kept. The trapping context owns its share of the slot from the cycle after the trapping op's last read cycle, L1+1, until its handler's next FMA op is captured. With the trapping op the oldest entry at its writeback, the flush and the trap record come in L1+9, the acknowledge in L1+9+h, the first op written again in L1+10+h, renamed in L1+11+h and captured at its end. After the flush the kept turns last h+3 cycles, at most 32. At 4:2:1:1 all four backlogged, with a slipped op of four read cycles, the wasted time is therefore about 4 + (h+3)/2 cycles in whole two-cycle turns, 6 cycles for h = 0. Beyond 32 cycles the trapping context is away without kept turns, and the others move earlier by what they take of its share. The shift of the commits of contexts 1 to 3 in the top-level isolation tests with seed 1 (the h = 0 column from ``target_trap_isolation_*``, the others from ``trap_isolation_*``, which trap at a later op and phase):
+Neither the mark nor the select hold shortens the wasted time, because the turns that they empty are still kept. The trapping context owns its share of the slot from the cycle after the trapping op's last read cycle, L1+1, until its handler's next FMA op is captured. With the trapping op the oldest entry at its writeback, the flush and the trap record come in L1+9, the acknowledge in L1+9+h, the first op written again in L1+10+h, renamed in L1+11+h and captured at its end, so the kept turns after the flush last h+3 cycles. With all four contexts backlogged the wasted time is the trapping context's share of the slot from L1+1 through L1+11+h, about (h + 11) x w0 / W cycles in whole two-cycle turns: 6, 7, 14 and 38 cycles for h = 0, 2, 16 and 64 at 4:2:1:1, where context 0 has half the slot. Before the select hold, a younger op that slipped past the mark spent part of the same turns on read cycles that were squashed, so the sum was the same.
+
+TURN_LIMIT covers every handler that acknowledges within 253 cycles at its reset value. Such a handler leaves the other contexts' grants as they would be in the trap-free run while it is away, and when its ops return, the trapping context's lead and allowance are those it would have had, so it neither banks credit nor loses its place. A handler that acknowledges later leaves the slot to the others from the limit on, and they move earlier by what they take of its share. With a limit of 32 cycles and h = 64, context 0 returned with its lead at zero and one op in hand, went ahead of a context above its rate and moved it by +5 and +6 cycles in the below-share cases. A core that never acknowledges costs its own context TURN_LIMIT cycles of its share after each trap.
+
+The bound on the shifts follows from where the wasted time falls:
 
 .. list-table::
    :header-rows: 1
 
    * - case
-     - h = 0
-     - h = 2
-     - h = 16
-     - h = 64
-   * - contexts 1 to 3 below their share, 1:1:1:1
-     - -1 to 0
-     - -3 to +1
-     - -1 to +2
-     - -2 to +2
-   * - contexts 1 to 3 below their share, 4:2:1:1
-     - 0 to 0
-     - -2 to +2
-     - -2 to +2
-     - -2 to +5
-   * - all four backlogged, 1:1:1:1
-     - 0 to 0
-     - 0 to +2
-     - 0 to +6
-     - -171 to 0
-   * - all four backlogged, 4:2:1:1
-     - 0 to +10
-     - -8 to +4
-     - -19 to +17
-     - -69 to +17
+     - shift of contexts 1 to 3, h + 3 within TURN_LIMIT
+   * - contexts 1 to 3 below their share, either weight set
+     - none from the trap itself, because the lanes have idle cycles and the others find context 0's turns where its ops were. The grant effects named above remain: an op granted two or more cycles before a context turned ready, and a kept two-cycle turn after the flush where context 0 would not have competed or where its op had more read cycles.
+   * - all four backlogged, context 0's stream ends last
+     - none from the arbitration, because the wasted time falls on context 0's own last ops.
+   * - all four backlogged, context 0's stream ends first
+     - later by up to the wasted time for every op after context 0's stream ends, because context 0 still has that much work when its trap-free stream has ended, and by up to one op period more for the op of each context that meets context 0's last ops, when the order among the others changes.
 
-At 1:1:1:1 with all four backlogged context 0 does not end first, so the wasted time falls on its own last ops. At 4:2:1:1 with all four backlogged, the others' ops after context 0's stream ends move by the wasted time, +6 for h = 0, and the op of each context that meets context 0's last ops moves by up to +10. The isolation target of 4 cycles is met for h = 0 and h = 2 except with all four backlogged at 4:2:1:1, and it is missed in the cases above that exceed it: a handler that takes 16 cycles or more to acknowledge keeps turns long enough, or leaves the slot long enough after 32 cycles, to move a context above its rate by more than four cycles.
+At 4:2:1:1 context 0 has half the slot and ends first, so the isolation target of 4 cycles cannot be met with all four backlogged for any handler. The lane time that context 0 cannot use between L1+1 and its handler's return either goes to the others, which moves them earlier while it is away, or stays empty, which moves them later once context 0 ends first, and it is at least (0 + 11) / 2 = 5.5 cycles, six in whole turns. At 1:1:1:1 context 0 ends first when its ops have fewer read cycles than the others', and the wasted time of (h + 11) / 4 cycles then exceeds 4 cycles from h = 6 on. The turns are kept because handing them over moves the contexts above their rate earlier for the rest of the run, which the below-share cases do not allow.
+
+A trap can also change the work of the other contexts. Rename places a result in bank r mod 4 only while that bank has a free register, and otherwise in the lowest bank that has one. The rollback returns every register of the trapping context at once, and its handler takes registers again later, so with all four backlogged the free registers per bank differ between the two runs, other contexts' results land in other banks, and their ops have a different number of bank-conflict read cycles. In ``trap_isolation_equal_backlog_ack16`` and ``trap_isolation_equal_backlog_ack64`` with seed 2 (1:1:1:1, all four backlogged), contexts 1 to 3 issued the same 300 FMAW.VV each in 2,286 read cycles in the trap-free run and in 2,178 after a trap with h = 16, and in 1,940 with h = 64, and their last commits moved up to 70 and 347 cycles earlier. No arbitration rule changes this. The placement rule would have to keep each context's spills independent of the others', for example by a per-context quota of spare registers in each bank, which changes the allocation rule and is not part of this design.
 
 Memory path
 -----------

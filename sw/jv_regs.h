@@ -30,6 +30,7 @@
 #define JV_REG_CVT_GROUPS 0x20u
 #define JV_REG_AFULL_CYCLES 0x24u
 #define JV_REG_FMA_LOST 0x28u
+#define JV_REG_TURN_LIMIT 0x2Cu
 #define JV_CTX_REG_LAST JV_REG_FMA_LOST
 
 /* reset values */
@@ -40,6 +41,7 @@
 #define JV_ERROR_RESET 0x00000000u
 #define JV_TRAP_INFO_RESET 0x00000000u
 #define JV_COUNTER_RESET 0x00000000u
+#define JV_TURN_LIMIT_RESET 0x00000100u
 
 /* ID */
 #define JV_ID_VALUE JV_ID_RESET
@@ -57,6 +59,10 @@
 #define JV_CTRL_TRAP_EN_MASK 0x00000100u
 #define JV_CTRL_RM_SHIFT 16u
 #define JV_CTRL_RM_MASK 0x00070000u
+
+/* TURN_LIMIT */
+#define JV_TURN_LIMIT_SHIFT 0u
+#define JV_TURN_LIMIT_MASK 0x000003FFu
 
 /* FLAGS, also the flag field of TRAP_INFO and of the trap and retire ports */
 #define JV_FLAG_NX 0x01u
