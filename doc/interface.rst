@@ -329,7 +329,7 @@ Counters are 32 bits and wrap. The C header ``sw/jv_regs.h`` gives the same map.
 
 The weight sets a context's share of the FMA slots, its weight over the sum of the four weights while all four have FMA work. The slots are granted by start-time fair queuing over a system virtual time, and each context also keeps a deficit counter at its reserved rate, which puts a context within its rate ahead of the others. A new weight is used by the deficit counters from the next cycle and by the context's virtual time from its next grant (architecture document, section Arbitration and isolation).
 
-After a trap the context keeps its FMA turns, left empty, from its flush until the first FMA op written by its handler is captured, so that the other contexts find its turns where its ops would have been. TURN_LIMIT ends the kept turns that many cycles after the flush if the handler has not returned by then, and a limit of 0 keeps none after the flush. A written limit is used from the next cycle, and a run of kept turns that is already as long as the new limit ends then.
+After a trap a context that had FMA work queued or issuing keeps its FMA turns, left empty, from its flush until the first FMA op written by its handler is captured, so that the other contexts find its turns where its ops would have been. TURN_LIMIT ends the kept turns that many cycles after the flush if the handler has not returned by then, and a limit of 0 keeps none after the flush. A written limit is used from the next cycle, and a run of kept turns that is already as long as the new limit ends then.
 
 Requests that meet
 ------------------
