@@ -30,7 +30,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``random_mix``
      - 1 to 17, 29, 54, 58, 142, 148, 197, 233, 254, 266, 572, 581, 704, 885, 913
-     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seeds 197 and 254 fail the trap-latency bound (25 and 48 cycles) because the urgent grant is withheld while the oldest op's context leads by a whole op, and seed 581 fails it (28 cycles) in a case outside the scheduler checker's ten-cycle wait. Seeds 572, 704 and 885 fire that wait (``a_oldest_granted``), with seed 572 because a convert read claims the waiting op's first ports in the cycle before its urgent flag is registered. With seed 913 a CVT.N group 1 kept off its bank by two urgent ops is selected 10 cycles after its source's writeback. All are expected failures.
+     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seeds 197 and 254 fail the trap-latency bound (25 and 48 cycles) because the urgent grant is withheld while the oldest op's context leads by a whole op, and seed 581 fails it (28 cycles) in a case outside the scheduler checker's ten-cycle wait. Seeds 572, 704 and 885 keep the case of an op dispatched into an empty queue that raises the overrun of another context's oldest op in the cycle its urgent wait runs out, which the ten-cycle wait (``a_oldest_granted``) checks. With seed 913 a CVT.N group 1 kept off its bank by two urgent ops is selected 10 cycles after its source's writeback. The others named are expected failures.
      - 22
    * - ``corner_group1_overflow``
      - 1
@@ -78,11 +78,11 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``corner_chain_memory``
      - 1 to 16, 239
-     - 160 chain steps per context, each an FMA op, a CVT.N of its accumulator, a store of the result and a load back into the same register, with zero, subnormal, infinite, NaN and large load data, overflow of the FMAW or of the convert in either group, random weights and trap enables, load gaps, store backpressure and CTRL writes of rounding mode and trap enable under traffic. Every retire, trap and store packet is checked against the model, and the run fails without an overflow trap. With seed 10 three overflow traps are recorded 23 to 27 cycles after their op became oldest, with the FMA slot empty in some of the waiting cycles (not yet analysed), and with seed 239 the scheduler checker's ten-cycle oldest-op wait (``a_oldest_granted``) fires for context 0 at 1:3:3:3 before any trap. Both are expected failures.
+     - 160 chain steps per context, each an FMA op, a CVT.N of its accumulator, a store of the result and a load back into the same register, with zero, subnormal, infinite, NaN and large load data, overflow of the FMAW or of the convert in either group, random weights and trap enables, load gaps, store backpressure and CTRL writes of rounding mode and trap enable under traffic. Every retire, trap and store packet is checked against the model, and the run fails without an overflow trap. With seed 10 three overflow traps are recorded 23 to 27 cycles after their op became oldest, with the FMA slot empty in some of the waiting cycles (not yet analysed). It is an expected failure. Seed 239 keeps the same dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``) of context 0 at 1:3:3:3, before any trap.
      -
    * - ``corner_load_fault_mix``
      - 1 to 16, 60
-     - load element faults mixed with overflow traps in 260 ops per context, in four patterns (a faulting load ahead of an overflowing FMA op that finishes first, an overflowing op ahead of a faulting load, an FMA op that reads the faulting load's register, and clean loads), with the loads of one context or of all held for 4 to 120 cycles, load gaps and store backpressure at random weights. Every retire and trap record is checked against the model, and the run fails unless some context takes both load-fault and overflow traps. With seed 60 the ten-cycle oldest-op wait (``a_oldest_granted``) fires at 1:3:4:1 for context 3's first op after its load-fault trap, while no FMA read cycle issues for 14 cycles after traps in contexts 0 to 2, and is an expected failure.
+     - load element faults mixed with overflow traps in 260 ops per context, in four patterns (a faulting load ahead of an overflowing FMA op that finishes first, an overflowing op ahead of a faulting load, an FMA op that reads the faulting load's register, and clean loads), with the loads of one context or of all held for 4 to 120 cycles, load gaps and store backpressure at random weights. Every retire and trap record is checked against the model, and the run fails unless some context takes both load-fault and overflow traps. Seed 60 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``) of context 3's first op after its load-fault trap, at 1:3:4:1.
      -
    * - ``corner_cfg_at_trap``
      - 1 to 16
@@ -254,7 +254,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 8
    * - ``stress_reset_random``, ``stress_reset_short``
      - 1 to 8, 12, 35; 1
-     - the same first-cycle accesses after resets at random cycles of random traffic, of three to five cycles and of one or two cycles. Expected failures are ``stress_reset_random`` with seed 35 (``a_oldest_granted``) and seed 12 (group 1 of a chained CVT.W selected 5 cycles after its source's writeback, in a wait the testbench cannot excuse).
+     - the same first-cycle accesses after resets at random cycles of random traffic, of three to five cycles and of one or two cycles. Seed 35 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``). The expected failure is seed 12 (group 1 of a chained CVT.W selected 5 cycles after its source's writeback, in a wait the testbench cannot excuse).
      - 8
    * - ``stress_reset_store_cut``
      - 1
@@ -262,15 +262,15 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 8
    * - ``stress_backpressure``
      - 1 to 40, 146, 194, 218
-     - random traffic in all four contexts with bursty store TREADY, bursty load TVALID, held load contexts, a move and load burst that fills a landing area, load faults, wrong TLAST, traps with replaying handlers and all rounding modes. Seeds 194 and 218 (``a_oldest_granted`` at 1:3:7:15) are expected failures, with every data check passing.
+     - random traffic in all four contexts with bursty store TREADY, bursty load TVALID, held load contexts, a move and load burst that fills a landing area, load faults, wrong TLAST, traps with replaying handlers and all rounding modes. Seeds 194 and 218 keep the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``) at 1:3:7:15.
      -
    * - ``stress_apb``
      - 1 to 8, 24
-     - CTRL writes of weight, trap enable and rounding mode at random times under traffic, counter reads against the testbench's counts, writes to read-only registers and accesses to unmapped and unaligned addresses. Seed 24 fires ``a_oldest_granted`` after weight changes and is an expected failure.
+     - CTRL writes of weight, trap enable and rounding mode at random times under traffic, counter reads against the testbench's counts, writes to read-only registers and accesses to unmapped and unaligned addresses. Seed 24 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``) after weight changes.
      -
    * - ``stress_contract``
      - 1 to 8, 9, 31
-     - cores that write three ops after almost-full rises, at once or with pauses, while both streams stall the block; no op is dropped and the issue-overflow bit stays clear. Seed 31 (``a_oldest_granted``) is an expected failure.
+     - cores that write three ops after almost-full rises, at once or with pauses, while both streams stall the block; no op is dropped and the issue-overflow bit stays clear. Seed 31 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``).
      - 4
 
 Invariants and corner cases

@@ -62,6 +62,9 @@ module jv_sched_fma (
   localparam ENTRY_W = `JV_FQ_W;
   localparam KIND_W = `JV_FQ_KIND_W;
   localparam SLOTS_W = `JV_SLOTS_W;
+  localparam PHASE_W = `JV_PHASE_W;
+  localparam BANK_W = `JV_BANK_W;
+  localparam [KIND_W-1:0] KIND_FMA_VV = `JV_FQ_KIND_FMA_VV;
   localparam [CTX_N-1:0] CTX_ONE = 1;
 
   // capture at the end of the rename cycle
@@ -171,6 +174,65 @@ module jv_sched_fma (
     end
   endgenerate
 
+  // read cycles of an op dispatched into an empty queue, known a cycle before it is the head,
+  // so that the registered urgent flags count it in the overrun from its first cycle there
+  wire [PHASE_W-1:0] disp_last_phase0;
+  wire [PHASE_W-1:0] disp_last_phase1;
+  // only the last phase of each group is needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] disp_plan0;
+  wire [3:0] disp_plan1;
+  wire [PORT_N-1:0] disp_ports0_a;
+  wire [PORT_N-1:0] disp_ports0_b;
+  wire [PORT_N-1:0] disp_ports0_c;
+  wire [PORT_N-1:0] disp_ports1_a;
+  wire [PORT_N-1:0] disp_ports1_b;
+  wire [PORT_N-1:0] disp_ports1_c;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jv_sched_fma_plan u_disp_plan0 (
+      .kind      (disp_opc[KIND_W-1:0]),
+      .bank_a    (disp_bus[`JV_DISP_PA0_LSB+:BANK_W]),
+      .bank_b    (disp_bus[`JV_DISP_PB_LSB+:BANK_W]),
+      .bank_c    (disp_bus[`JV_DISP_PC0_LSB+:BANK_W]),
+      .group     (1'b0),
+      .phase     ({PHASE_W{1'b0}}),
+      .plan      (disp_plan0),
+      .last_phase(disp_last_phase0),
+      .ports_a   (disp_ports0_a),
+      .ports_b   (disp_ports0_b),
+      .ports_c   (disp_ports0_c)
+  );
+
+  jv_sched_fma_plan u_disp_plan1 (
+      .kind      (disp_opc[KIND_W-1:0]),
+      .bank_a    (disp_bus[`JV_DISP_PA0_LSB+:BANK_W]),
+      .bank_b    (disp_bus[`JV_DISP_PB_LSB+:BANK_W]),
+      .bank_c    (disp_bus[`JV_DISP_PC1_LSB+:BANK_W]),
+      .group     (1'b1),
+      .phase     ({PHASE_W{1'b0}}),
+      .plan      (disp_plan1),
+      .last_phase(disp_last_phase1),
+      .ports_a   (disp_ports1_a),
+      .ports_b   (disp_ports1_b),
+      .ports_c   (disp_ports1_c)
+  );
+
+  wire [SLOTS_W-1:0] disp_slots = (disp_opc[KIND_W-1:0] == KIND_FMA_VV) ?
+      {1'b0, disp_last_phase0} + 3'd1 :
+      {1'b0, disp_last_phase0} + {1'b0, disp_last_phase1} + 3'd2;
+  reg [CTX_N*SLOTS_W-1:0] next_slots;
+  integer entering;
+
+  always @* begin
+    next_slots = head_slots;
+    for (entering = 0; entering < CTX_N; entering = entering + 1) begin
+      if (push[entering] && !head_valid[entering]) begin
+        next_slots[entering*SLOTS_W+:SLOTS_W] = disp_slots;
+      end
+    end
+  end
+
   // kept turns while held or after a trap, and head ops due after convert reads held them off
   wire slot_go;
   wire slot_open;
@@ -226,23 +288,24 @@ module jv_sched_fma (
   assign hold_port = slot_hold_port | first_hold_ports | urgent_ports;
 
   jv_sched_fma_arb u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (flush),
-      .csr_weight (csr_weight),
-      .slot_free  (slot_open),
-      .op_ready   ((op_ready & ~flush) | empty_turn),
-      .op_eligible((op_eligible & ~first_claimed) | empty_turn),
-      .op_oldest  (op_oldest),
-      .op_slots   (head_slots),
-      .op_soon    (op_soon),
-      .op_later   (op_later),
-      .op_free    (op_eligible | empty_turn),
-      .op_due     (first_turn),
-      .op_urgent  (op_urgent),
-      .op_near    (op_near),
-      .grant      (arb_grant),
-      .free_grant (free_grant)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .csr_weight   (csr_weight),
+      .slot_free    (slot_open),
+      .op_ready     ((op_ready & ~flush) | empty_turn),
+      .op_eligible  ((op_eligible & ~first_claimed) | empty_turn),
+      .op_oldest    (op_oldest),
+      .op_slots     (head_slots),
+      .op_slots_next(next_slots),
+      .op_soon      (op_soon),
+      .op_later     (op_later),
+      .op_free      (op_eligible | empty_turn),
+      .op_due       (first_turn),
+      .op_urgent    (op_urgent),
+      .op_near      (op_near),
+      .grant        (arb_grant),
+      .free_grant   (free_grant)
   );
 
   // slot, read and data stages

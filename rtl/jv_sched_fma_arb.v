@@ -10,6 +10,7 @@ module jv_sched_fma_arb (
     input  wire [             `JV_CTX_N-1:0] op_eligible,
     input  wire [             `JV_CTX_N-1:0] op_oldest,
     input  wire [           3*`JV_CTX_N-1:0] op_slots,
+    input  wire [           3*`JV_CTX_N-1:0] op_slots_next,
     input  wire [             `JV_CTX_N-1:0] op_soon,
     input  wire [             `JV_CTX_N-1:0] op_later,
     input  wire [             `JV_CTX_N-1:0] op_free,
@@ -135,6 +136,7 @@ module jv_sched_fma_arb (
   reg     [  CTX_N-1:0] step_ahead;
   reg     [  CTX_N-1:0] urgent_wait;
   reg     [SLOTS_W-1:0] overrun;
+  reg     [SLOTS_W-1:0] overrun_next;
   integer               waited;
   integer               others;
 
@@ -142,6 +144,8 @@ module jv_sched_fma_arb (
   // the wait limit; a context already a whole op ahead waits for the others instead.
   // The flags that keep convert reads off its ports are registered a cycle ahead, near two
   // cycles before it turns urgent and urgent when it does, because they feed the convert pick.
+  // They take the overrun from the head ops of the next cycle, so an op dispatched into an
+  // empty queue counts from its first cycle at the head.
   reg     [  CTX_N-1:0] urgent_soon;
   reg     [  CTX_N-1:0] near_soon;
   reg     [  CTX_N-1:0] urgent_reg;
@@ -150,18 +154,23 @@ module jv_sched_fma_arb (
   always @* begin
     for (waited = 0; waited < CTX_N; waited = waited + 1) begin
       overrun = {SLOTS_W{1'b0}};
+      overrun_next = {SLOTS_W{1'b0}};
       for (others = 0; others < CTX_N; others = others + 1) begin
         if (others != waited && op_slots[others*SLOTS_W+:SLOTS_W] - TURN_SLOTS > overrun) begin
           overrun = op_slots[others*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
+        end
+        if (others != waited &&
+            op_slots_next[others*SLOTS_W+:SLOTS_W] - TURN_SLOTS > overrun_next) begin
+          overrun_next = op_slots_next[others*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
         end
       end
       step_ahead[waited] = lead_reg[waited] >= step[waited];
       urgent_wait[waited] = ~step_ahead[waited] &
           ({1'b0, wait_reg[waited]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT});
       urgent_soon[waited] = op_oldest[waited] & ~step_ahead[waited] &
-          ({1'b0, wait_reg[waited]} + {2'b00, overrun} + {1'b0, SOON_WAIT} >= {1'b0, URGENT_WAIT});
+          ({1'b0, wait_reg[waited]} + {2'b00, overrun_next} + {1'b0, SOON_WAIT} >= {1'b0, URGENT_WAIT});
       near_soon[waited] = op_oldest[waited] & ~step_ahead[waited] &
-          ({1'b0, wait_reg[waited]} + {2'b00, overrun} + {1'b0, NEAR_WAIT} >= {1'b0, URGENT_WAIT});
+          ({1'b0, wait_reg[waited]} + {2'b00, overrun_next} + {1'b0, NEAR_WAIT} >= {1'b0, URGENT_WAIT});
     end
   end
 

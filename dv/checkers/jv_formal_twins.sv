@@ -693,6 +693,7 @@ module jv_sched_fma_arb_twin (
     input wire        [             `JV_CTX_N-1:0] op_eligible,
     input wire        [             `JV_CTX_N-1:0] op_oldest,
     input wire        [           3*`JV_CTX_N-1:0] op_slots,
+    input wire        [           3*`JV_CTX_N-1:0] op_slots_next,
     input wire        [             `JV_CTX_N-1:0] op_soon,
     input wire        [             `JV_CTX_N-1:0] op_later,
     input wire        [             `JV_CTX_N-1:0] op_free,
@@ -921,6 +922,11 @@ module jv_sched_fma_arb_twin (
 
       a_env_slots :
       assert property (disable iff (!rst_n) slots >= 3'd2 && slots <= 3'd6);
+      // the read cycles announced for the next cycle are those of the head op then, unless a
+      // grant or a flush changes the head
+      a_env_slots_next :
+      assert property (disable iff (!rst_n) !grant[g] && !flush[g] |=>
+          flush[g] || slots == $past(op_slots_next[g*SLOTS_W+:SLOTS_W]));
       a_env_slots_kept :
       assert property (disable iff (!rst_n) kept_reg && !flush[g] |-> slots == slots_reg);
       a_env_soon :
@@ -1245,6 +1251,7 @@ bind jv_sched_fma jv_sched_fma_arb_twin u_sched_fma_arb_twin (
     .op_eligible   (u_arb.op_eligible),
     .op_oldest     (u_arb.op_oldest),
     .op_slots      (u_arb.op_slots),
+    .op_slots_next (u_arb.op_slots_next),
     .op_soon       (u_arb.op_soon),
     .op_later      (u_arb.op_later),
     .op_free       (u_arb.op_free),

@@ -9,6 +9,7 @@ module jv_sched_fma_arb_formal (
     input wire [             `JV_CTX_N-1:0] op_eligible,
     input wire [             `JV_CTX_N-1:0] op_oldest,
     input wire [           3*`JV_CTX_N-1:0] op_slots,
+    input wire [           3*`JV_CTX_N-1:0] op_slots_next,
     input wire [             `JV_CTX_N-1:0] op_soon,
     input wire [             `JV_CTX_N-1:0] op_later,
     input wire [             `JV_CTX_N-1:0] op_free,
@@ -44,6 +45,7 @@ module jv_sched_fma_arb_formal (
       .op_eligible(op_eligible),
       .op_oldest  (op_oldest),
       .op_slots   (op_slots),
+      .op_slots_next(op_slots_next),
       .op_soon    (op_soon),
       .op_later   (op_later),
       .op_free    (op_free),
@@ -138,6 +140,7 @@ module jv_sched_fma_arb_formal (
   reg [        CTX_N-1:0] soon_lost;
   reg [        CTX_N-1:0] later_lost;
   reg [SLOTS_W*CTX_N-1:0] slots_reg;
+  reg [SLOTS_W*CTX_N-1:0] slots_next_reg;
   reg [      2*CTX_N-1:0] blocked_reg;
 
   reg [        CTX_N-1:0] notice_reg;
@@ -157,6 +160,7 @@ module jv_sched_fma_arb_formal (
     grant_reg      <= grant;
     flush_reg      <= flush;
     slots_reg      <= op_slots;
+    slots_next_reg <= op_slots_next;
   end
 
   always @* begin
@@ -177,6 +181,14 @@ module jv_sched_fma_arb_formal (
       assume (csr_weight[ctx*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
       assume (op_slots[ctx*SLOTS_W+:SLOTS_W] >= SLOTS_MIN &&
               op_slots[ctx*SLOTS_W+:SLOTS_W] <= SLOTS_MAX);
+
+      assume (op_slots_next[ctx*SLOTS_W+:SLOTS_W] >= SLOTS_MIN &&
+              op_slots_next[ctx*SLOTS_W+:SLOTS_W] <= SLOTS_MAX);
+
+      // the read cycles announced for the next cycle are those of the head op then, unless a
+      // grant or a flush changes the head
+      if (!init_reg && !grant_reg[ctx] && !flush_reg[ctx] && !flush[ctx])
+        assume (op_slots[ctx*SLOTS_W+:SLOTS_W] == slots_next_reg[ctx*SLOTS_W+:SLOTS_W]);
 
       // a head op keeps its read cycles until it is granted or flushed
       if (!init_reg && ready_reg[ctx] && !grant_reg[ctx] && !notice_reg[ctx] && !flush_reg[ctx] &&

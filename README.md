@@ -138,7 +138,6 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). With conflicts in every context an op can also wait behind urgent ops of two other contexts: 23 cycles with seed 16 (`target_trap_latency/16`).
 - The trap-latency bound is also missed in two random mixes: 25 cycles at 2:2:2:2 (`random_mix/197`) and 48 at 4:2:1:1 (`random_mix/254`). The urgent grant of an op that has been oldest for eight cycles is withheld while its context leads by a whole op, and that lead also counts the context's squashed ops, kept turns and grants won by the rate tier. An urgent op whose first ports a convert read claims is passed over in that cycle. Widening the urgent grant brought both mixes to 25 and 26 cycles but broke the 4:2:1:1 share with early load beats (`share_early_beats`), so it was not kept.
 - The trap-latency bound is also missed at 1:1:1:1. A CVT.N whose source is in the register file, behind three contexts that stream chained FMAW/CVT.N pairs, has its group 1 selected behind the streams' chained groups and is recorded 22 to 24 cycles after it became oldest (`corner_convert_trap_latency` seeds 1, 3, 5 and 7, `corner_multi_trap/7` and `/12`, `corner_trap_ack/6` and `/13`). With overflow traps in several contexts at once, FMAW traps are recorded 22 to 27 cycles after (`corner_multi_trap/15`, `corner_chain_memory/10`), and a general mix at 2:2:2:2 reaches 28 (`random_mix/581`).
-- The ten-cycle wait of a conflict-free oldest FMA op (specification, Trap latency), which the scheduler's wait checker asserts, is broken in ten runs: `random_mix/572`, `/704` and `/885`, `corner_load_fault_mix/60`, `corner_chain_memory/239`, `stress_backpressure/194` and `/218`, `stress_apb/24`, `stress_contract/31` and `stress_reset_random/35`. In `random_mix/572` the free slot is withheld for a context whose op enters its empty queue, and in the next cycle that op's five read cycles raise the waiting op's overrun but not yet its registered urgent flag, so a convert read claims the waiting op's first ports and the other op goes first; the waiting op is selected after 11 cycles. The other runs are not analysed apart from it. No data is lost or wrong in any of them.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles. Two strict failures remain: in `random_mix/913` a CVT.N group past its bypass window is kept off its bank by the first ports and slot holds of urgent ops in two contexts and is selected 10 cycles after its source's writeback, where the specification allows the wait for one urgent op only, and in `stress_reset_random/12` group 1 of a CVT.W chained on an FMAW is selected 5 cycles after the writeback, after its group 0 took the last bypass cycle.
 - `make pnr` does not pass for two units, each after two attempts. `jv_vrf` missed: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints failing (worst -167 ps). It needs a macro placement that leaves routing channels at the pin edges. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route in its second attempt, but its detailed route was not finished (11,825 violations left at the first optimization pass after 45 minutes). The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 - The gate-level netlist runs only the `smoke` test, and only with the testbench's port-level checks.
