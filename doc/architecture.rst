@@ -338,7 +338,7 @@ Reset is synchronous and there is one clock domain, so one reset covers the whol
 Configuration
 -------------
 
-The block is sized by a few primary counts in ``rtl/jv_defs.vh``: contexts, architectural and physical registers, banks, reorder-buffer depth, issue and unit queue depths, lanes, landing depth per context and the register reserve. Every width and field position of the buses and tags is derived from them, and each count can be overridden by a define (``+define+JV_CTX_N=2`` or ``-DJV_CTX_N=2``). The queue, reorder-buffer and landing depths must be powers of two, because their pointers wrap at a power of two. A bank holds at most 64 rows and the landing RAM at most 64 (contexts times landing depth), the rows of one ``fakeregfile_64x64`` macro, and a register half is at least 64 bits wide (four lanes), its width. The contexts must be a power of two and the physical registers a multiple of the banks. The rules above hold at any size with the counts put in. The registers above those mapped at reset are free, and the shared registers of the allocation rule are the free count less the reserves of all contexts.
+The block is sized by a few primary counts in ``rtl/jv_defs.vh``: contexts, architectural and physical registers, banks, reorder-buffer depth, issue and unit queue depths, lanes, landing depth per context and the register reserve. Every width and field position of the buses and tags is derived from them, and each count can be overridden by a define (``+define+JV_CTX_N=2`` or ``-DJV_CTX_N=2``). The queue, reorder-buffer and landing depths must be powers of two, because their pointers wrap at a power of two. A bank holds at most 64 rows and the landing RAM at most 64 (contexts times landing depth), the rows of one ``fakeregfile_64x64`` macro, and a register half is at least 64 bits wide (four lanes), its width. The contexts must be a power of two and the physical registers a multiple of the banks. A count outside these ranges stops elaboration in ``jv_config_check``, which then instantiates a module that does not exist and whose name states the rule broken (``jv_config_error_bank_over_64_rows``, for example). The rules above hold at any size with the counts put in. The registers above those mapped at reset are free, and the shared registers of the allocation rule are the free count less the reserves of all contexts.
 
 ``jv_sched`` and ``jv_rename`` are each over 40,000 cells at full size, so the release layout runs them at a reduced size. The reduced build has two contexts and 96 physical registers (``JV_CTX_N=2``, ``JV_PREG_N=96``). Each context keeps its 32 architectural registers and the free list keeps 32 registers, so the allocation rule and the bank rule work as at full size. The scheduler's size is set mostly by its 512-bit operand, bypass and write-buffer paths, which do not depend on these counts, so the layout build also narrows the lanes to four (``JV_LANE_N=4``, 128-bit registers and 64-bit halves). ``make test`` lints and elaborates both builds and runs the top-level ``smoke`` test on the reduced build, with the testbench driving only its two contexts. The testbench is written for sixteen lanes, so the layout build is not simulated, and the other top-level tests assume four contexts and run at full size only.
 

@@ -41,6 +41,18 @@ smoke() {
     bash dv/tb/run_tests.sh && grep -q '^PASS  smoke/1$' "$out/smoke.log"
 }
 
+# an illegal count must stop lint and elaboration with the name of the rule it breaks
+rejected() {
+  local define=$1
+  local rule=$2
+  ! verilator --lint-only -Irtl "+define+$define" -f rtl/jv.f dv/models/fakeregfile_64x64.v \
+    --top-module jv_top > "$out/rejected.log" 2>&1 && grep -q "$rule" "$out/rejected.log" &&
+    ! slang -q -Irtl "-D$define" -f rtl/jv.f dv/models/fakeregfile_64x64.v --top jv_top \
+      > "$out/rejected.log" 2>&1 && grep -q "$rule" "$out/rejected.log" &&
+    ! DEFINES="$define" yosys -q -l "$out/rejected.log" -c syn/elab.tcl > /dev/null 2>&1 &&
+    grep -q "$rule" "$out/rejected.log"
+}
+
 echo "reduced build: ${reduced[*]}"
 echo "layout build: ${layout[*]}"
 check lint lint "${reduced[@]}"
@@ -48,6 +60,10 @@ check elab elab "${reduced[@]}"
 check smoke smoke "${reduced[@]}"
 check lint_layout lint "${layout[@]}"
 check elab_layout elab "${layout[@]}"
+check rejected_contexts rejected JV_CTX_N=3 jv_config_error_contexts_not_a_power_of_two
+check rejected_unit_queue rejected JV_UQ_DEPTH=6 jv_config_error_unit_queue_depth_not_a_power_of_two
+check rejected_bank_rows rejected JV_PREG_N=288 jv_config_error_bank_over_64_rows
+check rejected_lanes rejected JV_LANE_N=2 jv_config_error_fewer_than_four_lanes
 
 echo "reduced: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -28,4 +28,5 @@ rtl/jv_vmem_load.v
 rtl/jv_vmem_store.v
 rtl/jv_vmem.v
 rtl/jv_csr.v
+rtl/jv_config_check.v
 rtl/jv_top.v

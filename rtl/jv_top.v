@@ -44,6 +44,9 @@ module jv_top (
     output wire                      s_apb_pslverr
 );
 
+  // legal ranges of the primary counts, checked at elaboration
+  jv_config_check u_config_check ();
+
   // configuration
   wire [    `JV_CTX_N*`JV_RM_W-1:0] csr_rm;
   wire [             `JV_CTX_N-1:0] csr_trap_en;

@@ -118,7 +118,7 @@ Every unit's RTL files are the same in this commit as in the commit it ran on. S
 | `make lint` | Verilator `-Wall` and slang on `rtl/jv.f`; waivers in `rtl/jv_lint.vlt` with their reasons | yes |
 | `make elab` | Yosys `read_slang`: no latch, combinational loop, undriven or multiply driven net | yes |
 | `make test` | arithmetic checks against softfloatpy and ml-dtypes, unit tests, the top-level test list (`dv/tb/tests.txt`), and `make reduced` | yes |
-| `make reduced` | Verilator `-Wall`, slang and Yosys elaboration of the reduced build (`JV_CTX_N=2 JV_PREG_N=96`) and of the layout build (`JV_CTX_N=2 JV_PREG_N=96 JV_LANE_N=4`), and the `smoke` test of the reduced build | yes, in `make test` |
+| `make reduced` | Verilator `-Wall`, slang and Yosys elaboration of the reduced build (`JV_CTX_N=2 JV_PREG_N=96`) and of the layout build (`JV_CTX_N=2 JV_PREG_N=96 JV_LANE_N=4`), the `smoke` test of the reduced build, and four illegal counts, each of which Verilator, slang and Yosys must reject with the name of the rule | yes, in `make test` |
 | `make format` | every `rtl/*.v` file is in Verible's format, or the files that are not are listed | no |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test | yes |
 | `make coverage` | line and branch coverage of `rtl/` over the top-level tests, toggle coverage of the modules made of continuous assignments, and the cover points of `doc/test_plan.rst` | yes |
@@ -145,4 +145,3 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
 - A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.
-- The legal ranges of the primary counts (specification, Configuration) are not checked at elaboration. A depth that is not a power of two, a bank or landing RAM of more than 64 rows, or fewer than four lanes builds without a warning and does not work.
