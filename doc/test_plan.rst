@@ -30,7 +30,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``random_mix``
      - 1 to 17, 29, 54, 58, 142, 148, 197, 233, 254, 266, 572, 581, 704, 885, 913
-     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seeds 197 and 254 fail the trap-latency bound (25 and 48 cycles) because the urgent grant is withheld while the oldest op's context leads by a whole op, and seed 581 fails it (28 cycles) in a case outside the scheduler checker's ten-cycle wait. Seeds 572, 704 and 885 keep the case of an op dispatched into an empty queue that raises the overrun of another context's oldest op in the cycle its urgent wait runs out, which the ten-cycle wait (``a_oldest_granted``) checks. With seed 913 a CVT.N group 1 kept off its bank by two urgent ops is selected 10 cycles after its source's writeback. The others named are expected failures.
+     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seeds 197 and 254 fail the trap-latency bound (25 and 48 cycles) because the urgent grant is withheld while the oldest op's context leads by a whole op, and seed 581 fails it (28 cycles) in a case outside the scheduler checker's ten-cycle wait. Seeds 572, 704 and 885 keep the case of an op dispatched into an empty queue that raises the overrun of another context's oldest op in the cycle its urgent wait runs out, which the ten-cycle wait (``a_oldest_granted``) checks. Seed 913 keeps a CVT.N group 1 past its bypass window while two contexts have urgent ops, which the convert-latency check allows to wait for the first read cycle of one of them only. The others named are expected failures.
      - 22
    * - ``corner_group1_overflow``
      - 1
@@ -254,7 +254,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 8
    * - ``stress_reset_random``, ``stress_reset_short``
      - 1 to 8, 12, 35; 1
-     - the same first-cycle accesses after resets at random cycles of random traffic, of three to five cycles and of one or two cycles. Seed 35 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``). The expected failure is seed 12 (group 1 of a chained CVT.W selected 5 cycles after its source's writeback, in a wait the testbench cannot excuse).
+     - the same first-cycle accesses after resets at random cycles of random traffic, of three to five cycles and of one or two cycles. Seed 35 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``). Seed 12 keeps group 1 of a chained CVT.W that misses the bypass while a due op takes the slot beside an urgent op, whose first ports the convert must not wait for.
      - 8
    * - ``stress_reset_store_cut``
      - 1

@@ -129,6 +129,7 @@ module jv_sched_fma (
   wire [CTX_N-1:0] first_claimed;
   wire [CTX_N-1:0] mark_hold;
   wire [CTX_N-1:0] op_urgent;
+  wire [CTX_N-1:0] op_urgent_first;
   wire [ROB_W-1:0] slot_rob;
   wire [CTX_N-1:0] op_near;
   // read only by the bound checker
@@ -268,8 +269,8 @@ module jv_sched_fma (
   );
 
   // converts keep off the slot's ports while another context's oldest op is near urgent or
-  // the op in the slot is its context's oldest entry, and off an urgent op's first ports when
-  // the slot is free for it
+  // the op in the slot is its context's oldest entry, and off the first ports of the urgent op
+  // that goes first when the slot is free for it and no due op takes it
   reg [PORT_N-1:0] urgent_ports;
   reg slot_keep;
   integer urgent;
@@ -277,7 +278,7 @@ module jv_sched_fma (
   always @* begin
     urgent_ports = {PORT_N{1'b0}};
     for (urgent = 0; urgent < CTX_N; urgent = urgent + 1) begin
-      if (slot_open && op_urgent[urgent]) begin
+      if (slot_open && first_turn == {CTX_N{1'b0}} && op_urgent_first[urgent]) begin
         urgent_ports = urgent_ports | first_ports[urgent*PORT_N+:PORT_N];
       end
     end
@@ -288,24 +289,25 @@ module jv_sched_fma (
   assign hold_port = slot_hold_port | first_hold_ports | urgent_ports;
 
   jv_sched_fma_arb u_arb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .csr_weight   (csr_weight),
-      .slot_free    (slot_open),
-      .op_ready     ((op_ready & ~flush) | empty_turn),
-      .op_eligible  ((op_eligible & ~first_claimed) | empty_turn),
-      .op_oldest    (op_oldest),
-      .op_slots     (head_slots),
-      .op_slots_next(next_slots),
-      .op_soon      (op_soon),
-      .op_later     (op_later),
-      .op_free      (op_eligible | empty_turn),
-      .op_due       (first_turn),
-      .op_urgent    (op_urgent),
-      .op_near      (op_near),
-      .grant        (arb_grant),
-      .free_grant   (free_grant)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .csr_weight     (csr_weight),
+      .slot_free      (slot_open),
+      .op_ready       ((op_ready & ~flush) | empty_turn),
+      .op_eligible    ((op_eligible & ~first_claimed) | empty_turn),
+      .op_oldest      (op_oldest),
+      .op_slots       (head_slots),
+      .op_slots_next  (next_slots),
+      .op_soon        (op_soon),
+      .op_later       (op_later),
+      .op_free        (op_eligible | empty_turn),
+      .op_due         (first_turn),
+      .op_urgent      (op_urgent),
+      .op_urgent_first(op_urgent_first),
+      .op_near        (op_near),
+      .grant          (arb_grant),
+      .free_grant     (free_grant)
   );
 
   // slot, read and data stages

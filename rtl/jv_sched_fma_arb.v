@@ -16,6 +16,7 @@ module jv_sched_fma_arb (
     input  wire [             `JV_CTX_N-1:0] op_free,
     input  wire [             `JV_CTX_N-1:0] op_due,
     output wire [             `JV_CTX_N-1:0] op_urgent,
+    output reg  [             `JV_CTX_N-1:0] op_urgent_first,
     output wire [             `JV_CTX_N-1:0] op_near,
     output reg  [             `JV_CTX_N-1:0] grant,
     output reg  [             `JV_CTX_N-1:0] free_grant
@@ -321,5 +322,16 @@ module jv_sched_fma_arb (
   // a flag left from a head op that has gone is cleared by the current oldest test
   assign op_urgent = urgent_reg & op_oldest;
   assign op_near   = near_reg & op_oldest;
+
+  // of several urgent ops the one that goes first, by the order below the urgent rule, from
+  // registered state alone because it feeds the convert pick
+  integer urgent_ctx;
+
+  always @* begin
+    for (urgent_ctx = 0; urgent_ctx < CTX_N; urgent_ctx = urgent_ctx + 1) begin
+      op_urgent_first[urgent_ctx] = op_urgent[urgent_ctx] &
+          ~|(op_urgent & ~precedes[urgent_ctx*CTX_N+:CTX_N] & ~(1 << urgent_ctx));
+    end
+  end
 
 endmodule

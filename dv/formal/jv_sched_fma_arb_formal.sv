@@ -51,6 +51,7 @@ module jv_sched_fma_arb_formal (
       .op_free    (op_free),
       .op_due     (op_due),
       .op_urgent  (),
+      .op_urgent_first(),
       .op_near    (op_near),
       .grant      (grant),
       .free_grant (free_grant)

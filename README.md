@@ -53,7 +53,7 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | the same with every group carrying the early overflow mark, trap enabled | two conflict-free ops every eleven cycles (36.4%, specification, Early overflow mark) | 36.4% (`target_utilization_marked`) |
 | the same with colliding bank placement | reported | 50.0%: every group needs a second read cycle (`target_utilization_collide`) |
 | the same with every convert destination in bank 0 | at least 90%, convert within 2 cycles | 100.0%, convert worst 1 (`utilization_convert_one_bank`) |
-| convert select after its producing group's writeback, every convert group | at most 2 cycles | worst 1 in the utilization runs, where every group is checked (`target_utilization*`); in the other tests a group that waits for an older convert of its context, a busy unit or port or a full write buffer is counted but not failed, up to 34 cycles in the random mixes (`random_mix/2`); strict failures of 10 cycles (`random_mix/913`) and 5 cycles (`stress_reset_random/12`): missed |
+| convert select after its producing group's writeback, every convert group | at most 2 cycles | worst 1 in the utilization runs, where every group is checked (`target_utilization*`); in the other tests a group that waits for an older convert of its context, a busy unit or port or a full write buffer is counted but not failed, up to 34 cycles in the random mixes (`random_mix/2`); no strict failure in any top-level test, `random_mix/913` and `stress_reset_random/12` included |
 | FMA share, 1:1:1:1, every 1,024-cycle window | 25% plus or minus 2 | 25.00% for each context (`target_share_equal`) |
 | FMA share, 4:2:1:1 | 50/25/12.5/12.5 plus or minus 2 | 49.82-50.18 / 24.82-25.09 / 12.29-12.55 / 12.29-12.55% (`target_share_4211`) |
 | weight change 1:1:1:1 to 4:2:1:1 under full load | new shares plus or minus 2 | 49.80-50.30 / 24.77-25.20 / 12.30-12.67 / 12.29-12.65% (`weight_change`) |
@@ -138,7 +138,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). With conflicts in every context an op can also wait behind urgent ops of two other contexts: 23 cycles with seed 16 (`target_trap_latency/16`).
 - The trap-latency bound is also missed in two random mixes: 25 cycles at 2:2:2:2 (`random_mix/197`) and 48 at 4:2:1:1 (`random_mix/254`). The urgent grant of an op that has been oldest for eight cycles is withheld while its context leads by a whole op, and that lead also counts the context's squashed ops, kept turns and grants won by the rate tier. An urgent op whose first ports a convert read claims is passed over in that cycle. Widening the urgent grant brought both mixes to 25 and 26 cycles but broke the 4:2:1:1 share with early load beats (`share_early_beats`), so it was not kept.
 - The trap-latency bound is also missed at 1:1:1:1. A CVT.N whose source is in the register file, behind three contexts that stream chained FMAW/CVT.N pairs, has its group 1 selected behind the streams' chained groups and is recorded 22 to 24 cycles after it became oldest (`corner_convert_trap_latency` seeds 1, 3, 5 and 7, `corner_multi_trap/7` and `/12`, `corner_trap_ack/6` and `/13`). With overflow traps in several contexts at once, FMAW traps are recorded 22 to 27 cycles after (`corner_multi_trap/15`, `corner_chain_memory/10`), and a general mix at 2:2:2:2 reaches 28 (`random_mix/581`).
-- The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles. Two strict failures remain: in `random_mix/913` a CVT.N group past its bypass window is kept off its bank by the first ports and slot holds of urgent ops in two contexts and is selected 10 cycles after its source's writeback, where the specification allows the wait for one urgent op only, and in `stress_reset_random/12` group 1 of a CVT.W chained on an FMAW is selected 5 cycles after the writeback, after its group 0 took the last bypass cycle.
+- The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles.
 - `make pnr` does not pass for two units, each after two attempts. `jv_vrf` missed: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints failing (worst -167 ps). It needs a macro placement that leaves routing channels at the pin edges. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route in its second attempt, but its detailed route was not finished (11,825 violations left at the first optimization pass after 45 minutes). The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 - The gate-level netlist runs only the `smoke` test, and only with the testbench's port-level checks.
 - The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, and the closed bound grows by 36 cycles with every trap or hold start of another context, because no proof limits how often other contexts trap (`jv_sched_fma_arb/progress_*`). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
