@@ -247,7 +247,7 @@ The trap record appears at most 20 cycles after the trapping entry becomes the o
 
 For an FMA op that becomes the oldest entry in cycle O and is selected in O + w, with k read cycles, the record appears in O + w + k + 8 (see Pipeline and budgets), where k counts any cycle in which convert reads hold a read cycle back. The bound needs w + k <= 12. A conflict-free op (k = 2) spends ten cycles from its select to its record, which leaves a wait of ten cycles: the op must be selected no later than O + 10, and its read cycles must not be held by convert reads.
 
-Three rules serve this wait. The op turns urgent at a wait of eight cycles less the overrun of the other head ops (their read cycles less two), and near urgent two cycles before that. While another context has a near-urgent oldest op, convert reads keep off the read ports of the op in the slot, and they never hold a read cycle of an op in the slot that is its context's oldest entry. In a cycle in which the slot is free, they keep off the first read ports of every urgent op. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets).
+Three rules serve this wait. The op turns urgent at a wait of eight cycles less the overrun of the other head ops (their read cycles less two), and near urgent two cycles before that. While another context has a near-urgent oldest op, convert reads keep off the read ports of the op in the slot, and they never hold a read cycle of an op in the slot that is its context's oldest entry. In a cycle in which the slot is free and no due op takes it, they keep off the first read ports of the urgent op that goes first, by the order among several urgent ops given below, so that a convert waits for the first read cycle of one urgent op at a time and never for the ports of an urgent op that is not selected in that cycle. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets).
 
 The ten-cycle wait then holds whenever, from O until the select, the op's context is not a whole step ahead (its urgent lead is below its step), no other context has a due or urgent op, no urgent convert op reads a bank half of the op's read cycles, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns near urgent was a head op whose read cycles count in the overrun, and from then on no convert holds its read cycles, so it frees the slot by a wait of nine cycles at most, and the urgent op is selected then. The scheduler checker asserts the ten-cycle wait under exactly these conditions, and a formal proof of the FMA arbiter uses the same figure and conditions.
 
@@ -383,7 +383,7 @@ Reset is synchronous and there is one clock domain, so one reset covers the whol
 Configuration
 -------------
 
-The block is sized by a few primary counts in ``rtl/jv_defs.vh``: contexts, architectural and physical registers, banks, reorder-buffer depth, issue and unit queue depths, lanes, landing depth per context and the register reserve. Every width and field position of the buses and tags is derived from them, and each count can be overridden by a define (``+define+JV_CTX_N=2`` or ``-DJV_CTX_N=2``). The queue, reorder-buffer and landing depths must be powers of two, because their pointers wrap at a power of two. A bank holds at most 64 rows and the landing RAM at most 64 (contexts times landing depth), the rows of one ``fakeregfile_64x64`` macro, and a register half is at least 64 bits wide (four lanes), its width. The contexts must be a power of two and the physical registers a multiple of the banks. The rules above hold at any size with the counts put in. The registers above those mapped at reset are free, and the shared registers of the allocation rule are the free count less the reserves of all contexts.
+The block is sized by a few primary counts in ``rtl/jv_defs.vh``: contexts, architectural and physical registers, banks, reorder-buffer depth, issue and unit queue depths, lanes, landing depth per context and the register reserve. Every width and field position of the buses and tags is derived from them, and each count can be overridden by a define (``+define+JV_CTX_N=2`` or ``-DJV_CTX_N=2``). The queue, reorder-buffer and landing depths must be powers of two, because their pointers wrap at a power of two. A bank holds at most 64 rows and the landing RAM at most 64 (contexts times landing depth), the rows of one ``fakeregfile_64x64`` macro, and a register half is at least 64 bits wide (four lanes), its width. The contexts must be a power of two and the physical registers a multiple of the banks. A count outside these ranges stops elaboration in ``jv_config_check``, which then instantiates a module that does not exist and whose name states the rule broken (``jv_config_error_bank_over_64_rows``, for example). The rules above hold at any size with the counts put in. The registers above those mapped at reset are free, and the shared registers of the allocation rule are the free count less the reserves of all contexts.
 
 ``jv_sched`` and ``jv_rename`` are each over 40,000 cells at full size, so the release layout runs them at a reduced size. The reduced build has two contexts and 96 physical registers (``JV_CTX_N=2``, ``JV_PREG_N=96``). Each context keeps its 32 architectural registers and the free list keeps 32 registers, so the allocation rule and the bank rule work as at full size. The scheduler's size is set mostly by its 512-bit operand, bypass and write-buffer paths, which do not depend on these counts, so the layout build also narrows the lanes to four (``JV_LANE_N=4``, 128-bit registers and 64-bit halves). ``make test`` lints and elaborates both builds and runs the top-level ``smoke`` test on the reduced build, with the testbench driving only its two contexts. The testbench is written for sixteen lanes, so the layout build is not simulated, and the other top-level tests assume four contexts and run at full size only.
 
