@@ -249,15 +249,15 @@ For an FMA op that becomes the oldest entry in cycle O and is selected in O + w,
 
 Three rules serve this wait. The op turns urgent at a wait of eight cycles less the overrun of the other head ops (their read cycles less two), and near urgent two cycles before that. While another context has a near-urgent oldest op, convert reads keep off the read ports of the op in the slot, and they never hold a read cycle of an op in the slot that is its context's oldest entry. In a cycle in which the slot is free and no due op takes it, they keep off the first read ports of the urgent op that goes first, by the order among several urgent ops given below, so that a convert waits for the first read cycle of one urgent op at a time and never for the ports of an urgent op that is not selected in that cycle. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets).
 
-The ten-cycle wait then holds whenever, from O until the select, the op's context is not a whole step ahead (its urgent lead is below its step), no other context has a due or urgent op, no urgent convert op reads a bank half of the op's read cycles, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns near urgent was a head op whose read cycles count in the overrun, and from then on no convert holds its read cycles, so it frees the slot by a wait of nine cycles at most, and the urgent op is selected then. The scheduler checker asserts the ten-cycle wait under exactly these conditions, and a formal proof of the FMA arbiter uses the same figure and conditions.
+The ten-cycle wait then holds whenever, from O until the select, the op's context is not a whole step ahead (its lead, and so its urgent lead, is below its step), no other context has a due or urgent op, no urgent convert op claims the op's banks, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns near urgent was a head op whose read cycles count in the overrun, and from then on no convert holds its read cycles, so it frees the slot by a wait of nine cycles at most, and the urgent op is selected then. The scheduler checker asserts the ten-cycle wait under exactly these conditions, and a formal proof of the FMA arbiter uses the same figure and conditions.
 
-The urgent rule compares the step with the context's urgent lead, not with its lead. The urgent lead is kept beside the lead and falls with it at every grant, by the same advance and down to zero. A grant raises it by the step only for an op that issues, so an empty kept turn does not raise it, and the context's flush clears it. Squashed ops and the turns kept for them therefore never withhold an urgent grant, and after a trap the first op of the handler that becomes the oldest entry has the full ten-cycle wait. Ops granted by the rate tier do raise the urgent lead. The reserved rate is counted in ops, and a context within its rate whose ops are oldest as soon as they are ready would otherwise take urgent grants on top of its rate grants: with rate-tier grants left out, a weight-1 context went to 14.0 to 15.0% of the slots at 4:2:1:1 in the stimulus of ``share_early_beats``, against 12.5 plus or minus 2 points. Because every grant that raises the urgent lead is an op that executed, a context whose urgent lead is below its step is less than one executed op ahead of the least-served ready context, so urgent grants move a share by at most one op in any window.
+The urgent rule compares the step with the context's urgent lead, not with its lead. The urgent lead is kept beside the lead and falls with it at every grant, by the same advance and down to zero. A grant raises it by the step only for an op that issues, so an empty kept turn does not raise it, and the context's flush clears it. Squashed ops and the turns kept for them therefore never withhold an urgent grant, and after a trap the first op of the handler that becomes the oldest entry has the full ten-cycle wait. Ops granted by the rate tier do raise the urgent lead. The reserved rate is counted in ops, and a context within its rate whose ops are oldest as soon as they are ready would otherwise take urgent grants on top of its rate grants: with rate-tier grants left out, a weight-1 context went to 14.0 to 15.0% of the slots at 4:2:1:1 in the stimulus of ``share_early_beats``, against 12.5 plus or minus 2 points. Because every grant that raises the urgent lead is an op that executed, a context whose urgent lead is below its step is less than one executed op ahead of the least-served ready context, so urgent grants move a share by at most one op in any window. An op whose urgent lead is below its step while its lead is not turns urgent at the same wait, but the ops of contexts that go before it by rate or lead are not held back until then, so one of them can take the slot for up to six read cycles after the op turns near urgent. The ten-cycle figure is therefore stated, checked and proved only with the lead below the step; with the urgent lead alone below it the formal proof's induction finds a select at a wait of 11 cycles, from a state that it does not show to be reachable.
 
 The cases left out miss the wait by the cycles stated:
 
 - each due or urgent op of another context that goes first adds its read cycles, two to six; several urgent ops go in the order of the rest of the arbitration (rate, lead, ready order), so with two conflict-free urgent ops the second is selected at a wait of 11 and traps at 21 cycles;
 - a context a whole step ahead waits until other grants lower its urgent lead below its step;
-- an urgent convert op (see Convert ops below) that reads a bank half of the op's read cycles delays its select by the two cycles of its groups;
+- an urgent convert op (see Convert ops below) whose source or destination banks meet the op's banks keeps the op from being selected until it turns urgent, and its groups may then take the op's first ports for two cycles, so the op is selected by a wait of 10 plus two cycles for each such convert op;
 - an aged load write or store read on the op's banks delays it until that request is served, at most 16 cycles after it turned aged.
 
 Keeping converts off these ports does not break the convert's two-cycle chaining bound. A chained convert selected within two cycles of its producer's writeback reads its source from the bypass, not from the register file, so the rule delays only converts that read the register file, whose source came from a load, a convert or an older FMA result. Such a convert waits at most for the remaining read cycles of the op in the slot and the first read cycle of the urgent op.
@@ -271,17 +271,17 @@ Convert ops
 
 A CVT.N that traps has both groups to select when it becomes the oldest entry in cycle O, or it has already been selected, because the converts of a context issue in order and its older converts have committed. Its record appears six cycles after the select of its group 1 (read, the two convert stages, the done report, the trap and the record), so group 1 must be selected no later than O + 14.
 
-A convert op is urgent from O+1 while it is the oldest entry of its context, its captured trap enable is set and it is predicted to overflow (see Exponent summary). CVT.W and MOV are never urgent. The convert queue entry carries the captured trap enable for this. An urgent group goes first in the convert pick, ahead of a group in the last cycle of its bypass window, and group 1 follows group 0. Among urgent ops of several contexts the lowest-numbered context goes first and keeps the unit until its group 1 is selected. While an op is urgent:
+A convert op is urgent from O+1 while it is the oldest entry of its context, its captured trap enable is set and it is predicted to overflow (see Exponent summary). CVT.W and MOV are never urgent. The convert queue entry carries the captured trap enable for this. An urgent group goes first in the convert pick, ahead of a group in the last cycle of its bypass window. Among urgent groups that can be selected in the same cycle the round-robin pointer decides, and the pointer stays on an op after its group 0, so group 1 follows as soon as it can be selected. An urgent op whose next group cannot be selected in a cycle, because its write buffer is full or a port is taken, does not keep the unit, and another urgent op goes in that cycle. While an op is urgent:
 
-- no new FMA op is granted whose read cycles use a bank half that the op's remaining groups read, or that writes the bank of its destination;
+- no new FMA op is granted that writes the bank of its destination, nor, while its next group has its source ready, one whose read cycles use a bank that its remaining groups read. Neither claim holds an urgent FMA op, which goes first;
 - its register-file reads do not give way to the first ports of a due or urgent FMA op, nor to the slot's ports held for another context's near-urgent op;
 - its reads give way only to the read cycles of the FMA op already in the slot, when that op is its context's oldest entry or convert reads have already held two of its read cycles, and to an aged load write or store read.
 
-The op in the slot at O issues its last read cycle by O+5, because it has at most six read cycles and from then on no convert holds one back. Group 0 is then selected by O+6 and group 1 by O+7, and the record appears by O+13. Each urgent op of a lower-numbered context that goes first adds its two groups, so with urgent ops in all four contexts the last record appears by O+19.
+The op in the slot at O issues its last read cycle by O+5, because it has at most six read cycles and from then on no convert holds one back. Group 0 is then selected by O+6 and group 1 by O+7, and the record appears by O+13. An urgent FMA op of another context is not held by the claim. When one is selected after O and its read cycles use the convert op's source ports, it is its context's oldest entry, so its read cycles go first, up to six, and group 1 is then selected by O+13 and the record appears by O+19. Each urgent convert op of another context that goes first adds its two groups, so with urgent convert ops in all four contexts and no urgent FMA op the last record appears by O+19, and with an urgent FMA op ahead of them by O+25.
 
 The cases left out miss that bound by the cycles stated:
 
-- a full write buffer on a destination half holds a group until one entry is written. New FMA selects that write the bank are held from O+1, so the last FMA writeback booked before then passes by O+12, and group 1 is selected by O+13 and recorded by O+19 when no other convert op is urgent;
+- a full write buffer on a destination half holds a group until one entry is written. New FMA selects that write the bank are held from O+1, except those of urgent FMA ops, so the last FMA writeback booked before then passes by O+12, and group 1 is selected by O+13 and recorded by O+19 when no other convert op and no urgent FMA op writing that bank is selected after O. Each such urgent FMA op adds the two cycles of its writebacks;
 - an aged load write or store read on a source port delays the group until it is served.
 
 The urgent groups cost the other contexts little. A chained group of another context that an urgent group passes waits a cycle, or reads the register file if its bypass window has closed, and counts as waiting for a busy unit in the convert-latency check. An FMA op whose banks meet an urgent convert op waits for its two groups. Ops whose data stay below 2^127 are never urgent.
@@ -323,7 +323,7 @@ Isolation. The isolation target is measured with a handler of fixed behaviour in
 
 A trap moves no commit of a context that stays within its rate, except by an op granted two or more cycles before that context turned ready on a convert or load write, or by a kept turn after the flush where the trapping context would not have competed. A context above its rate sees the trapping context's kept turns where its ops would have competed during the hold, and as a ready two-slot op after the flush. The lane time that the trap wastes is what the trap run spends on the FMA slot beyond the trap-free run: the read cycles of younger FMA groups that executed, were squashed and are written again by the handler, plus the empty cycles of kept turns. The trapping op's own read cycles are spent in both runs, because the handler does not write it again, so they are not counted. A handler that wrote it again would add them. When the lanes are busy every cycle and the trapping context ends its stream first, the others' last commits move later by exactly the wasted time, because the same work then finishes that much later. No arbitration order changes this sum, so it comes down only by wasting less lane time. Handing the turns to the others instead does not move backlogged contexts earlier for long, because the trapping context's allowance grows while it is away, up to one op, and puts it ahead again when it returns, so it takes those slots back. A context above its rate that runs a chain is moved earlier instead, by up to 14 cycles in the below-share case at 4:2:1:1 with h = 0, which is why the turns are kept.
 
-Neither the mark nor the select hold shortens the wasted time, because the turns that they empty are still kept. The trapping context owns its share of the slot from the cycle after the trapping op's last read cycle, L1+1, until its handler's next FMA op is captured. With the trapping op the oldest entry at its writeback, the flush and the trap record come in L1+9, the acknowledge in L1+9+h, the first op written again in L1+10+h, renamed in L1+11+h and captured at its end, so the kept turns after the flush last h+3 cycles. With all four contexts backlogged the wasted time is the trapping context's share of the slot from L1+1 through L1+11+h, about (h + 11) x w0 / W cycles in whole two-cycle turns: 6, 7, 14 and 38 cycles for h = 0, 2, 16 and 64 at 4:2:1:1, where context 0 has half the slot. Before the select hold, a younger op that slipped past the mark spent part of the same turns on read cycles that were squashed, so the sum was the same.
+Neither the mark nor the select hold shortens the wasted time, because the turns that they empty are still kept. The trapping context owns its share of the slot from the cycle after the trapping op's last read cycle, L1+1, until its handler's next FMA op is captured. With the trapping op the oldest entry at its writeback, the flush and the trap record come in L1+9, the acknowledge in L1+9+h, the first op written again in L1+10+h, renamed in L1+11+h and captured at its end, so the kept turns after the flush last h+3 cycles. With all four contexts backlogged the wasted time is the trapping context's share of the slot from L1+1 through L1+11+h, about (h + 11) x w0 / W cycles: 5.5, 6.5, 13.5 and 37.5 cycles for h = 0, 2, 16 and 64 at 4:2:1:1, where context 0 has half the slot, or 6, 8, 14 and 38 cycles rounded up to whole two-cycle turns. Before the select hold, a younger op that slipped past the mark spent part of the same turns on read cycles that were squashed, so the sum was the same.
 
 TURN_LIMIT covers every handler that acknowledges within 253 cycles at its reset value. Such a handler leaves the other contexts' grants as they would be in the trap-free run while it is away, and when its ops return, the trapping context's lead and allowance are those it would have had, so it neither banks credit nor loses its place. A handler that acknowledges later leaves the slot to the others from the limit on, and they move earlier by what they take of its share. With a limit of 32 cycles and h = 64, context 0 returned with its lead at zero and one op in hand, went ahead of a context above its rate and moved it by +5 and +6 cycles in the below-share cases. A core that never acknowledges costs its own context TURN_LIMIT cycles of its share after each trap.
 

@@ -246,7 +246,7 @@ The specification of the load-store unit and the cluster (the load-store documen
 Arbitration changes for trap latency
 ------------------------------------
 
-The later changes to the arbitration (exponent summary and select hold, urgent lead, urgent convert ops, per-context limit of kept turns, isolation arithmetic, and the convert reads that keep off the first ports of only the urgent op that goes first) were reviewed against the whole architecture document and the requirements' targets, before their RTL. The fixes are proposed and are not yet in the specification.
+The later changes to the arbitration (exponent summary and select hold, urgent lead, urgent convert ops, per-context limit of kept turns, isolation arithmetic, and the convert reads that keep off the first ports of only the urgent op that goes first) were reviewed against the whole architecture document and the requirements' targets, before their RTL. The fixes below are in the specification and the RTL.
 
 .. list-table:: Review of the arbitration changes for trap latency
    :header-rows: 1
@@ -260,15 +260,15 @@ The later changes to the arbitration (exponent summary and select hold, urgent l
    * - 34
      - Equal weights, conflict-free ops. The write buffers of bank 2 are full and FMA writebacks are booked to bank 2 through cycle 112. In cycle 100 context 1's CVT.N, predicted to overflow and writing bank 2, and context 0's FMAW, trap-enabled and writing bank 2, both become oldest, with the FMA slot held through cycle 100. From 101 the urgent convert forbids every new FMA grant that writes bank 2, urgent ops included, while its own groups wait for the buffer until 112 and 113. The FMAW is selected in 114 and its record appears in 124, 24 cycles after it became oldest. Before the change an urgent op was exempt from the hold of parked convert results, so the FMAW was selected by cycle 110 and recorded by 120. The ten-cycle wait states this case as two cycles.
      - high
-     - The bank claim of an urgent convert op holds only while its next group can be selected, and it never holds an urgent FMA op, which goes first. The convert bound is then recomputed with that op's read cycles, up to six, ahead of the groups.
+     - Neither bank claim of an urgent convert op holds an urgent FMA op, which goes first, and the claim on the source banks holds only while the op's next group has its source ready. The convert bound is recomputed with that FMA op's read cycles, up to six, ahead of the groups: record by O+19 with one urgent FMA op ahead, and each such op that writes the destination bank adds two cycles to the full-buffer case (architecture document, Convert ops). The ten-cycle wait of the FMA op lists the convert as a delay until the op turns urgent plus two cycles.
      - Top-level directed test ``trap_latency_urgent_convert_bank`` (this case, and the case of the slot op being its context's oldest entry) and the trap-latency check in every test.
    * - 35
      - Context 0's urgent CVT.N waits for a full write buffer until O+12 as the stated left-out case allows. Context 1's urgent CVT.N, oldest in the same cycle with free buffers and ports, waits behind it because the lowest-numbered urgent op keeps the unit until its group 1 is selected. Its groups are selected in O+14 and O+15 and its record appears at O+21, outside the bound though none of its own left-out cases applies.
      - medium
-     - An urgent op keeps the convert unit only in cycles in which its next group can be selected, and the next urgent op goes in the others.
+     - An urgent op keeps the convert unit only in cycles in which its next group can be selected, and another urgent op goes in the others. Urgent groups that can be selected together go in round-robin order, and the pointer stays on an op after its group 0 (architecture document, Convert ops).
      - Top-level directed test ``trap_latency_two_urgent_converts``, with the first op's destination buffer full.
    * - 36
      - The wasted time at 4:2:1:1 is given as 6, 7, 14 and 38 cycles in whole two-cycle turns for h = 0, 2, 16 and 64. For h = 2 the share is 13 x 4 / 8 = 6.5 cycles, which is 6 or 8 in whole turns, never 7, and the expected figures of the isolation runs are taken from this list.
      - low
-     - The list gives 8 cycles for h = 2, or states the figure in cycles without rounding to turns.
-     - The isolation runs at h = 2 (``trap_isolation_*_ack2``) report their shift beside the stated figure.
+     - The figures are given in cycles, 5.5, 6.5, 13.5 and 37.5, and rounded up to whole two-cycle turns, 6, 8, 14 and 38 (architecture document, Arbitration and isolation).
+     - The backlogged isolation runs report the stated figure beside their shift (``trap_isolation_*_backlog_*``, ``target_trap_isolation_backlog``).
