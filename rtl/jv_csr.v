@@ -19,6 +19,7 @@ module jv_csr (
     output wire [    `JV_CTX_N*`JV_RM_W-1:0] csr_rm,
     output wire [             `JV_CTX_N-1:0] csr_trap_en,
     output wire [`JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight,
+    output wire [  `JV_CTX_N*`JV_TURN_W-1:0] csr_turn_limit,
     input  wire [             `JV_CTX_N-1:0] retire_valid,
     input  wire [  `JV_CTX_N*`JV_FLAG_W-1:0] retire_flags,
     input  wire [             `JV_CTX_N-1:0] flush,
@@ -45,6 +46,7 @@ module jv_csr (
   localparam BYTE_W = 8;
   localparam RM_W = `JV_RM_W;
   localparam WEIGHT_W = `JV_WEIGHT_W;
+  localparam TURN_W = `JV_TURN_W;
   localparam FLAG_W = `JV_FLAG_W;
   localparam CAUSE_W = `JV_CAUSE_W;
   localparam TAG_W = `JV_TAG_W;
@@ -61,12 +63,13 @@ module jv_csr (
   localparam SEL_STATUS = 1;
 
   // context register indices, one per word of the block
-  localparam REG_N = 11;
+  localparam REG_N = 12;
   localparam integer REG_CTRL = {{(32 - OFFSET_W) {1'b0}}, `JV_REG_CTRL} >> 2;
   localparam integer REG_FLAGS = {{(32 - OFFSET_W) {1'b0}}, `JV_REG_FLAGS} >> 2;
   localparam integer REG_ERROR = {{(32 - OFFSET_W) {1'b0}}, `JV_REG_ERROR} >> 2;
   localparam integer REG_TRAP_INFO = {{(32 - OFFSET_W) {1'b0}}, `JV_REG_TRAP_INFO} >> 2;
   localparam integer REG_TRAP_COUNT = {{(32 - OFFSET_W) {1'b0}}, `JV_REG_TRAP_COUNT} >> 2;
+  localparam integer REG_TURN_LIMIT = {{(32 - OFFSET_W) {1'b0}}, `JV_REG_TURN_LIMIT} >> 2;
 
   // counters in register order from TRAP_COUNT
   localparam COUNTER_N = 7;
@@ -94,6 +97,7 @@ module jv_csr (
   localparam STATUS_TRAP_LSB = 0;
   localparam STATUS_IDLE_LSB = 4;
   localparam [WEIGHT_W-1:0] WEIGHT_RESET = 1;
+  localparam [TURN_W-1:0] TURN_LIMIT_RESET = 256;
 
   // address decode
   reg  [                  BLOCK_N-1:0] block_hit_reg;
@@ -110,6 +114,8 @@ module jv_csr (
   reg  [                    CTX_N-1:0] trap_en_next;
   reg  [               CTX_N*RM_W-1:0] rm_reg;
   reg  [               CTX_N*RM_W-1:0] rm_next;
+  reg  [             CTX_N*TURN_W-1:0] turn_limit_reg;
+  reg  [             CTX_N*TURN_W-1:0] turn_limit_next;
 
   // accrued flags and errors
   reg  [             CTX_N*FLAG_W-1:0] flags_reg;
@@ -141,6 +147,7 @@ module jv_csr (
   reg  [                    CTX_N-1:0] ctrl_write;
   reg  [                    CTX_N-1:0] flags_write;
   reg  [                    CTX_N-1:0] error_write;
+  reg  [                    CTX_N-1:0] limit_write;
   reg  [                 WEIGHT_W-1:0] written_weight;
   reg  [                     RM_W-1:0] written_rm;
 
@@ -195,6 +202,7 @@ module jv_csr (
       ctrl_write[ctx] = write_access && ctx_hit_reg[ctx] && offset_hit_reg[REG_CTRL];
       flags_write[ctx] = write_access && ctx_hit_reg[ctx] && offset_hit_reg[REG_FLAGS];
       error_write[ctx] = write_access && ctx_hit_reg[ctx] && offset_hit_reg[REG_ERROR];
+      limit_write[ctx] = write_access && ctx_hit_reg[ctx] && offset_hit_reg[REG_TURN_LIMIT];
 
       // ctrl, byte by byte
       weight_next[ctx*WEIGHT_W+:WEIGHT_W] = weight_reg[ctx*WEIGHT_W+:WEIGHT_W];
@@ -212,6 +220,15 @@ module jv_csr (
       rm_next[ctx*RM_W+:RM_W] = rm_reg[ctx*RM_W+:RM_W];
       if (ctrl_write[ctx] && s_apb_pstrb[CTRL_RM_LSB/BYTE_W] && (written_rm <= `JV_RM_RMM)) begin
         rm_next[ctx*RM_W+:RM_W] = written_rm;
+      end
+
+      // turn limit, byte by byte
+      turn_limit_next[ctx*TURN_W+:TURN_W] = turn_limit_reg[ctx*TURN_W+:TURN_W];
+      if (limit_write[ctx] && s_apb_pstrb[0]) begin
+        turn_limit_next[ctx*TURN_W+:BYTE_W] = s_apb_pwdata[BYTE_W-1:0];
+      end
+      if (limit_write[ctx] && s_apb_pstrb[1]) begin
+        turn_limit_next[ctx*TURN_W+BYTE_W+:TURN_W-BYTE_W] = s_apb_pwdata[TURN_W-1:BYTE_W];
       end
 
       // a flag merged or an error raised in the clearing cycle survives
@@ -262,6 +279,7 @@ module jv_csr (
       weight_reg       <= {CTX_N{WEIGHT_RESET}};
       trap_en_reg      <= {CTX_N{1'b0}};
       rm_reg           <= {CTX_N{`JV_RM_RNE}};
+      turn_limit_reg   <= {CTX_N{TURN_LIMIT_RESET}};
       flags_reg        <= {(CTX_N * FLAG_W) {1'b0}};
       error_reg        <= {(CTX_N * ERROR_W) {1'b0}};
       info_cause_reg   <= {(CTX_N * CAUSE_W) {1'b0}};
@@ -273,6 +291,7 @@ module jv_csr (
       weight_reg       <= weight_next;
       trap_en_reg      <= trap_en_next;
       rm_reg           <= rm_next;
+      turn_limit_reg   <= turn_limit_next;
       flags_reg        <= flags_next;
       error_reg        <= error_next;
       info_cause_reg   <= info_cause_next;
@@ -297,6 +316,7 @@ module jv_csr (
       ctx_word[(ctx*REG_N+REG_CTRL)*DATA_W+CTRL_RM_LSB+:RM_W] = rm_reg[ctx*RM_W+:RM_W];
       ctx_word[(ctx*REG_N+REG_FLAGS)*DATA_W+:FLAG_W] = flags_reg[ctx*FLAG_W+:FLAG_W];
       ctx_word[(ctx*REG_N+REG_ERROR)*DATA_W+:ERROR_W] = error_reg[ctx*ERROR_W+:ERROR_W];
+      ctx_word[(ctx*REG_N+REG_TURN_LIMIT)*DATA_W+:TURN_W] = turn_limit_reg[ctx*TURN_W+:TURN_W];
 
       // a pending record is read from the trap port, which holds it stable
       ctx_word[(ctx*REG_N+REG_TRAP_INFO)*DATA_W+INFO_PENDING_BIT] = trap_valid[ctx];
@@ -351,13 +371,14 @@ module jv_csr (
     end
   end
 
-  assign s_apb_prdata  = read_data;
-  assign s_apb_pready  = rst_n;
-  assign s_apb_pslverr = access && !mapped;
+  assign s_apb_prdata   = read_data;
+  assign s_apb_pready   = rst_n;
+  assign s_apb_pslverr  = access && !mapped;
 
   // configuration outputs
-  assign csr_rm        = rm_reg;
-  assign csr_trap_en   = trap_en_reg;
-  assign csr_weight    = weight_reg;
+  assign csr_rm         = rm_reg;
+  assign csr_trap_en    = trap_en_reg;
+  assign csr_weight     = weight_reg;
+  assign csr_turn_limit = turn_limit_reg;
 
 endmodule

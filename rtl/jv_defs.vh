@@ -43,6 +43,13 @@
 `define JV_FLAG_W 5
 `define JV_LDSEQ_W 5
 `define JV_WEIGHT_W 4
+`define JV_TURN_W 10
+
+// exponent summary bits of a register half
+`define JV_SUM_W 3
+`define JV_SUM_E190 0
+`define JV_SUM_O190 1
+`define JV_SUM_O254 2
 
 // derived sizes
 `define JV_CTX_W ((`JV_CTX_N > 1) ? $clog2(`JV_CTX_N) : 1)
@@ -236,6 +243,7 @@
 `define JV_REG_CVT_GROUPS 6'h20
 `define JV_REG_AFULL_CYCLES 6'h24
 `define JV_REG_FMA_LOST 6'h28
+`define JV_REG_TURN_LIMIT 6'h2c
 `define JV_BLOCK_ID 32'h4a560100
 
 `endif

@@ -9,6 +9,7 @@ module jv_sched (
     output wire [             `JV_CTX_N-1:0] cvt_room,
     input  wire [             `JV_CTX_N-1:0] flush,
     input  wire [`JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight,
+    input  wire [  `JV_CTX_N*`JV_TURN_W-1:0] csr_turn_limit,
     input  wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input  wire [             `JV_CTX_N-1:0] rob_head_valid,
     output wire [            `JV_PORT_N-1:0] vrf_rd_en,
@@ -111,8 +112,16 @@ module jv_sched (
   reg [2*PREG_N-1:0] ready_reg;
   reg [2*PREG_N-1:0] ready_next;
 
+  // exponent summaries, three per register half
+  localparam SUM_W = 3;
+  reg [SUM_W*2*PREG_N-1:0] summary_reg;
+  reg [SUM_W*2*PREG_N-1:0] summary_next;
+
   // fma side
   wire [BANK_N-1:0] cvt_block_wr_bank;
+  wire [BANK_N-1:0] cvt_urgent_rd_bank;
+  wire [BANK_N-1:0] cvt_urgent_wr_bank;
+  wire [PORT_N-1:0] fma_slot_port;
   wire [PORT_N-1:0] fma_rd_en_next;
   wire [PORT_N-1:0] fma_hold_port;
   wire [PORT_N-1:0] cvt_rd_en_next;
@@ -142,51 +151,56 @@ module jv_sched (
   reg [PORT_N-1:0] load_write;
 
   jv_sched_fma u_fma (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (flush),
-      .csr_weight    (csr_weight),
-      .rob_head      (rob_head),
-      .rob_head_valid(rob_head_valid),
-      .disp_valid    (disp_valid),
-      .disp_bus      (disp_bus),
-      .fma_room      (fma_room),
-      .ready         (ready_reg),
-      .block_rd_bank (port_banks(st_block_port)),
-      .block_wr_bank (port_banks(ld_block_port)),
-      .cvt_wr_bank   (cvt_block_wr_bank),
-      .claim_port    (cvt_rd_en_next),
-      .fma_mark      (fma_mark),
-      .wb_overflow   (fma_out_valid & fma_out_ovf),
-      .note          (cvt_write | drain | load_write),
-      .note_row      (vrf_wr_row),
-      .hold_port     (fma_hold_port),
-      .rd_en_next    (fma_rd_en_next),
-      .rd_row_next   (fma_rd_row_next),
-      .rd_data       (vrf_rd_data),
-      .fma_in_valid  (fma_in_valid),
-      .fma_in_tag    (fma_in_tag),
-      .fma_in_rm     (fma_in_rm),
-      .fma_in_a      (fma_in_a),
-      .fma_in_b      (fma_in_b),
-      .fma_in_c      (fma_in_c),
-      .resv_valid    (resv_valid),
-      .resv_bank     (resv_bank),
-      .resv_ctx      (resv_ctx),
-      .queue_count   (fma_queue_count),
-      .grant         (fma_grant),
-      .slot_busy     (fma_slot_busy),
-      .slot_ctx      (fma_slot_ctx),
-      .pipe_valid    (fma_pipe_valid),
-      .pipe_ctx      (fma_pipe_ctx),
-      .ev_fma_slot   (ev_fma_slot),
-      .ev_fma_lost   (ev_fma_lost),
-      .keep_turns    (fma_keep),
-      .held          (fma_held),
-      .empty_grant   (fma_empty_grant),
-      .free_grant    (fma_free_grant),
-      .head_eligible (fma_head_eligible),
-      .head_ports    (fma_head_ports)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .csr_weight        (csr_weight),
+      .csr_turn_limit    (csr_turn_limit),
+      .rob_head          (rob_head),
+      .rob_head_valid    (rob_head_valid),
+      .disp_valid        (disp_valid),
+      .disp_bus          (disp_bus),
+      .fma_room          (fma_room),
+      .ready             (ready_reg),
+      .summary           (summary_reg),
+      .block_rd_bank     (port_banks(st_block_port)),
+      .block_wr_bank     (port_banks(ld_block_port)),
+      .cvt_wr_bank       (cvt_block_wr_bank),
+      .cvt_urgent_rd_bank(cvt_urgent_rd_bank),
+      .cvt_urgent_wr_bank(cvt_urgent_wr_bank),
+      .claim_port        (cvt_rd_en_next),
+      .fma_mark          (fma_mark),
+      .wb_overflow       (fma_out_valid & fma_out_ovf),
+      .note              (cvt_write | drain | load_write),
+      .note_row          (vrf_wr_row),
+      .hold_port         (fma_hold_port),
+      .slot_port         (fma_slot_port),
+      .rd_en_next        (fma_rd_en_next),
+      .rd_row_next       (fma_rd_row_next),
+      .rd_data           (vrf_rd_data),
+      .fma_in_valid      (fma_in_valid),
+      .fma_in_tag        (fma_in_tag),
+      .fma_in_rm         (fma_in_rm),
+      .fma_in_a          (fma_in_a),
+      .fma_in_b          (fma_in_b),
+      .fma_in_c          (fma_in_c),
+      .resv_valid        (resv_valid),
+      .resv_bank         (resv_bank),
+      .resv_ctx          (resv_ctx),
+      .queue_count       (fma_queue_count),
+      .grant             (fma_grant),
+      .slot_busy         (fma_slot_busy),
+      .slot_ctx          (fma_slot_ctx),
+      .pipe_valid        (fma_pipe_valid),
+      .pipe_ctx          (fma_pipe_ctx),
+      .ev_fma_slot       (ev_fma_slot),
+      .ev_fma_lost       (ev_fma_lost),
+      .keep_turns        (fma_keep),
+      .held              (fma_held),
+      .empty_grant       (fma_empty_grant),
+      .free_grant        (fma_free_grant),
+      .head_eligible     (fma_head_eligible),
+      .head_ports        (fma_head_ports)
   );
 
   // fma writeback, dropped in its context's flush cycle
@@ -218,7 +232,11 @@ module jv_sched (
       .disp_bus        (disp_bus),
       .cvt_room        (cvt_room),
       .ready           (ready_reg),
+      .summary         (summary_reg),
+      .rob_head        (rob_head),
+      .rob_head_valid  (rob_head_valid),
       .hold_port       (fma_hold_port),
+      .slot_port       (fma_slot_port),
       .block_rd_port   (st_block_port),
       .block_wr_port   (ld_block_port),
       .resv_ahead_valid(resv_valid[RESV_AHEAD]),
@@ -243,6 +261,8 @@ module jv_sched (
       .arrive_direct   (arrive_direct),
       .direct_next     (direct_next),
       .block_wr_bank   (cvt_block_wr_bank),
+      .urgent_rd_bank  (cvt_urgent_rd_bank),
+      .urgent_wr_bank  (cvt_urgent_wr_bank),
       .queue_count     (cvt_queue_count),
       .grant           (cvt_grant),
       .pipe_valid      (cvt_pipe_valid),
@@ -408,6 +428,53 @@ module jv_sched (
       ready_reg <= {(2 * PREG_N) {1'b1}};
     end else begin
       ready_reg <= ready_next;
+    end
+  end
+
+  // exponent fields (bits 14:7 of each 16-bit slot) of the data written to each port
+  localparam SLOT_N = HALF_W / 16;
+  localparam [7:0] FIELD_PRODUCT = 8'd190;
+  localparam [7:0] FIELD_ADDEND = 8'd254;
+  reg [PORT_N*SUM_W-1:0] write_summary;
+  reg [7:0] field;
+  integer sum_port;
+  integer slot;
+  integer sum_row;
+
+  always @* begin
+    for (sum_port = 0; sum_port < PORT_N; sum_port = sum_port + 1) begin
+      write_summary[sum_port*SUM_W+:SUM_W] = {SUM_W{1'b0}};
+      for (slot = 0; slot < SLOT_N; slot = slot + 1) begin
+        field = vrf_wr_data[sum_port*HALF_W+16*slot+7+:8];
+        if (slot % 2 == 0) begin
+          write_summary[sum_port*SUM_W+`JV_SUM_E190] = write_summary[sum_port*SUM_W+`JV_SUM_E190] |
+              (field >= FIELD_PRODUCT);
+        end else begin
+          write_summary[sum_port*SUM_W+`JV_SUM_O190] = write_summary[sum_port*SUM_W+`JV_SUM_O190] |
+              (field >= FIELD_PRODUCT);
+          write_summary[sum_port*SUM_W+`JV_SUM_O254] = write_summary[sum_port*SUM_W+`JV_SUM_O254] |
+              (field >= FIELD_ADDEND);
+        end
+      end
+    end
+
+    summary_next = summary_reg;
+    for (sum_port = 0; sum_port < PORT_N; sum_port = sum_port + 1) begin
+      for (sum_row = 0; sum_row < ROW_N; sum_row = sum_row + 1) begin
+        if (vrf_wr_en[sum_port] && vrf_wr_row[sum_port*ROW_W+:ROW_W] == sum_row[ROW_W-1:0]) begin
+          summary_next[SUM_W*(2*(BANK_N*sum_row+(sum_port>>1))+(sum_port&1))+:SUM_W] =
+              write_summary[sum_port*SUM_W+:SUM_W];
+        end
+      end
+    end
+  end
+
+  // a register read before its first write counts as able to overflow
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      summary_reg <= {(SUM_W * 2 * PREG_N) {1'b1}};
+    end else begin
+      summary_reg <= summary_next;
     end
   end
 

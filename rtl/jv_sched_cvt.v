@@ -11,7 +11,11 @@ module jv_sched_cvt (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [                         `JV_CTX_N-1:0] cvt_room,
     input  wire [                      2*`JV_PREG_N-1:0] ready,
+    input  wire [            `JV_SUM_W*2*`JV_PREG_N-1:0] summary,
+    input  wire [               `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
+    input  wire [                         `JV_CTX_N-1:0] rob_head_valid,
     input  wire [                        `JV_PORT_N-1:0] hold_port,
+    input  wire [                        `JV_PORT_N-1:0] slot_port,
     input  wire [                        `JV_PORT_N-1:0] block_rd_port,
     input  wire [                        `JV_PORT_N-1:0] block_wr_port,
     input  wire                                          resv_ahead_valid,
@@ -36,6 +40,8 @@ module jv_sched_cvt (
     output wire [                                   1:0] arrive_direct,
     output reg  [                        `JV_PORT_N-1:0] direct_next,
     output reg  [                        `JV_BANK_N-1:0] block_wr_bank,
+    output reg  [                        `JV_BANK_N-1:0] urgent_rd_bank,
+    output reg  [                        `JV_BANK_N-1:0] urgent_wr_bank,
     output wire [`JV_CTX_N*($clog2(`JV_UQ_DEPTH)+1)-1:0] queue_count,
     output wire [                         `JV_CTX_N-1:0] grant,
     output wire [                                   3:0] pipe_valid,
@@ -68,13 +74,24 @@ module jv_sched_cvt (
   localparam E_PD1 = E_PD0 + PREG_W;
   localparam E_PA0 = E_PD1 + PREG_W;
   localparam E_PA1 = E_PA0 + PREG_W;
-  localparam ENTRY_W = E_PA1 + PREG_W;
+  localparam E_TRAP = E_PA1 + PREG_W;
+  localparam ENTRY_W = E_TRAP + 1;
+  localparam SUM_W = `JV_SUM_W;
 
   function automatic [1:0] halves_ready;
     input [2*`JV_PREG_N-1:0] bits;
     input [PREG_W-1:0] preg;
     begin
       halves_ready = bits[{preg, 1'b0}+:2];
+    end
+  endfunction
+
+  // O254 of either half: an fp32 element of the register may narrow to an overflow
+  function automatic may_overflow;
+    input [SUM_W*2*`JV_PREG_N-1:0] bits;
+    input [PREG_W-1:0] preg;
+    begin
+      may_overflow = bits[SUM_W*{preg, 1'b0}+`JV_SUM_O254] | bits[SUM_W*{preg, 1'b1}+`JV_SUM_O254];
     end
   endfunction
 
@@ -122,6 +139,7 @@ module jv_sched_cvt (
   end
 
   wire [ENTRY_W-1:0] disp_entry = {
+    disp_bus[`JV_DISP_TRAP_EN],
     disp_bus[`JV_DISP_PA1],
     disp_bus[`JV_DISP_PA0],
     disp_bus[`JV_DISP_PD1],
@@ -162,6 +180,11 @@ module jv_sched_cvt (
   // per-context group and wait state
   reg     [       CTX_N-1:0] group_reg;
   reg     [       CTX_N-1:0] group_next;
+
+  // an oldest trap-enabled narrowing op that may overflow goes first, from the cycle after
+  // it turns oldest
+  reg     [       CTX_N-1:0] urgent_reg;
+  reg     [       CTX_N-1:0] urgent_next;
   reg     [CTX_N*WAIT_W-1:0] wait_reg;
   reg     [CTX_N*WAIT_W-1:0] wait_next;
   reg     [       CTX_W-1:0] pointer_reg;
@@ -269,7 +292,9 @@ module jv_sched_cvt (
   reg [       CTX_W-1:0] index;
 
   always @* begin
-    block_wr_bank = {BANK_N{1'b0}};
+    block_wr_bank  = {BANK_N{1'b0}};
+    urgent_rd_bank = {BANK_N{1'b0}};
+    urgent_wr_bank = {BANK_N{1'b0}};
 
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       head = head_entry[ctx*ENTRY_W+:ENTRY_W];
@@ -302,6 +327,16 @@ module jv_sched_cvt (
       cand_bypass_old[ctx] = ~hit_new;
       cand_ports[ctx*PORT_N+:PORT_N] = bank_ports(head_src[BANK_W-1:0], head_need);
 
+      // an urgent op keeps new fma ops off its destination bank, and off the source banks of
+      // its remaining groups while the next one has its source ready
+      if (urgent_reg[ctx]) begin
+        urgent_wr_bank = urgent_wr_bank | bank_bit(head[E_PD0+:BANK_W]);
+        if (src_ready[ctx]) begin
+          urgent_rd_bank = urgent_rd_bank | bank_bit(head[E_PA1+:BANK_W]) |
+              (head_group ? {BANK_N{1'b0}} : bank_bit(head[E_PA0+:BANK_W]));
+        end
+      end
+
       // a head group kept waiting for its write buffer holds new fma writebacks off its bank
       if (wait_reg[ctx*WAIT_W+:WAIT_W] == AGED_WAIT) begin
         block_wr_bank = block_wr_bank | bank_bit(cand_pd[ctx*PREG_W+:BANK_W]);
@@ -330,15 +365,19 @@ module jv_sched_cvt (
                          buffer_full[{dest_bank, half[0]}];
       end
 
+      // an urgent group gives way only to the read cycles of an fma op in the slot that is
+      // oldest or was held back twice, and to an aged store read
       eligible[cand] = src_ready[cand] & ~flush[cand] & ~|buffered &
                       (cand_bypass[cand] |
-                       ~|(cand_ports[cand*PORT_N+:PORT_N] & (hold_port | block_rd_port)));
+                       ~|(cand_ports[cand*PORT_N+:PORT_N] &
+                          ((urgent_reg[cand] ? slot_port : hold_port) | block_rd_port)));
     end
 
-    // a group in the last cycle of its bypass window goes first, then round robin from the
-    // pointer, which stays on a context until its op's last group goes so that a chained
-    // group 1 follows its group 0
-    candidate = |(eligible & cand_bypass & cand_bypass_old) ?
+    // an urgent group goes first, then a group in the last cycle of its bypass window, then
+    // round robin from the pointer, which stays on a context until its op's last group goes
+    // so that a chained group 1 follows its group 0
+    candidate = |(eligible & urgent_reg) ? eligible & urgent_reg :
+        |(eligible & cand_bypass & cand_bypass_old) ?
         eligible & cand_bypass & cand_bypass_old : eligible;
     select = {CTX_N{1'b0}};
     found = 1'b0;
@@ -372,6 +411,21 @@ module jv_sched_cvt (
   end
 
   assign pop = select & cand_last;
+
+  integer urgent_ctx;
+  reg [ENTRY_W-1:0] urgent_head;
+
+  always @* begin
+    for (urgent_ctx = 0; urgent_ctx < CTX_N; urgent_ctx = urgent_ctx + 1) begin
+      urgent_head = head_entry[urgent_ctx*ENTRY_W+:ENTRY_W];
+      urgent_next[urgent_ctx] = head_valid[urgent_ctx] & ~flush[urgent_ctx] & ~pop[urgent_ctx] &
+          (urgent_head[E_KIND+:KIND_W] == `JV_CVTK_NARROW) & urgent_head[E_TRAP] &
+          rob_head_valid[urgent_ctx] &
+          (rob_head[urgent_ctx*ROB_W+:ROB_W] == urgent_head[E_ROB+:ROB_W]) &
+          (may_overflow(summary, urgent_head[E_PA0+:PREG_W]) |
+          may_overflow(summary, urgent_head[E_PA1+:PREG_W]));
+    end
+  end
 
   // selected group into the read stage
   reg [ENTRY_W-1:0] sel_entry;
@@ -427,6 +481,7 @@ module jv_sched_cvt (
       fwd_pd_reg      <= {(FWD_N * PREG_W) {1'b0}};
       fwd_ctx_reg     <= {(FWD_N * CTX_W) {1'b0}};
       group_reg       <= {CTX_N{1'b0}};
+      urgent_reg      <= {CTX_N{1'b0}};
       wait_reg        <= {(CTX_N * WAIT_W) {1'b0}};
       pointer_reg     <= {CTX_W{1'b0}};
       read_valid_reg  <= 1'b0;
@@ -461,6 +516,7 @@ module jv_sched_cvt (
       end
 
       group_reg       <= group_next;
+      urgent_reg      <= urgent_next;
       wait_reg        <= wait_next;
       pointer_reg     <= pointer_next;
 

@@ -6,6 +6,7 @@ module jv_sched_fma (
     input  wire                                          rst_n,
     input  wire [                         `JV_CTX_N-1:0] flush,
     input  wire [            `JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight,
+    input  wire [              `JV_CTX_N*`JV_TURN_W-1:0] csr_turn_limit,
     input  wire [               `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input  wire [                         `JV_CTX_N-1:0] rob_head_valid,
     input  wire                                          disp_valid,
@@ -15,15 +16,19 @@ module jv_sched_fma (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [                         `JV_CTX_N-1:0] fma_room,
     input  wire [                      2*`JV_PREG_N-1:0] ready,
+    input  wire [            `JV_SUM_W*2*`JV_PREG_N-1:0] summary,
     input  wire [                        `JV_BANK_N-1:0] block_rd_bank,
     input  wire [                        `JV_BANK_N-1:0] block_wr_bank,
     input  wire [                        `JV_BANK_N-1:0] cvt_wr_bank,
+    input  wire [                        `JV_BANK_N-1:0] cvt_urgent_rd_bank,
+    input  wire [                        `JV_BANK_N-1:0] cvt_urgent_wr_bank,
     input  wire [                        `JV_PORT_N-1:0] claim_port,
     input  wire                                          fma_mark,
     input  wire                                          wb_overflow,
     input  wire [                        `JV_PORT_N-1:0] note,
     input  wire [              `JV_PORT_N*`JV_ROW_W-1:0] note_row,
     output wire [                        `JV_PORT_N-1:0] hold_port,
+    output wire [                        `JV_PORT_N-1:0] slot_port,
     output wire [                        `JV_PORT_N-1:0] rd_en_next,
     output wire [              `JV_PORT_N*`JV_ROW_W-1:0] rd_row_next,
     input  wire [             `JV_PORT_N*`JV_HALF_W-1:0] rd_data,
@@ -135,42 +140,51 @@ module jv_sched_fma (
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CTX_N-1:0] head_mem_blocked;
+  wire [CTX_N-1:0] head_cvt_claimed;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CTX_N-1:0] held_eligible;
   wire [CTX_N-1:0] trap_hold;
+  wire [CTX_N-1:0] predict;
+  wire [CTX_N-1:0] select_hold;
+  reg [CTX_N-1:0] select_held;
   wire [2*PREG_W-1:0] resv_pd_near;
 
   generate
     for (gctx = 0; gctx < CTX_N; gctx = gctx + 1) begin : g_head
       jv_sched_fma_head u_head (
-          .flush         (flush[gctx]),
-          .push          (push[gctx]),
-          .head_valid    (head_valid[gctx]),
-          .hold          (held[gctx]),
-          .note          (note),
-          .note_row      (note_row),
-          .head_entry    (head_entry[gctx*ENTRY_W+:ENTRY_W]),
-          .ready         (ready),
-          .resv_valid    (resv_valid[1:0]),
-          .resv_pd       (resv_pd_near),
-          .block_rd_bank (block_rd_bank),
-          .block_wr_bank (block_wr_bank),
-          .cvt_wr_bank   (cvt_wr_bank),
-          .urgent        (op_urgent[gctx]),
-          .claim_port    (claim_port),
-          .rob_head      (rob_head[gctx*ROB_W+:ROB_W]),
-          .rob_head_valid(rob_head_valid[gctx]),
-          .op_ready      (op_ready[gctx]),
-          .op_soon       (op_soon[gctx]),
-          .op_later      (op_later[gctx]),
-          .op_eligible   (op_eligible[gctx]),
-          .op_oldest     (op_oldest[gctx]),
-          .blocked       (head_blocked[gctx]),
-          .mem_blocked   (head_mem_blocked[gctx]),
-          .held_eligible (held_eligible[gctx]),
-          .slots         (head_slots[gctx*SLOTS_W+:SLOTS_W]),
-          .first_ports   (first_ports[gctx*PORT_N+:PORT_N]),
-          .first_claimed (first_claimed[gctx])
+          .flush             (flush[gctx]),
+          .push              (push[gctx]),
+          .head_valid        (head_valid[gctx]),
+          .hold              (held[gctx]),
+          .note              (note),
+          .note_row          (note_row),
+          .head_entry        (head_entry[gctx*ENTRY_W+:ENTRY_W]),
+          .ready             (ready),
+          .summary           (summary),
+          .resv_valid        (resv_valid[1:0]),
+          .resv_pd           (resv_pd_near),
+          .block_rd_bank     (block_rd_bank),
+          .block_wr_bank     (block_wr_bank),
+          .cvt_wr_bank       (cvt_wr_bank),
+          .cvt_urgent_rd_bank(cvt_urgent_rd_bank),
+          .cvt_urgent_wr_bank(cvt_urgent_wr_bank),
+          .urgent            (op_urgent[gctx]),
+          .claim_port        (claim_port),
+          .rob_head          (rob_head[gctx*ROB_W+:ROB_W]),
+          .rob_head_valid    (rob_head_valid[gctx]),
+          .op_ready          (op_ready[gctx]),
+          .op_soon           (op_soon[gctx]),
+          .op_later          (op_later[gctx]),
+          .op_eligible       (op_eligible[gctx]),
+          .op_oldest         (op_oldest[gctx]),
+          .blocked           (head_blocked[gctx]),
+          .mem_blocked       (head_mem_blocked[gctx]),
+          .cvt_claimed       (head_cvt_claimed[gctx]),
+          .held_eligible     (held_eligible[gctx]),
+          .slots             (head_slots[gctx*SLOTS_W+:SLOTS_W]),
+          .first_ports       (first_ports[gctx*PORT_N+:PORT_N]),
+          .first_claimed     (first_claimed[gctx]),
+          .predict           (predict[gctx])
       );
     end
   endgenerate
@@ -247,8 +261,9 @@ module jv_sched_fma (
       .flush           (flush),
       .push            (push),
       .head_valid      (head_valid),
-      .mark_hold       (mark_hold),
+      .mark_hold       (mark_hold | select_held),
       .trap_hold       (trap_hold),
+      .turn_limit      (csr_turn_limit),
       .head_slots      (head_slots),
       .held_eligible   (held_eligible),
       .head_blocked    (head_blocked),
@@ -273,6 +288,7 @@ module jv_sched_fma (
   // that goes first when the slot is free for it and no due op takes it
   reg [PORT_N-1:0] urgent_ports;
   reg slot_keep;
+  reg slot_oldest;
   integer urgent;
 
   always @* begin
@@ -282,8 +298,8 @@ module jv_sched_fma (
         urgent_ports = urgent_ports | first_ports[urgent*PORT_N+:PORT_N];
       end
     end
-    slot_keep = (slot_busy & rob_head_valid[slot_ctx] &
-                 (rob_head[slot_ctx*ROB_W+:ROB_W] == slot_rob)) | |(op_near & ~(CTX_ONE << slot_ctx));
+    slot_oldest = slot_busy & rob_head_valid[slot_ctx] & (rob_head[slot_ctx*ROB_W+:ROB_W] == slot_rob);
+    slot_keep = slot_oldest | |(op_near & ~(CTX_ONE << slot_ctx));
   end
 
   assign hold_port = slot_hold_port | first_hold_ports | urgent_ports;
@@ -303,6 +319,7 @@ module jv_sched_fma (
       .op_later       (op_later),
       .op_free        (op_eligible | empty_turn),
       .op_due         (first_turn),
+      .empty_turn     (empty_turn),
       .op_urgent      (op_urgent),
       .op_urgent_first(op_urgent_first),
       .op_near        (op_near),
@@ -312,44 +329,58 @@ module jv_sched_fma (
 
   // slot, read and data stages
   jv_sched_fma_issue u_issue (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (flush),
-      .op_grant      (op_grant),
-      .op_ready      (op_ready),
-      .head_entry    (head_entry),
-      .first_ports   (first_ports),
-      .claim_port    (claim_port),
-      .fma_mark      (fma_mark),
-      .slot_keep     (slot_keep),
-      .wb_overflow   (wb_overflow),
-      .mark_hold     (mark_hold),
-      .trap_hold     (trap_hold),
-      .slot_go       (slot_go),
-      .slot_busy     (slot_busy),
-      .slot_ctx      (slot_ctx),
-      .slot_rob      (slot_rob),
-      .slot_hold_port(slot_hold_port),
-      .rd_en_next    (rd_en_next),
-      .rd_row_next   (rd_row_next),
-      .rd_data       (rd_data),
-      .fma_in_valid  (fma_in_valid),
-      .fma_in_tag    (fma_in_tag),
-      .fma_in_rm     (fma_in_rm),
-      .fma_in_a      (fma_in_a),
-      .fma_in_b      (fma_in_b),
-      .fma_in_c      (fma_in_c),
-      .resv_valid    (resv_valid),
-      .resv_bank     (resv_bank),
-      .resv_ctx      (resv_ctx),
-      .resv_pd       (resv_pd_near),
-      .pipe_valid    (pipe_valid),
-      .pipe_ctx      (pipe_ctx),
-      .ev_fma_slot   (ev_fma_slot),
-      .ev_fma_lost   (ev_fma_lost)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .op_grant        (op_grant),
+      .op_ready        (op_ready),
+      .predict         (predict),
+      .head_entry      (head_entry),
+      .first_ports     (first_ports),
+      .claim_port      (claim_port),
+      .fma_mark        (fma_mark),
+      .slot_keep       (slot_keep),
+      .slot_oldest     (slot_oldest),
+      .wb_overflow     (wb_overflow),
+      .mark_hold       (mark_hold),
+      .trap_hold       (trap_hold),
+      .select_hold     (select_hold),
+      .slot_go         (slot_go),
+      .slot_busy       (slot_busy),
+      .slot_ctx        (slot_ctx),
+      .slot_rob        (slot_rob),
+      .slot_hold_port  (slot_hold_port),
+      .slot_oldest_port(slot_port),
+      .rd_en_next      (rd_en_next),
+      .rd_row_next     (rd_row_next),
+      .rd_data         (rd_data),
+      .fma_in_valid    (fma_in_valid),
+      .fma_in_tag      (fma_in_tag),
+      .fma_in_rm       (fma_in_rm),
+      .fma_in_a        (fma_in_a),
+      .fma_in_b        (fma_in_b),
+      .fma_in_c        (fma_in_c),
+      .resv_valid      (resv_valid),
+      .resv_bank       (resv_bank),
+      .resv_ctx        (resv_ctx),
+      .resv_pd         (resv_pd_near),
+      .pipe_valid      (pipe_valid),
+      .pipe_ctx        (pipe_ctx),
+      .ev_fma_slot     (ev_fma_slot),
+      .ev_fma_lost     (ev_fma_lost)
   );
 
-  assign held          = mark_hold | trap_hold;
+  // the select hold stops the head op only while another context has an op that could take
+  // the slot, so a context alone is never held by it
+  integer holding;
+
+  always @* begin
+    for (holding = 0; holding < CTX_N; holding = holding + 1) begin
+      select_held[holding] = select_hold[holding] & |(held_eligible & ~(CTX_ONE << holding));
+    end
+  end
+
+  assign held          = mark_hold | trap_hold | select_held;
   assign grant         = op_grant;
   assign empty_grant   = arb_grant & empty_turn;
   assign head_eligible = op_eligible;

@@ -15,6 +15,7 @@ module jv_sched_fma_arb (
     input  wire [             `JV_CTX_N-1:0] op_later,
     input  wire [             `JV_CTX_N-1:0] op_free,
     input  wire [             `JV_CTX_N-1:0] op_due,
+    input  wire [             `JV_CTX_N-1:0] empty_turn,
     output wire [             `JV_CTX_N-1:0] op_urgent,
     output reg  [             `JV_CTX_N-1:0] op_urgent_first,
     output wire [             `JV_CTX_N-1:0] op_near,
@@ -60,22 +61,26 @@ module jv_sched_fma_arb (
   endfunction
 
   // lead of each context's finish time over the system virtual time
-  reg        [ LEAD_W-1:0] lead_reg     [0:CTX_N-1];
-  reg        [ LEAD_W-1:0] lead_next    [0:CTX_N-1];
-  reg        [ LEAD_W-1:0] step         [0:CTX_N-1];
+  reg        [ LEAD_W-1:0] lead_reg        [0:CTX_N-1];
+  reg        [ LEAD_W-1:0] lead_next       [0:CTX_N-1];
+  reg        [ LEAD_W-1:0] step            [0:CTX_N-1];
+
+  // lead seen by the urgent rule, raised only by ops that issue and cleared at the flush
+  reg        [ LEAD_W-1:0] urgent_lead_reg [0:CTX_N-1];
+  reg        [ LEAD_W-1:0] urgent_lead_next[0:CTX_N-1];
 
   // allowance at the reserved rate, which a context earns at its weight every cycle and pays
   // at two weight sums per op
-  reg signed [ALLOW_W-1:0] allow_reg    [0:CTX_N-1];
-  reg signed [ALLOW_W-1:0] allow_next   [0:CTX_N-1];
-  reg signed [ALLOW_W-1:0] earned       [0:CTX_N-1];
+  reg signed [ALLOW_W-1:0] allow_reg       [0:CTX_N-1];
+  reg signed [ALLOW_W-1:0] allow_next      [0:CTX_N-1];
+  reg signed [ALLOW_W-1:0] earned          [0:CTX_N-1];
   reg signed [ALLOW_W-1:0] op_price;
   reg signed [ALLOW_W-1:0] allow_floor;
   reg        [PRICE_W-1:0] weight_sum;
   reg        [  CTX_N-1:0] in_rate;
 
-  reg        [ WAIT_W-1:0] wait_reg     [0:CTX_N-1];
-  reg        [ WAIT_W-1:0] wait_next    [0:CTX_N-1];
+  reg        [ WAIT_W-1:0] wait_reg        [0:CTX_N-1];
+  reg        [ WAIT_W-1:0] wait_next       [0:CTX_N-1];
   reg        [  CTX_W-1:0] pointer_reg;
   reg        [  CTX_W-1:0] pointer_next;
 
@@ -135,6 +140,10 @@ module jv_sched_fma_arb (
   end
 
   reg     [  CTX_N-1:0] step_ahead;
+  // a whole step ahead by the lead, read only by the checkers of the ten-cycle wait
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [  CTX_N-1:0] lead_ahead;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg     [  CTX_N-1:0] urgent_wait;
   reg     [SLOTS_W-1:0] overrun;
   reg     [SLOTS_W-1:0] overrun_next;
@@ -165,7 +174,8 @@ module jv_sched_fma_arb (
           overrun_next = op_slots_next[others*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
         end
       end
-      step_ahead[waited] = lead_reg[waited] >= step[waited];
+      step_ahead[waited] = urgent_lead_reg[waited] >= step[waited];
+      lead_ahead[waited] = lead_reg[waited] >= step[waited];
       urgent_wait[waited] = ~step_ahead[waited] &
           ({1'b0, wait_reg[waited]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT});
       urgent_soon[waited] = op_oldest[waited] & ~step_ahead[waited] &
@@ -270,6 +280,19 @@ module jv_sched_fma_arb (
         lead_next[update] = raised[LEAD_W-1:0];
       end
 
+      lowered = urgent_lead_reg[update] > advance ?
+          urgent_lead_reg[update] - advance : {LEAD_W{1'b0}};
+      raised = {1'b0, lowered} + {1'b0, step[update]};
+      if (flush[update]) begin
+        urgent_lead_next[update] = {LEAD_W{1'b0}};
+      end else if (!grant[update] || empty_turn[update]) begin
+        urgent_lead_next[update] = lowered;
+      end else if (raised[LEAD_W]) begin
+        urgent_lead_next[update] = {LEAD_W{1'b1}};
+      end else begin
+        urgent_lead_next[update] = raised[LEAD_W-1:0];
+      end
+
       // allowance between four ops owed and one op in hand
       allow_sum = allow_reg[update] + earned[update] - (grant[update] ? op_price : {ALLOW_W{1'b0}});
       if (allow_sum > op_price) begin
@@ -296,9 +319,10 @@ module jv_sched_fma_arb (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (entry = 0; entry < CTX_N; entry = entry + 1) begin
-        lead_reg[entry]  <= {LEAD_W{1'b0}};
+        lead_reg[entry] <= {LEAD_W{1'b0}};
+        urgent_lead_reg[entry] <= {LEAD_W{1'b0}};
         allow_reg[entry] <= {ALLOW_W{1'b0}};
-        wait_reg[entry]  <= {WAIT_W{1'b0}};
+        wait_reg[entry] <= {WAIT_W{1'b0}};
       end
       pointer_reg <= {CTX_W{1'b0}};
       waiting_reg <= {CTX_N{1'b0}};
@@ -307,9 +331,10 @@ module jv_sched_fma_arb (
       ahead_reg   <= {(CTX_N * CTX_N) {1'b0}};
     end else begin
       for (entry = 0; entry < CTX_N; entry = entry + 1) begin
-        lead_reg[entry]  <= lead_next[entry];
+        lead_reg[entry] <= lead_next[entry];
+        urgent_lead_reg[entry] <= urgent_lead_next[entry];
         allow_reg[entry] <= allow_next[entry];
-        wait_reg[entry]  <= wait_next[entry];
+        wait_reg[entry] <= wait_next[entry];
       end
       pointer_reg <= pointer_next;
       waiting_reg <= op_ready & ~grant & ~flush;

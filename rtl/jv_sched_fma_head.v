@@ -2,37 +2,42 @@
 `include "jv_sched_fma.vh"
 
 module jv_sched_fma_head (
-    input  wire                            flush,
-    input  wire                            push,
-    input  wire                            head_valid,
-    input  wire                            hold,
+    input  wire                              flush,
+    input  wire                              push,
+    input  wire                              head_valid,
+    input  wire                              hold,
     // the rounding mode and the scalar are read only at issue
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [            `JV_FQ_W-1:0] head_entry,
+    input  wire [              `JV_FQ_W-1:0] head_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [        2*`JV_PREG_N-1:0] ready,
-    input  wire [          `JV_PORT_N-1:0] note,
-    input  wire [`JV_PORT_N*`JV_ROW_W-1:0] note_row,
-    input  wire [                     1:0] resv_valid,
-    input  wire [        2*`JV_PREG_W-1:0] resv_pd,
-    input  wire [          `JV_BANK_N-1:0] block_rd_bank,
-    input  wire [          `JV_BANK_N-1:0] block_wr_bank,
-    input  wire [          `JV_BANK_N-1:0] cvt_wr_bank,
-    input  wire                            urgent,
-    input  wire [          `JV_PORT_N-1:0] claim_port,
-    input  wire [           `JV_ROB_W-1:0] rob_head,
-    input  wire                            rob_head_valid,
-    output reg                             op_ready,
-    output reg                             op_soon,
-    output reg                             op_later,
-    output reg                             op_eligible,
-    output reg                             op_oldest,
-    output reg                             blocked,
-    output reg                             mem_blocked,
-    output reg                             held_eligible,
-    output reg  [         `JV_SLOTS_W-1:0] slots,
-    output wire [          `JV_PORT_N-1:0] first_ports,
-    output wire                            first_claimed
+    input  wire [          2*`JV_PREG_N-1:0] ready,
+    input  wire [`JV_SUM_W*2*`JV_PREG_N-1:0] summary,
+    input  wire [            `JV_PORT_N-1:0] note,
+    input  wire [  `JV_PORT_N*`JV_ROW_W-1:0] note_row,
+    input  wire [                       1:0] resv_valid,
+    input  wire [          2*`JV_PREG_W-1:0] resv_pd,
+    input  wire [            `JV_BANK_N-1:0] block_rd_bank,
+    input  wire [            `JV_BANK_N-1:0] block_wr_bank,
+    input  wire [            `JV_BANK_N-1:0] cvt_wr_bank,
+    input  wire [            `JV_BANK_N-1:0] cvt_urgent_rd_bank,
+    input  wire [            `JV_BANK_N-1:0] cvt_urgent_wr_bank,
+    input  wire                              urgent,
+    input  wire [            `JV_PORT_N-1:0] claim_port,
+    input  wire [             `JV_ROB_W-1:0] rob_head,
+    input  wire                              rob_head_valid,
+    output reg                               op_ready,
+    output reg                               op_soon,
+    output reg                               op_later,
+    output reg                               op_eligible,
+    output reg                               op_oldest,
+    output reg                               blocked,
+    output reg                               mem_blocked,
+    output reg                               cvt_claimed,
+    output reg                               held_eligible,
+    output reg  [           `JV_SLOTS_W-1:0] slots,
+    output wire [            `JV_PORT_N-1:0] first_ports,
+    output wire                              first_claimed,
+    output reg                               predict
 );
 
   localparam PREG_W = `JV_PREG_W;
@@ -70,6 +75,16 @@ module jv_sched_fma_head (
     input [PREG_W-1:0] preg;
     begin
       halves_ready = bits[{preg, 1'b0}+:2];
+    end
+  endfunction
+
+  // a summary bit set in either half of a register
+  function automatic summary_any;
+    input [`JV_SUM_W*2*`JV_PREG_N-1:0] bits;
+    input [PREG_W-1:0] preg;
+    input integer which;
+    begin
+      summary_any = bits[`JV_SUM_W*{preg, 1'b0}+which] | bits[`JV_SUM_W*{preg, 1'b1}+which];
     end
   endfunction
 
@@ -166,12 +181,37 @@ module jv_sched_fma_head (
     op_soon = ~flush & ~hold & ((head_valid & ~op_ready & (&source_soon)) | (push & ~head_valid));
     op_later = ~flush & ~hold & head_valid & ~op_ready & (&source_later);
 
-    // an aged convert holds off new writes to its bank, but not an urgent oldest op
+    // an aged convert holds off new writes to its bank, and an urgent convert new reads and
+    // writes of its banks, but neither holds an urgent oldest op
     mem_blocked = |(read_banks & block_rd_bank) | |(write_banks & block_wr_bank);
-    cvt_blocked = |(write_banks & cvt_wr_bank) & ~urgent;
+    cvt_claimed = |(read_banks & cvt_urgent_rd_bank) | |(write_banks & cvt_urgent_wr_bank);
+    cvt_blocked = (|(write_banks & cvt_wr_bank) | cvt_claimed) & ~urgent;
     blocked = hold | mem_blocked | cvt_blocked;
     op_eligible = op_ready & ~flush & ~blocked;
     held_eligible = sources_ready & ~flush & ~mem_blocked & ~cvt_blocked;
+  end
+
+  // predicted overflow from the exponent summaries of the sources: a bf16 product operand
+  // with a field of 190 or more in any slot, an fp32 one in an odd slot, an addend of 254 or
+  // more in an odd slot
+  localparam [7:0] FIELD_PRODUCT = 8'd190;
+  wire [7:0] scalar_field = head_entry[`JV_FQ_SCALAR+7+:8];
+  reg predict_a;
+  reg predict_b;
+  reg predict_c;
+
+  always @* begin
+    if (fmaw) begin
+      predict_a = summary_any(summary, pa0, `JV_SUM_E190) | summary_any(summary, pa0, `JV_SUM_O190);
+      predict_b = vf ? (scalar_field >= FIELD_PRODUCT) :
+          (summary_any(summary, pb, `JV_SUM_E190) | summary_any(summary, pb, `JV_SUM_O190));
+      predict_c = summary_any(summary, pc0, `JV_SUM_O254) | summary_any(summary, pc1, `JV_SUM_O254);
+    end else begin
+      predict_a = summary_any(summary, pa0, `JV_SUM_O190);
+      predict_b = summary_any(summary, pb, `JV_SUM_O190);
+      predict_c = summary_any(summary, pc0, `JV_SUM_O254);
+    end
+    predict = head_valid & head_entry[`JV_FQ_TRAP_EN] & (predict_a | predict_b | predict_c);
   end
 
   // the urgent rule reads these, so they stay apart from the test above that it feeds

@@ -7,19 +7,23 @@ module jv_sched_fma_issue (
     input  wire [            `JV_CTX_N-1:0] flush,
     input  wire [            `JV_CTX_N-1:0] op_grant,
     input  wire [            `JV_CTX_N-1:0] op_ready,
+    input  wire [            `JV_CTX_N-1:0] predict,
     input  wire [   `JV_CTX_N*`JV_FQ_W-1:0] head_entry,
     input  wire [ `JV_CTX_N*`JV_PORT_N-1:0] first_ports,
     input  wire [           `JV_PORT_N-1:0] claim_port,
     input  wire                             fma_mark,
     input  wire                             slot_keep,
+    input  wire                             slot_oldest,
     input  wire                             wb_overflow,
     output reg  [            `JV_CTX_N-1:0] mark_hold,
     output wire [            `JV_CTX_N-1:0] trap_hold,
+    output wire [            `JV_CTX_N-1:0] select_hold,
     output wire                             slot_go,
     output wire                             slot_busy,
     output wire [            `JV_CTX_W-1:0] slot_ctx,
     output wire [            `JV_ROB_W-1:0] slot_rob,
     output wire [           `JV_PORT_N-1:0] slot_hold_port,
+    output wire [           `JV_PORT_N-1:0] slot_oldest_port,
     output reg  [           `JV_PORT_N-1:0] rd_en_next,
     output reg  [ `JV_PORT_N*`JV_ROW_W-1:0] rd_row_next,
     input  wire [`JV_PORT_N*`JV_HALF_W-1:0] rd_data,
@@ -108,6 +112,9 @@ module jv_sched_fma_issue (
   // slot is its context's oldest entry or another context's oldest op is near urgent
   assign slot_hold_port = (slot_go && (stall_reg == STALL_LIMIT || slot_keep)) ? slot_ports :
                                                                                 {PORT_N{1'b0}};
+  // the part that an urgent convert group also keeps off
+  assign slot_oldest_port = (slot_go && (stall_reg == STALL_LIMIT || slot_oldest)) ?
+                            slot_ports : {PORT_N{1'b0}};
 
   // writeback reservations, entry k for the cycle k ahead
   reg     [       RESV_N-1:0] resv_valid_reg;
@@ -188,6 +195,12 @@ module jv_sched_fma_issue (
 
   // counter events leave through registers
   reg     [        CTX_N-1:0] slot_event;
+  reg                         last_read;
+  reg     [        CTX_N-1:0] select_wait_reg;
+  reg     [        CTX_N-1:0] select_wait_next;
+  reg     [      2*CTX_N-1:0] select_tail_reg;
+  reg     [      2*CTX_N-1:0] select_tail_next;
+  reg     [        CTX_N-1:0] select_hold_out;
   reg     [        CTX_N-1:0] lost_event;
   reg     [        CTX_N-1:0] slot_event_reg;
   reg     [        CTX_N-1:0] lost_event_reg;
@@ -307,6 +320,24 @@ module jv_sched_fma_issue (
       end
     end
 
+    // a predicted op holds its context from the cycle after its grant until two cycles after
+    // its last read cycle, when the marks of all its groups have arrived
+    last_read = issue & cur_plan[`JV_PLAN_LAST] & (~cur_fmaw | cur_group);
+    for (held = 0; held < CTX_N; held = held + 1) begin
+      select_wait_next[held] = ~flush[held] & ((op_grant[held] & predict[held]) |
+          (select_wait_reg[held] & ~(last_read & (cur_ctx == held[CTX_W-1:0]))));
+      if (flush[held]) begin
+        select_tail_next[held*2+:2] = 2'd0;
+      end else if (select_wait_reg[held] && last_read && cur_ctx == held[CTX_W-1:0]) begin
+        select_tail_next[held*2+:2] = 2'd2;
+      end else if (select_tail_reg[held*2+:2] != 2'd0) begin
+        select_tail_next[held*2+:2] = select_tail_reg[held*2+:2] - 2'd1;
+      end else begin
+        select_tail_next[held*2+:2] = 2'd0;
+      end
+      select_hold_out[held] = select_wait_reg[held] | (select_tail_reg[held*2+:2] != 2'd0);
+    end
+
     // counter events
     for (owner = 0; owner < CTX_N; owner = owner + 1) begin
       slot_event[owner] = (issue | slot_go) & (cur_ctx == owner[CTX_W-1:0]);
@@ -316,43 +347,47 @@ module jv_sched_fma_issue (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slot_busy_reg  <= 1'b0;
-      slot_ctx_reg   <= {CTX_W{1'b0}};
-      slot_group_reg <= 1'b0;
-      slot_phase_reg <= {PHASE_W{1'b0}};
-      stall_reg      <= {STALL_W{1'b0}};
-      read_valid_reg <= 1'b0;
-      read_ctx_reg   <= {CTX_W{1'b0}};
-      data_valid_reg <= 1'b0;
-      data_ctx_reg   <= {CTX_W{1'b0}};
-      resv_valid_reg <= {RESV_N{1'b0}};
-      resv_trap_reg  <= {RESV_N{1'b0}};
-      resv_mark_reg  <= {MARK_AT{1'b0}};
-      marked_reg     <= {CTX_N{1'b0}};
-      trap_hold_reg  <= {CTX_N{1'b0}};
-      slot_event_reg <= {CTX_N{1'b0}};
-      lost_event_reg <= {CTX_N{1'b0}};
-      resv_bank_reg  <= {(RESV_N * BANK_W) {1'b0}};
-      resv_ctx_reg   <= {(RESV_N * CTX_W) {1'b0}};
+      slot_busy_reg   <= 1'b0;
+      slot_ctx_reg    <= {CTX_W{1'b0}};
+      slot_group_reg  <= 1'b0;
+      slot_phase_reg  <= {PHASE_W{1'b0}};
+      stall_reg       <= {STALL_W{1'b0}};
+      select_wait_reg <= {CTX_N{1'b0}};
+      select_tail_reg <= {(2 * CTX_N) {1'b0}};
+      read_valid_reg  <= 1'b0;
+      read_ctx_reg    <= {CTX_W{1'b0}};
+      data_valid_reg  <= 1'b0;
+      data_ctx_reg    <= {CTX_W{1'b0}};
+      resv_valid_reg  <= {RESV_N{1'b0}};
+      resv_trap_reg   <= {RESV_N{1'b0}};
+      resv_mark_reg   <= {MARK_AT{1'b0}};
+      marked_reg      <= {CTX_N{1'b0}};
+      trap_hold_reg   <= {CTX_N{1'b0}};
+      slot_event_reg  <= {CTX_N{1'b0}};
+      lost_event_reg  <= {CTX_N{1'b0}};
+      resv_bank_reg   <= {(RESV_N * BANK_W) {1'b0}};
+      resv_ctx_reg    <= {(RESV_N * CTX_W) {1'b0}};
     end else begin
-      slot_busy_reg  <= slot_busy_next;
-      slot_ctx_reg   <= slot_ctx_next;
-      slot_group_reg <= slot_group_next;
-      slot_phase_reg <= slot_phase_next;
-      stall_reg      <= stall_next;
-      read_valid_reg <= issue;
-      read_ctx_reg   <= cur_ctx;
-      data_valid_reg <= read_valid_reg & ~flush[read_ctx_reg];
-      data_ctx_reg   <= read_ctx_reg;
-      resv_valid_reg <= resv_valid_next;
-      resv_trap_reg  <= resv_trap_next;
-      resv_mark_reg  <= resv_mark_next;
-      marked_reg     <= marked_next;
-      trap_hold_reg  <= trap_hold_next;
-      slot_event_reg <= slot_event;
-      lost_event_reg <= lost_event;
-      resv_bank_reg  <= resv_bank_next;
-      resv_ctx_reg   <= resv_ctx_next;
+      slot_busy_reg   <= slot_busy_next;
+      slot_ctx_reg    <= slot_ctx_next;
+      slot_group_reg  <= slot_group_next;
+      slot_phase_reg  <= slot_phase_next;
+      stall_reg       <= stall_next;
+      read_valid_reg  <= issue;
+      read_ctx_reg    <= cur_ctx;
+      data_valid_reg  <= read_valid_reg & ~flush[read_ctx_reg];
+      data_ctx_reg    <= read_ctx_reg;
+      resv_valid_reg  <= resv_valid_next;
+      resv_trap_reg   <= resv_trap_next;
+      resv_mark_reg   <= resv_mark_next;
+      marked_reg      <= marked_next;
+      trap_hold_reg   <= trap_hold_next;
+      select_wait_reg <= select_wait_next;
+      select_tail_reg <= select_tail_next;
+      slot_event_reg  <= slot_event;
+      lost_event_reg  <= lost_event;
+      resv_bank_reg   <= resv_bank_next;
+      resv_ctx_reg    <= resv_ctx_next;
     end
   end
 
@@ -417,6 +452,7 @@ module jv_sched_fma_issue (
   assign resv_ctx     = resv_ctx_reg;
   assign resv_pd      = resv_pd_reg[0+:2*PREG_W];
   assign trap_hold    = trap_hold_reg;
+  assign select_hold  = select_hold_out;
   assign slot_busy    = slot_busy_reg;
   assign slot_ctx     = slot_ctx_reg;
   assign slot_rob     = slot_entry_reg[`JV_FQ_ROB+:ROB_W];

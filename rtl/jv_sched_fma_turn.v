@@ -8,6 +8,7 @@ module jv_sched_fma_turn (
     input  wire [           `JV_CTX_N-1:0] head_valid,
     input  wire [           `JV_CTX_N-1:0] mark_hold,
     input  wire [           `JV_CTX_N-1:0] trap_hold,
+    input  wire [`JV_CTX_N*`JV_TURN_W-1:0] turn_limit,
     input  wire [         3*`JV_CTX_N-1:0] head_slots,
     input  wire [           `JV_CTX_N-1:0] held_eligible,
     input  wire [           `JV_CTX_N-1:0] head_blocked,
@@ -33,8 +34,10 @@ module jv_sched_fma_turn (
 
   // a held or trapped context keeps its turns, left empty for as long as its op would hold
   // the slot, so that other contexts find its turns where they would have been without the trap
-  localparam KEEP_W = 5;
-  localparam [KEEP_W-1:0] KEEP_LIMIT = 5'd31;
+  localparam KEEP_W = `JV_TURN_W;
+  localparam [KEEP_W-1:0] KEEP_ONE = 1;
+  localparam [KEEP_W-1:0] HOLD_LIMIT = 31;
+  localparam [KEEP_W-1:0] COUNT_MAX = {KEEP_W{1'b1}};
   localparam SLOTS_W = 3;
   localparam [SLOTS_W-1:0] TURN_SLOTS = 3'd2;
   localparam [CTX_N-1:0] CTX_ONE = 1;
@@ -44,6 +47,7 @@ module jv_sched_fma_turn (
   reg     [ KEEP_W-1:0] keep_count_next[0:CTX_N-1];
   reg     [  CTX_N-1:0] keep_start;
   reg     [  CTX_N-1:0] keep_hold;
+  reg     [ KEEP_W-1:0] limit;
   reg     [SLOTS_W-1:0] empty_left_reg;
   reg                   empty_hold_reg;
   reg     [  CTX_W-1:0] empty_ctx_reg;
@@ -65,22 +69,24 @@ module jv_sched_fma_turn (
       // another context could take the slot; after an overflow it does so for a limited time
       keep_hold[kept] = held_eligible[kept] & ~first_claimed[kept] &
                         |(op_eligible & ~(CTX_ONE << kept)) &
-                        (mark_hold[kept] | (trap_hold[kept] & (keep_count_reg[kept] != KEEP_LIMIT)));
+                        (mark_hold[kept] | (trap_hold[kept] & (keep_count_reg[kept] < HOLD_LIMIT)));
       empty_turn[kept] = keep_start[kept] | (keep_reg[kept] & ~head_valid[kept]) | keep_hold[kept];
       if (arb_grant[kept] && keep_hold[kept]) begin
         empty_slots = head_slots[kept*SLOTS_W+:SLOTS_W];
         empty_ctx   = kept[CTX_W-1:0];
       end
 
-      // cycles since the hold or the flush that started the kept turns
+      // cycles since the hold or the flush that started the kept turns; a limit lowered
+      // below a run's length ends that run in the next cycle
+      limit = turn_limit[kept*KEEP_W+:KEEP_W];
       if (flush[kept]) begin
-        keep_next[kept] = keep_start[kept];
+        keep_next[kept] = keep_start[kept] & (limit != {KEEP_W{1'b0}});
         keep_count_next[kept] = {KEEP_W{1'b0}};
       end else begin
-        keep_next[kept] = keep_reg[kept] & ~push[kept] & (keep_count_reg[kept] != KEEP_LIMIT);
+        keep_next[kept] = keep_reg[kept] & ~push[kept] & ({1'b0, keep_count_reg[kept]} + {1'b0, KEEP_ONE} < {1'b0, limit});
         if (!keep_reg[kept] && !trap_hold[kept]) begin
           keep_count_next[kept] = {KEEP_W{1'b0}};
-        end else if (keep_count_reg[kept] != KEEP_LIMIT) begin
+        end else if (keep_count_reg[kept] != COUNT_MAX) begin
           keep_count_next[kept] = keep_count_reg[kept] + {{(KEEP_W - 1) {1'b0}}, 1'b1};
         end else begin
           keep_count_next[kept] = keep_count_reg[kept];

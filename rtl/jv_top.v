@@ -51,6 +51,7 @@ module jv_top (
   wire [    `JV_CTX_N*`JV_RM_W-1:0] csr_rm;
   wire [             `JV_CTX_N-1:0] csr_trap_en;
   wire [`JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight;
+  wire [  `JV_CTX_N*`JV_TURN_W-1:0] csr_turn_limit;
 
   // issue queue heads
   wire [             `JV_CTX_N-1:0] iq_valid;
@@ -220,6 +221,7 @@ module jv_top (
       .cvt_room        (cvt_room),
       .flush           (flush),
       .csr_weight      (csr_weight),
+      .csr_turn_limit  (csr_turn_limit),
       .rob_head        (rob_head),
       .rob_head_valid  (rob_head_valid),
       .vrf_rd_en       (vrf_rd_en),
@@ -366,38 +368,39 @@ module jv_top (
   );
 
   jv_csr u_csr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_apb_psel   (s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite (s_apb_pwrite),
-      .s_apb_paddr  (s_apb_paddr),
-      .s_apb_pwdata (s_apb_pwdata),
-      .s_apb_pstrb  (s_apb_pstrb),
-      .s_apb_pprot  (s_apb_pprot),
-      .s_apb_prdata (s_apb_prdata),
-      .s_apb_pready (s_apb_pready),
-      .s_apb_pslverr(s_apb_pslverr),
-      .csr_rm       (csr_rm),
-      .csr_trap_en  (csr_trap_en),
-      .csr_weight   (csr_weight),
-      .retire_valid (retire_valid),
-      .retire_flags (retire_flags),
-      .flush        (flush),
-      .trap_valid   (trap_valid),
-      .trap_cause   (trap_cause),
-      .trap_tag     (trap_tag),
-      .trap_element (trap_element),
-      .trap_flags   (trap_flags),
-      .ctx_idle     (ctx_idle),
-      .ev_accept    (ev_accept),
-      .ev_discard   (ev_discard),
-      .ev_afull     (ev_afull),
-      .err_overflow (err_overflow),
-      .ev_fma_slot  (ev_fma_slot),
-      .ev_cvt_group (ev_cvt_group),
-      .ev_fma_lost  (ev_fma_lost),
-      .err_ldproto  (err_ldproto)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_apb_psel    (s_apb_psel),
+      .s_apb_penable (s_apb_penable),
+      .s_apb_pwrite  (s_apb_pwrite),
+      .s_apb_paddr   (s_apb_paddr),
+      .s_apb_pwdata  (s_apb_pwdata),
+      .s_apb_pstrb   (s_apb_pstrb),
+      .s_apb_pprot   (s_apb_pprot),
+      .s_apb_prdata  (s_apb_prdata),
+      .s_apb_pready  (s_apb_pready),
+      .s_apb_pslverr (s_apb_pslverr),
+      .csr_rm        (csr_rm),
+      .csr_trap_en   (csr_trap_en),
+      .csr_weight    (csr_weight),
+      .csr_turn_limit(csr_turn_limit),
+      .retire_valid  (retire_valid),
+      .retire_flags  (retire_flags),
+      .flush         (flush),
+      .trap_valid    (trap_valid),
+      .trap_cause    (trap_cause),
+      .trap_tag      (trap_tag),
+      .trap_element  (trap_element),
+      .trap_flags    (trap_flags),
+      .ctx_idle      (ctx_idle),
+      .ev_accept     (ev_accept),
+      .ev_discard    (ev_discard),
+      .ev_afull      (ev_afull),
+      .err_overflow  (err_overflow),
+      .ev_fma_slot   (ev_fma_slot),
+      .ev_cvt_group  (ev_cvt_group),
+      .ev_fma_lost   (ev_fma_lost),
+      .err_ldproto   (err_ldproto)
   );
 
 endmodule

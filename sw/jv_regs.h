@@ -31,7 +31,7 @@
 #define JV_REG_AFULL_CYCLES 0x24u
 #define JV_REG_FMA_LOST 0x28u
 #define JV_REG_TURN_LIMIT 0x2Cu
-#define JV_CTX_REG_LAST JV_REG_FMA_LOST
+#define JV_CTX_REG_LAST JV_REG_TURN_LIMIT
 
 /* reset values */
 #define JV_ID_RESET 0x4A560100u

@@ -38,7 +38,7 @@ module jv_csr_chk (
   localparam COUNTER_W = 32;
   localparam [ADDR_W-1:0] CTX_STRIDE = `JV_REG_CTX_STRIDE;
   localparam [ADDR_W-1:0] CTX_BASE = `JV_REG_CTX_BASE;
-  localparam [ADDR_W-1:0] LAST_OFFSET = {{(ADDR_W - 6) {1'b0}}, `JV_REG_FMA_LOST};
+  localparam [ADDR_W-1:0] LAST_OFFSET = {{(ADDR_W - 6) {1'b0}}, `JV_REG_TURN_LIMIT};
   localparam [ADDR_W-1:0] FLAGS_OFFSET = {{(ADDR_W - 6) {1'b0}}, `JV_REG_FLAGS};
   localparam [ADDR_W-1:0] ERROR_OFFSET = {{(ADDR_W - 6) {1'b0}}, `JV_REG_ERROR};
 

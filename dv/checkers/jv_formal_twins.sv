@@ -710,6 +710,7 @@ module jv_sched_fma_arb_twin (
     input wire        [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input wire        [             `JV_CTX_N-1:0] rob_head_valid,
     input wire        [                      11:0] arb_lead      [`JV_CTX_N],
+    input wire        [                      11:0] arb_urgent_lead[`JV_CTX_N],
     input wire signed [`JV_WEIGHT_W+`JV_CTX_W+4:0] arb_allow     [`JV_CTX_N],
     input wire        [                       3:0] arb_wait      [`JV_CTX_N]
 );
@@ -834,10 +835,12 @@ module jv_sched_fma_arb_twin (
     end
   endfunction
 
-  // lead and urgency as the specification states them, from the ports
+  // lead and urgency as the specification states them, from the ports; the urgent lead rises
+  // only at a grant that issues an op and is cleared at the flush
   localparam LEAD_W = 12;
   localparam URGENT_WAIT = 8;
   logic [LEAD_W-1:0] lead_ref_reg[CTX_N];
+  logic [LEAD_W-1:0] urgent_lead_ref_reg[CTX_N];
   int                waited_reg  [CTX_N];
   logic [LEAD_W-1:0] step_ref    [CTX_N];
   logic [LEAD_W-1:0] advance;
@@ -857,7 +860,7 @@ module jv_sched_fma_arb_twin (
         if (k != c && int'(op_slots[k*SLOTS_W+:SLOTS_W]) - 2 > overrun)
           overrun = int'(op_slots[k*SLOTS_W+:SLOTS_W]) - 2;
       end
-      urgent_ref[c] = op_eligible[c] && lead_ref_reg[c] < step_ref[c] &&
+      urgent_ref[c] = op_eligible[c] && urgent_lead_ref_reg[c] < step_ref[c] &&
           waited_reg[c] + overrun >= URGENT_WAIT;
     end
   end
@@ -868,6 +871,10 @@ module jv_sched_fma_arb_twin (
       raised = int'(lead_ref_reg[c] > advance ? lead_ref_reg[c] - advance : '0) +
           (grant[c] ? int'(step_ref[c]) : 0);
       lead_ref_reg[c] <= !rst_n ? '0 : (raised > 4095 ? '1 : LEAD_W'(raised));
+      raised = int'(urgent_lead_ref_reg[c] > advance ? urgent_lead_ref_reg[c] - advance : '0) +
+          ((grant[c] && !empty_turn[c]) ? int'(step_ref[c]) : 0);
+      urgent_lead_ref_reg[c] <= (!rst_n || flush[c]) ? '0 :
+          (raised > 4095 ? '1 : LEAD_W'(raised));
       if (!rst_n || flush[c] || grant[c] || !op_oldest[c]) waited_reg[c] <= 0;
       else if (waited_reg[c] != URGENT_WAIT) waited_reg[c] <= waited_reg[c] + 1;
     end
@@ -1038,6 +1045,8 @@ module jv_sched_fma_arb_twin (
     for (g = 0; g < CTX_N; g = g + 1) begin : g_rules
       a_lead_rule :
       assert property (disable iff (!rst_n) arb_lead[g] == lead_ref_reg[g]);
+      a_urgent_lead_rule :
+      assert property (disable iff (!rst_n) arb_urgent_lead[g] == urgent_lead_ref_reg[g]);
       a_allow_rule :
       assert property (disable iff (!rst_n) arb_allow[g] == allow_ref_reg[g]);
       a_wait_rule :
@@ -1268,6 +1277,7 @@ bind jv_sched_fma jv_sched_fma_arb_twin u_sched_fma_arb_twin (
     .rob_head      (rob_head),
     .rob_head_valid(rob_head_valid),
     .arb_lead      (u_arb.lead_reg),
+    .arb_urgent_lead(u_arb.urgent_lead_reg),
     .arb_allow     (u_arb.allow_reg),
     .arb_wait      (u_arb.wait_reg)
 );

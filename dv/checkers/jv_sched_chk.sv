@@ -17,6 +17,7 @@ module jv_sched_chk (
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [                         `JV_CTX_N-1:0] flush,
     input wire [            `JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight,
+    input wire [              `JV_CTX_N*`JV_TURN_W-1:0] csr_turn_limit,
     input wire [                         `JV_CTX_N-1:0] fma_room,
     input wire [                         `JV_CTX_N-1:0] cvt_room,
     input wire [                        `JV_PORT_N-1:0] vrf_rd_en,
@@ -74,7 +75,6 @@ module jv_sched_chk (
   localparam BANK_W = `JV_BANK_W;
   localparam CNT_W = $clog2(`JV_UQ_DEPTH) + 1;
   localparam AGED_BOUND = 16;
-  localparam KEEP_BOUND = 32;
   localparam PARK_LIMIT = 64;
   localparam PARK_AGED = 3;
   localparam CLAIM_LIMIT = 2;
@@ -280,7 +280,8 @@ module jv_sched_chk (
         !(fma_in_valid && fma_in_tag[`JV_XTAG_CTX] == ctx) &&
         !(cvt_in_valid && cvt_in_tag[`JV_XTAG_CTX] == ctx) &&
         !fma_grant[ctx] && !cvt_grant[ctx]);
-      // a context keeps its turns only after its own trap, and only for a bounded time
+      // a context keeps its turns only after its own trap, and only for its limit, counted
+      // against the limit of the previous cycle because a written limit acts a cycle later
       int kept_cycles;
       always_ff @(posedge clk) begin
         kept_cycles <= (!rst_n || !fma_keep[ctx]) ? 0 : kept_cycles + 1;
@@ -289,7 +290,11 @@ module jv_sched_chk (
       a_keep_after_flush :
       assert property (disable iff (!rst_n) $rose(fma_keep[ctx]) |-> $past(flush[ctx]));
       a_keep_bounded :
-      assert property (disable iff (!rst_n) fma_keep[ctx] |-> kept_cycles < KEEP_BOUND);
+      assert property (disable iff (!rst_n)
+        fma_keep[ctx] |-> kept_cycles < $past(csr_turn_limit[ctx*`JV_TURN_W+:`JV_TURN_W]));
+      a_keep_limit_zero :
+      assert property (disable iff (!rst_n)
+        $rose(fma_keep[ctx]) |-> $past(csr_turn_limit[ctx*`JV_TURN_W+:`JV_TURN_W]) != '0);
       a_empty_turn_kept :
       assert property (disable iff (!rst_n)
         fma_empty_grant[ctx] |-> fma_keep[ctx] || fma_held[ctx] || flush[ctx]);
@@ -329,9 +334,176 @@ endmodule
 
 bind jv_sched jv_sched_chk u_jv_sched_chk (.*);
 
+// exponent summary of every half written, recomputed from the written data: E190 from the even 16-bit slots, O190
+// and O254 from the odd ones, with the field in bits 14 to 7 of a slot
+module jv_sched_summary_chk (
+    input wire                                    clk,
+    input wire                                    rst_n,
+    input wire [                  `JV_PORT_N-1:0] vrf_wr_en,
+    input wire [        `JV_PORT_N*`JV_ROW_W-1:0] vrf_wr_row,
+    input wire [       `JV_PORT_N*`JV_HALF_W-1:0] vrf_wr_data,
+    input wire [`JV_SUM_W*2*`JV_PREG_N-1:0] summary_reg
+);
+
+  localparam HALF_W = `JV_HALF_W;
+  localparam ROW_W = `JV_ROW_W;
+  localparam BANK_N = `JV_BANK_N;
+  localparam SUM_W = `JV_SUM_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  genvar port;
+  generate
+    for (port = 0; port < `JV_PORT_N; port = port + 1) begin : g_port
+      logic [SUM_W-1:0] expected;
+      always_comb begin
+        expected = '0;
+        for (int slot = 0; slot < HALF_W / 16; slot++) begin
+          int field;
+          field = int'(vrf_wr_data[port*HALF_W+16*slot+7+:8]);
+          if (slot % 2 == 0) expected[`JV_SUM_E190] |= field >= 190;
+          else begin
+            expected[`JV_SUM_O190] |= field >= 190;
+            expected[`JV_SUM_O254] |= field >= 254;
+          end
+        end
+      end
+      wire [31:0] half_index = 2 * (BANK_N * int'(vrf_wr_row[port*ROW_W+:ROW_W]) + port / 2) + port % 2;
+
+      a_summary_written :
+      assert property (disable iff (!rst_n)
+        vrf_wr_en[port] |=> summary_reg[SUM_W*$past(half_index)+:SUM_W] == $past(expected));
+    end
+  endgenerate
+
+  a_summary_reset :
+  assert property ($rose(rst_n) |-> summary_reg == '1);
+
+endmodule
+
+bind jv_sched jv_sched_summary_chk u_jv_sched_summary_chk (.*);
+
+// select hold: from the cycle after a predicted trap-enabled op is granted until two cycles after its last read
+// cycle, its context is granted no op while another context has an op it could select
+module jv_sched_hold_chk (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [`JV_CTX_N-1:0] flush,
+    input wire [`JV_CTX_N-1:0] grant,
+    input wire [`JV_CTX_N-1:0] predict,
+    input wire [`JV_CTX_N-1:0] held_eligible,
+    input wire                 last_read,
+    input wire [`JV_CTX_W-1:0] cur_ctx
+);
+
+  localparam CTX_N = `JV_CTX_N;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin : g_ctx
+      logic reading;
+      int tail;
+      always_ff @(posedge clk) begin
+        if (!rst_n || flush[ctx]) begin
+          reading <= 1'b0;
+          tail <= 0;
+        end else begin
+          if (reading && last_read && cur_ctx == ctx) begin
+            reading <= 1'b0;
+            tail <= 2;
+          end else if (tail > 0) tail <= tail - 1;
+          if (grant[ctx] && predict[ctx]) reading <= 1'b1;
+        end
+      end
+      wire window = reading || tail > 0;
+      wire competed = (held_eligible & ~(CTX_N'(1) << ctx)) != '0;
+
+      a_select_hold :
+      assert property (disable iff (!rst_n) window && competed |-> !grant[ctx]);
+      c_select_hold :
+      cover property (disable iff (!rst_n) window && competed && grant != '0);
+      c_select_hold_alone :
+      cover property (disable iff (!rst_n) window && !competed && grant[ctx]);
+    end
+  endgenerate
+
+endmodule
+
+bind jv_sched_fma jv_sched_hold_chk u_jv_sched_hold_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .grant        (grant),
+    .predict      (predict),
+    .held_eligible(held_eligible),
+    .last_read    (u_issue.last_read),
+    .cur_ctx      (u_issue.cur_ctx)
+);
+
+// urgent convert ops: only an oldest trap-enabled CVT.N, and an urgent group that can be selected goes before every
+// other group
+module jv_sched_cvt_urgent_chk #(
+    parameter ENTRY_W = 1,
+    parameter E_KIND = 0,
+    parameter E_TRAP = 0
+) (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire [        `JV_CTX_N-1:0] urgent_reg,
+    input wire [        `JV_CTX_N-1:0] eligible,
+    input wire [        `JV_CTX_N-1:0] select,
+    input wire [        `JV_CTX_N-1:0] head_valid,
+    input wire [`JV_CTX_N*ENTRY_W-1:0] head_entry,
+    input wire [        `JV_CTX_N-1:0] flush
+);
+
+  localparam CTX_N = `JV_CTX_N;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  a_urgent_first :
+  assert property (disable iff (!rst_n) (eligible & urgent_reg) != '0 |-> (select & urgent_reg) != '0);
+
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin : g_ctx
+      a_urgent_narrow :
+      assert property (disable iff (!rst_n) urgent_reg[ctx] && !flush[ctx] |->
+        head_valid[ctx] && head_entry[ctx*ENTRY_W+E_KIND+:`JV_CVTK_W] == `JV_CVTK_NARROW &&
+        head_entry[ctx*ENTRY_W+E_TRAP]);
+      c_urgent_selected :
+      cover property (disable iff (!rst_n) urgent_reg[ctx] && select[ctx]);
+      c_urgent_passes :
+      cover property (disable iff (!rst_n) urgent_reg[ctx] && select[ctx] && (eligible & ~urgent_reg) != '0);
+    end
+  endgenerate
+
+endmodule
+
+bind jv_sched_cvt jv_sched_cvt_urgent_chk #(
+    .ENTRY_W(ENTRY_W),
+    .E_KIND (E_KIND),
+    .E_TRAP (E_TRAP)
+) u_jv_sched_cvt_urgent_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .urgent_reg(urgent_reg),
+    .eligible  (eligible),
+    .select    (select),
+    .head_valid(head_valid),
+    .head_entry(head_entry),
+    .flush     (flush)
+);
+
 // the ten cycles that the trap-latency bound leaves a conflict-free op that is its context's
 // oldest entry, while no other context has a due or urgent op, its context is not a whole step
-// ahead and no aged load write or store read blocks its banks
+// ahead by its lead, no urgent convert op claims its banks and no aged load write or store read
+// blocks them
 module jv_sched_wait_chk (
     input wire                   clk,
     input wire                   rst_n,
@@ -341,6 +513,7 @@ module jv_sched_wait_chk (
     input wire [  `JV_CTX_N-1:0] first_turn,
     input wire [  `JV_CTX_N-1:0] op_urgent,
     input wire [  `JV_CTX_N-1:0] head_mem_blocked,
+    input wire [  `JV_CTX_N-1:0] head_cvt_claimed,
     input wire [  `JV_CTX_N-1:0] step_ahead,
     input wire [  `JV_CTX_N-1:0] op_grant
 );
@@ -356,7 +529,7 @@ module jv_sched_wait_chk (
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin : g_ctx
       wire others_first = ((first_turn | op_urgent) & ~(CTX_N'(1) << ctx)) != '0;
       wire clear_path = head_slots[3*ctx+:3] == 3'd2 && !step_ahead[ctx] && !others_first &&
-          !head_mem_blocked[ctx];
+          !head_mem_blocked[ctx] && !head_cvt_claimed[ctx];
       int waited;
       logic qualified;
 
@@ -382,5 +555,5 @@ endmodule
 
 bind jv_sched_fma jv_sched_wait_chk u_jv_sched_wait_chk (
     .*,
-    .step_ahead(u_arb.step_ahead)
+    .step_ahead(u_arb.lead_ahead)
 );

@@ -41,6 +41,10 @@ module jv_csr_formal (
   wire [    CTX_N*`JV_RM_W-1:0] csr_rm;
   wire [             CTX_N-1:0] csr_trap_en;
   wire [CTX_N*`JV_WEIGHT_W-1:0] csr_weight;
+  // the limit is checked by the unit and top-level tests
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  CTX_N*`JV_TURN_W-1:0] csr_turn_limit;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   jv_csr u_csr (
       .clk          (clk),
@@ -58,6 +62,7 @@ module jv_csr_formal (
       .csr_rm       (csr_rm),
       .csr_trap_en  (csr_trap_en),
       .csr_weight   (csr_weight),
+      .csr_turn_limit(csr_turn_limit),
       .retire_valid (retire_valid),
       .retire_flags (retire_flags),
       .flush        (flush),

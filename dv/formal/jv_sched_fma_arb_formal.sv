@@ -50,6 +50,7 @@ module jv_sched_fma_arb_formal (
       .op_later   (op_later),
       .op_free    (op_free),
       .op_due     (op_due),
+      .empty_turn ({CTX_N{turn_empty}} | held),
       .op_urgent  (),
       .op_urgent_first(),
       .op_near    (op_near),
@@ -322,11 +323,14 @@ module jv_sched_fma_arb_formal (
 
   // lead and urgency as the specification states them, from the ports: a grant adds the
   // step, and every grant lowers all leads, down to zero, by the smallest lead among the
-  // contexts with a ready op
+  // contexts with a ready op. The urgent lead falls the same way, rises only at a grant that
+  // issues an op, and is cleared at the context's flush.
   localparam LEAD_W = 12;
   localparam [3:0] URGENT_WAIT = 8;
 
   reg     [ LEAD_W-1:0] lead_ref_reg[0:CTX_N-1];
+  reg     [ LEAD_W-1:0] urgent_lead_ref_reg[0:CTX_N-1];
+  reg     [   LEAD_W:0] urgent_raised[0:CTX_N-1];
   reg     [        3:0] waited_reg  [0:CTX_N-1];
   reg     [ LEAD_W-1:0] step_ref    [0:CTX_N-1];
   reg     [ LEAD_W-1:0] advance;
@@ -349,7 +353,7 @@ module jv_sched_fma_arb_formal (
         if (other != ctx && op_slots[other*SLOTS_W+:SLOTS_W] - SLOTS_MIN > overrun)
           overrun = op_slots[other*SLOTS_W+:SLOTS_W] - SLOTS_MIN;
       end
-      urgent_ref[ctx] = op_eligible[ctx] && lead_ref_reg[ctx] < step_ref[ctx] &&
+      urgent_ref[ctx] = op_eligible[ctx] && urgent_lead_ref_reg[ctx] < step_ref[ctx] &&
           {1'b0, waited_reg[ctx]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT};
     end
   end
@@ -361,6 +365,9 @@ module jv_sched_fma_arb_formal (
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       raised[ctx] = {1'b0, (lead_ref_reg[ctx] > advance) ? lead_ref_reg[ctx] - advance : {LEAD_W{1'b0}}} +
           (grant[ctx] ? {1'b0, step_ref[ctx]} : {(LEAD_W + 1) {1'b0}});
+      urgent_raised[ctx] = {1'b0, (urgent_lead_ref_reg[ctx] > advance) ?
+          urgent_lead_ref_reg[ctx] - advance : {LEAD_W{1'b0}}} +
+          ((grant[ctx] && !held[ctx] && !turn_empty) ? {1'b0, step_ref[ctx]} : {(LEAD_W + 1) {1'b0}});
     end
   end
 
@@ -370,6 +377,12 @@ module jv_sched_fma_arb_formal (
         lead_ref_reg[ctx] <= {LEAD_W{1'b0}};
       end else begin
         lead_ref_reg[ctx] <= raised[ctx][LEAD_W] ? {LEAD_W{1'b1}} : raised[ctx][LEAD_W-1:0];
+      end
+      if (!rst_n || flush[ctx]) begin
+        urgent_lead_ref_reg[ctx] <= {LEAD_W{1'b0}};
+      end else begin
+        urgent_lead_ref_reg[ctx] <= urgent_raised[ctx][LEAD_W] ?
+            {LEAD_W{1'b1}} : urgent_raised[ctx][LEAD_W-1:0];
       end
       if (!rst_n || flush[ctx] || grant[ctx] || !op_oldest[ctx]) begin
         waited_reg[ctx] <= 4'd0;
@@ -432,6 +445,8 @@ module jv_sched_fma_arb_formal (
     if (!init_reg) begin
       for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
         `JV_STATE(lead_ref_reg[ctx] == u_arb.lead_reg[ctx]);
+        `JV_STATE(urgent_lead_ref_reg[ctx] == u_arb.urgent_lead_reg[ctx]);
+        `JV_STATE(urgent_lead_ref_reg[ctx] <= lead_ref_reg[ctx]);
         `JV_STATE(allow_ref_reg[ctx] == u_arb.allow_reg[ctx]);
         `JV_STATE(allow_ref_reg[ctx] <= price_ref && allow_ref_reg[ctx] >= -(price_ref <<< 2));
         `JV_STATE(waited_reg[ctx] == u_arb.wait_reg[ctx] && waited_reg[ctx] <= URGENT_WAIT);
@@ -460,7 +475,8 @@ module jv_sched_fma_arb_formal (
 `ifdef OLDEST
   // the conditions under which the specification gives the wait: from the cycle it becomes
   // oldest until its select, the op is conflict-free and eligible, its context is less than
-  // a whole step ahead, and no other context has a due or urgent op
+  // a whole step ahead by its lead (so neither by its urgent lead), and no other context has a
+  // due or urgent op
   always @* begin
     if (!init_reg && rst_n && track_oldest) begin
       assume (op_eligible[track_ctx_reg] && !held[track_ctx_reg] && !flush[track_ctx_reg]);

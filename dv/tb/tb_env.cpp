@@ -190,6 +190,7 @@ Env::Env(VerilatedContext* context, Vjv_top* top, const std::string& test_name, 
   for (int c = 0; c < kCtx; c++) {
     core[c].ctx = c;
     ctrl_weight[c] = 1;
+    turn_limit[c] = JV_TURN_LIMIT_RESET;
     last_fma_in[c] = last_ldproto_cycle[c] = -1;
     last_drop_cycle_[c] = -100;
   }
@@ -285,6 +286,7 @@ void Env::reset_agents() {
     store_expect_[c].clear();
     store_got_[c].clear();
     ctrl_weight[c] = 1;
+    turn_limit[c] = JV_TURN_LIMIT_RESET;
     ctrl_trap_en[c] = false;
     ctrl_rm[c] = 0;
     traps[c] = 0;
@@ -1608,6 +1610,9 @@ bool Env::expected_reg(uint32_t addr, uint32_t* value, bool* slverr, std::string
       if (cycle - last_drop_cycle_[c] < 4 || cycle - last_ldproto_cycle[c] < 16 || ldproto_unknown_[c]) return false;
       *value = (drop_seen_[c] ? JV_ERROR_OVERFLOW : 0) | (ldproto_seen_[c] ? JV_ERROR_LDPROTO : 0);
       return true;
+    case JV_REG_TURN_LIMIT:
+      *value = turn_limit[c];
+      return true;
     case JV_REG_TRAP_INFO:
       if (trap_moving(c)) return false;
       if (!trap_records[c].empty()) {
@@ -1655,6 +1660,12 @@ void Env::apply_apb_write(const ApbTxn& t) {
     // takes effect for ops written from the next cycle
     ctrl_write_ = t;
     ctrl_write_pending_ = true;
+  } else if (offset == JV_REG_TURN_LIMIT) {
+    uint32_t mask = 0;
+    for (int b = 0; b < 4; b++)
+      if ((t.strb >> b) & 1) mask |= 0xffu << (8 * b);
+    mask &= JV_TURN_LIMIT_MASK;
+    turn_limit[c] = (turn_limit[c] & ~mask) | (t.wdata & mask);
   } else if (offset == JV_REG_FLAGS && (t.strb & 1)) {
     unsigned mask = t.wdata & JV_FLAGS_MASK;
     model.clear_flags(c, mask);

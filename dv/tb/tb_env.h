@@ -256,6 +256,7 @@ class Env {
   unsigned ctrl_weight[kCtx];
   bool ctrl_trap_en[kCtx] = {};
   unsigned ctrl_rm[kCtx] = {};
+  uint32_t turn_limit[kCtx];
 
   // statistics
   int64_t traps[kCtx] = {};
@@ -546,6 +547,9 @@ struct IsolationCase {
   int trap_op = 100;  // index of the overflowing op in context 0's stream
   int phase = 0;      // extra cycles before contexts 1 to 3 start
   bool paced_chain = false;  // below share: context 3's chain written at 5/4 of its share period, not at once
+  int turn_limit = -1;      // TURN_LIMIT of context 0 written before the run, -1 to keep the reset value
+  int limit_rewrite = -1;   // TURN_LIMIT written again this many cycles after context 0's flush, -1 for none
+  int limit_rewritten = 0;  // the value written then
 };
 
 // commit-cycle shift of contexts 1 to 3 between the runs without and with the trap in context 0

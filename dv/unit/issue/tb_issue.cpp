@@ -68,7 +68,7 @@ struct Model {
   std::deque<Uop> queue[kCtx];
   bool hold[kCtx];
   unsigned ldseq[kCtx];
-  unsigned weight[kCtx], trap_en[kCtx], rm[kCtx], flags[kCtx], error[kCtx];
+  unsigned weight[kCtx], trap_en[kCtx], rm[kCtx], flags[kCtx], error[kCtx], turn_limit[kCtx];
   unsigned info_cause[kCtx], info_tag[kCtx], info_element[kCtx], info_flags[kCtx];
   uint32_t counter[kCtx][kCounters];
 
@@ -83,6 +83,7 @@ struct Model {
       trap_en[c] = 0;
       rm[c] = JV_RM_RNE;
       flags[c] = error[c] = 0;
+      turn_limit[c] = JV_TURN_LIMIT_RESET;
       info_cause[c] = info_tag[c] = info_element[c] = info_flags[c] = 0;
       for (int k = 0; k < kCounters; ++k) counter[c][k] = 0;
     }
@@ -155,6 +156,9 @@ struct Model {
       case JV_REG_ERROR:
         value = error[c];
         break;
+      case JV_REG_TURN_LIMIT:
+        value = turn_limit[c];
+        break;
       case JV_REG_TRAP_INFO: {
         bool pending = bit(in.trap_valid, c);
         unsigned cause = pending ? in.trap_cause[c] : info_cause[c];
@@ -215,6 +219,10 @@ struct Model {
           unsigned r = (in.pwdata & JV_CTRL_RM_MASK) >> JV_CTRL_RM_SHIFT;
           if (r <= JV_RM_RMM) rm[c] = r;
         }
+      }
+      if (apb_write && in.paddr == block + JV_REG_TURN_LIMIT) {
+        unsigned mask = byte_mask & JV_TURN_LIMIT_MASK;
+        turn_limit[c] = (turn_limit[c] & ~mask) | (in.pwdata & mask);
       }
       unsigned flags_clear = (apb_write && in.paddr == block + JV_REG_FLAGS) ? ones : 0;
       unsigned error_clear = (apb_write && in.paddr == block + JV_REG_ERROR) ? ones : 0;
@@ -546,7 +554,7 @@ unsigned uop_field(uint64_t uop, int lsb, int width) {
 const unsigned kCtxRegs[] = {JV_REG_CTRL,         JV_REG_FLAGS,         JV_REG_ERROR,
                              JV_REG_TRAP_INFO,    JV_REG_TRAP_COUNT,    JV_REG_OPS_ACCEPTED,
                              JV_REG_OPS_DISCARDED, JV_REG_FMA_SLOTS,    JV_REG_CVT_GROUPS,
-                             JV_REG_AFULL_CYCLES, JV_REG_FMA_LOST};
+                             JV_REG_AFULL_CYCLES, JV_REG_FMA_LOST,     JV_REG_TURN_LIMIT};
 
 unsigned reset_value(unsigned reg) {
   switch (reg) {
@@ -558,6 +566,8 @@ unsigned reset_value(unsigned reg) {
       return JV_ERROR_RESET;
     case JV_REG_TRAP_INFO:
       return JV_TRAP_INFO_RESET;
+    case JV_REG_TURN_LIMIT:
+      return JV_TURN_LIMIT_RESET;
     default:
       return JV_COUNTER_RESET;
   }
@@ -647,9 +657,25 @@ bool test_register_access(Bench& b) {
     b.write(error, JV_ERROR_LDPROTO);
     k.equal(b.read(error), 0, "ERROR cleared");
 
+    // TURN_LIMIT: ten bits, two byte lanes
+    unsigned limit = JV_CTX_REG(c, JV_REG_TURN_LIMIT);
+    b.write(limit, 0xffffffffu);
+    k.equal(b.read(limit), JV_TURN_LIMIT_MASK, "TURN_LIMIT keeps bits 9:0");
+    b.write(limit, 0x155u, 0x1);
+    k.equal(b.read(limit), 0x355u, "pstrb lane 0 writes TURN_LIMIT bits 7:0");
+    b.write(limit, 0x0u, 0x2);
+    k.equal(b.read(limit), 0x055u, "pstrb lane 1 writes TURN_LIMIT bits 9:8");
+    b.write(limit, 0xffffffffu, 0xc);
+    k.equal(b.read(limit), 0x055u, "pstrb lanes 2 and 3 change nothing");
+    b.write(limit, 0);
+    k.equal(b.read(limit), 0, "TURN_LIMIT 0");
+    b.write(limit, JV_TURN_LIMIT_RESET);
+
     // read-only registers ignore writes without an error
     for (unsigned reg : kCtxRegs) {
-      if (reg == JV_REG_CTRL || reg == JV_REG_FLAGS || reg == JV_REG_ERROR) continue;
+      if (reg == JV_REG_CTRL || reg == JV_REG_FLAGS || reg == JV_REG_ERROR ||
+          reg == JV_REG_TURN_LIMIT)
+        continue;
       uint32_t before = b.read(JV_CTX_REG(c, reg));
       k.expect(b.write(JV_CTX_REG(c, reg), 0xa5a5a5a5u), "write to a read-only register");
       k.equal(b.read(JV_CTX_REG(c, reg)), before, "read-only register unchanged");
@@ -668,7 +694,7 @@ bool test_unmapped(Bench& b) {
   b.reset();
   b.write(JV_CTX_REG(0, JV_REG_CTRL), 7 | JV_RM_RTZ << JV_CTRL_RM_SHIFT);
   unsigned ctrl0 = b.read(JV_CTX_REG(0, JV_REG_CTRL));
-  const unsigned addrs[] = {0x008, 0x0fc, 0x001, 0x002, 0x003, 0x005, JV_CTX_REG(0, 0x2c),
+  const unsigned addrs[] = {0x008, 0x0fc, 0x001, 0x002, 0x003, 0x005, JV_CTX_REG(0, 0x30),
                             JV_CTX_REG(1, 0x3c),  JV_CTX_REG(3, 0x30),   JV_CTX_BLOCK(4),
                             0x7fc, 0xffc, JV_CTX_REG(0, JV_REG_CTRL) + 1,
                             JV_CTX_REG(0, JV_REG_CTRL) + 2, JV_CTX_REG(2, JV_REG_FLAGS) + 3};
