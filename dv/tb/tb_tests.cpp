@@ -695,7 +695,8 @@ void test_cfg_regs(Env& e) {
               {JV_REG_FMA_SLOTS, JV_COUNTER_RESET, "FMA_SLOTS"},
               {JV_REG_CVT_GROUPS, JV_COUNTER_RESET, "CVT_GROUPS"},
               {JV_REG_AFULL_CYCLES, JV_COUNTER_RESET, "AFULL_CYCLES"},
-              {JV_REG_FMA_LOST, JV_COUNTER_RESET, "FMA_LOST"}};
+              {JV_REG_FMA_LOST, JV_COUNTER_RESET, "FMA_LOST"},
+              {JV_REG_TURN_LIMIT, JV_TURN_LIMIT_RESET, "TURN_LIMIT"}};
   for (int c = 0; c < kCtx; c++)
     for (const auto& r : regs) expect(ctx_reg(c, r.offset), r.reset, r.name);
 
@@ -704,11 +705,28 @@ void test_cfg_regs(Env& e) {
   e.apb_write_wait(JV_REG_STATUS, 0xffffffff, 0xf, &err);
   for (int c = 0; c < kCtx; c++)
     for (const auto& r : regs)
-      if (r.offset >= JV_REG_TRAP_INFO) e.apb_write_wait(ctx_reg(c, r.offset), 0xffffffff, 0xf, &err);
+      if (r.offset >= JV_REG_TRAP_INFO && r.offset != JV_REG_TURN_LIMIT)
+        e.apb_write_wait(ctx_reg(c, r.offset), 0xffffffff, 0xf, &err);
   expect(JV_REG_ID, JV_ID_RESET, "ID after write");
   for (int c = 0; c < kCtx; c++)
     for (const auto& r : regs)
       if (r.offset >= JV_REG_TRAP_INFO) expect(ctx_reg(c, r.offset), r.reset, r.name);
+
+  // TURN_LIMIT keeps bits 9:0 under the byte strobes
+  for (int c = 0; c < kCtx; c++) {
+    uint32_t addr = ctx_reg(c, JV_REG_TURN_LIMIT);
+    static const struct {
+      uint32_t data;
+      unsigned strb;
+      uint32_t want;
+    } limits[] = {{0xffffffff, 0xf, 0x3ff}, {0x00000000, 0x1, 0x300}, {0x00000000, 0x2, 0x000},
+                  {0xffffffff, 0xc, 0x000}, {0x00000155, 0x3, 0x155}, {JV_TURN_LIMIT_RESET, 0xf, JV_TURN_LIMIT_RESET}};
+    for (const auto& w : limits) {
+      e.apb_write_wait(addr, w.data, w.strb, &err);
+      if (err) e.error("TURN_LIMIT write reported pslverr");
+      expect(addr, w.want, "TURN_LIMIT");
+    }
+  }
 
   // CTRL fields, byte strobes and the ignored values
   for (int c = 0; c < kCtx; c++) {
@@ -986,7 +1004,19 @@ void isolation_run(Env& e, const IsolationCase& setup, bool trap, std::vector<in
   e.core[0].cfg.replay = true;
   e.core[0].cfg.see_delay = 0;
   e.core[0].cfg.ack_delay_min = e.core[0].cfg.ack_delay_max = setup.ack_delay;
+  if (setup.turn_limit >= 0) e.apb_write_wait(JV_CTX_REG(0, JV_REG_TURN_LIMIT), uint32_t(setup.turn_limit));
   e.run(20);
+  // a limit written again while the kept turns run
+  bool rewritten = false;
+  if (setup.limit_rewrite >= 0) {
+    e.on_drive = [&e, &setup, &rewritten] {
+      if (!rewritten && !e.flush_cycles[0].empty() && e.cycle >= e.flush_cycles[0].back() + setup.limit_rewrite &&
+          e.apb_idle()) {
+        e.apb_write(JV_CTX_REG(0, JV_REG_TURN_LIMIT), uint32_t(setup.limit_rewritten));
+        rewritten = true;
+      }
+    };
+  }
   int64_t start = e.cycle + 5 + setup.phase;
   unsigned total = weight[0] + weight[1] + weight[2] + weight[3];
   int64_t chain_period = int64_t(5 * total / weight[3]) / 2;
@@ -1012,6 +1042,8 @@ void isolation_run(Env& e, const IsolationCase& setup, bool trap, std::vector<in
   }
   for (int c = 0; c < kCtx; c++) e.retire_cycles[c].clear();
   e.drain();
+  e.on_drive = nullptr;
+  if (trap && setup.limit_rewrite >= 0 && !rewritten) e.error("TURN_LIMIT was not written again after the flush");
   for (int c = 1; c < kCtx; c++) {
     ctx_cycles[c].clear();
     for (int64_t t : e.retire_cycles[c]) ctx_cycles[c].push_back(t - e.reset_end());
@@ -1069,6 +1101,12 @@ void run_isolation(Env& e, const IsolationCase& setup) {
               "worst later %lld cycles (at %+lld)",
               c, (long long)-shift.ctx_earliest[c], (long long)shift.earliest_at[c], (long long)shift.ctx_latest[c],
               (long long)shift.latest_at[c]);
+  // the lane time the trap wastes with all four backlogged, the specification's (h + 11) x w0 / W
+  if (setup.backlogged)
+    e.measure("wasted time (h + 11) x w0 / W = %.1f cycles, %d in whole two-cycle turns",
+              (setup.ack_delay + 11) * double(w[0]) / (w[0] + w[1] + w[2] + w[3]),
+              2 * ((setup.ack_delay + 11) * int(w[0]) + 2 * int(w[0] + w[1] + w[2] + w[3]) - 1) /
+                  (2 * int(w[0] + w[1] + w[2] + w[3])));
   if (shift.latest > 4 || shift.earliest < -4)
     e.error("the trap in context 0 moved another context's commit by more than 4 cycles");
 }
@@ -1127,6 +1165,58 @@ void test_trap_isolation_scenario(Env& e) {
     return;
   }
   e.error("no isolation scenario is named %s", e.name.c_str());
+}
+
+// TURN_LIMIT of the trapping context with a 64-cycle acknowledge, all four backlogged at 1:1:1:1: the others' commits
+// between the flush and the handler's return against a run at the reset limit. Kept turns take a quarter of the slot
+// at equal weights, so with the turns ended early the others commit about a quarter of the remaining cycles over two
+// cycles per op more; with a limit above h + 3 nothing changes. The scheduler checker asserts the limit itself.
+int commits_after_flush(Env& e, const IsolationCase& setup, std::vector<int64_t>* cycles) {
+  isolation_run(e, setup, true, cycles);
+  if (e.flush_cycles[0].empty()) return 0;
+  int64_t from = e.flush_cycles[0].back() - e.reset_end();
+  int64_t to = from + setup.ack_delay + 24;
+  int count = 0;
+  for (int c = 1; c < kCtx; c++)
+    for (int64_t t : cycles[c]) count += t > from && t <= to;
+  return count;
+}
+
+void test_turn_limit(Env& e) {
+  IsolationCase reference = isolation_case(1, 1, 1, 1, true);
+  reference.ack_delay = 64;
+  reference.trap_op = 60 + int(mix_hash(e.seed, 0x7a9) % 81);
+  IsolationCase setup = reference;
+  int more_min = 0, more_max = 0;
+  switch (e.seed % 4) {
+    case 1:
+      setup.turn_limit = 0;
+      more_min = 4, more_max = 16;
+      break;
+    case 2:
+      setup.turn_limit = 1023;
+      break;
+    case 3:
+      setup.turn_limit = 256;
+      setup.limit_rewrite = 6;
+      setup.limit_rewritten = 4;
+      more_min = 3, more_max = 16;
+      break;
+    default:
+      setup.turn_limit = 32;
+      more_min = 2, more_max = 12;
+      break;
+  }
+  std::vector<int64_t> base[kCtx], trial[kCtx];
+  int reference_count = commits_after_flush(e, reference, base);
+  int count = commits_after_flush(e, setup, trial);
+  int more = count - reference_count;
+  e.measure("TURN_LIMIT %d%s, acknowledge 64 cycles after the record: contexts 1 to 3 commit %d ops in the 88 "
+            "cycles after the flush, %+d against the reset limit (expected %+d to %+d)",
+            setup.turn_limit, setup.limit_rewrite >= 0 ? " then 4 from 6 cycles after the flush" : "", count, more,
+            more_min, more_max);
+  if (more < more_min || more > more_max)
+    e.error("the others committed %+d ops against the reset limit, expected %+d to %+d", more, more_min, more_max);
 }
 
 // 7: trap latency of the trapping context's overflowing FMAW, each time alone in its reorder buffer, while the
@@ -1424,6 +1514,7 @@ const TestEntry kTests[] = {
     {"target_trap_isolation_equal", test_target_trap_isolation_equal},
     {"target_trap_isolation_4211", test_target_trap_isolation_4211},
     {"target_trap_isolation_backlog", test_target_trap_isolation_backlog},
+    {"turn_limit", test_turn_limit},
     {"target_trap_latency", test_target_trap_latency},
     {"reset_mid_traffic", test_reset_mid_traffic},
     {"utilization_convert_one_bank", test_utilization_convert_one_bank},

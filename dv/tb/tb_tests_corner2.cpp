@@ -1158,6 +1158,55 @@ void test_corner_convert_trap_latency(Env& e) {
   end_of_run(e);
 }
 
+// two traps that become oldest together at 1:1:1:1 while the other two contexts stream chained FMAW/CVT.N pairs,
+// whose accumulators and convert results also use bank 2: a CVT.N predicted to overflow with its destination in
+// bank 2, and either an overflowing FMAW whose destination pair starts in bank 2 or a second such CVT.N. The
+// trap-latency monitor checks both records against the 20-cycle bound.
+void urgent_convert_pair(Env& e, bool fma_partner) {
+  Rng r(mix_hash(e.seed, fma_partner ? 0x34b1 : 0x35c2));
+  int order[kCtx];
+  shuffle_contexts(r, order);
+  int a = order[0], b = order[1];
+  for (int j = 0; j < kCtx; j++) {
+    e.set_ctrl(j, 1, true, r.below(5));
+    init_context(e, j, r);
+  }
+  e.drain();
+  Streams s;
+  s.mask = 0xfu & ~(1u << a) & ~(1u << b);
+  const int rounds = 16;
+  for (int i = 0; i < rounds; i++) {
+    int gap = r.range(20, 60);
+    for (int t = 0; t < gap; t++) s.tick(e);
+    size_t before_a = e.flush_cycles[a].size(), before_b = e.flush_cycles[b].size();
+    ScriptOp partner = fma_partner ? fmaw_vv(kTrapSingle, kBigA, kBigB, kStreamAcc[r.below(4)], kModes[r.below(6)])
+                                   : trap_op(r, KIND_CVT_N);
+    e.push(a, at(trap_op(r, KIND_CVT_N), e.cycle + 1));
+    e.push(b, at(partner, e.cycle + 1));
+    run_streams(
+        e, s,
+        [&] {
+          return e.flush_cycles[a].size() > before_a && e.flush_cycles[b].size() > before_b && ctx_settled(e, a) &&
+                 ctx_settled(e, b);
+        },
+        1000, "both traps");
+  }
+  s.stop(e);
+  int worst[2] = {-1, -1};
+  for (int k = 0; k < 2; k++)
+    for (const auto& entry : e.trap_latency_log[k ? b : a]) worst[k] = std::max(worst[k], entry.second);
+  e.measure("ctx %d CVT.N and ctx %d %s, %d rounds: oldest to record worst %d and %d cycles", a, b,
+            fma_partner ? "FMAW.VV" : "CVT.N", rounds, worst[0], worst[1]);
+  if (e.traps[a] != rounds || e.traps[b] != rounds)
+    e.error("ctx %d and %d took %lld and %lld traps, expected %d each", a, b, (long long)e.traps[a],
+            (long long)e.traps[b], rounds);
+  end_of_run(e);
+}
+
+void test_trap_latency_urgent_convert_bank(Env& e) { urgent_convert_pair(e, true); }
+
+void test_trap_latency_two_urgent_converts(Env& e) { urgent_convert_pair(e, false); }
+
 const TestRegistrar kCorner2Tests[] = {
     {"corner_multi_trap", test_corner_multi_trap},
     {"corner_trap_ack", test_corner_trap_ack},
@@ -1166,6 +1215,8 @@ const TestRegistrar kCorner2Tests[] = {
     {"corner_load_fault_mix", test_corner_load_fault_mix},
     {"corner_cfg_at_trap", test_corner_cfg_at_trap},
     {"corner_convert_trap_latency", test_corner_convert_trap_latency},
+    {"trap_latency_urgent_convert_bank", test_trap_latency_urgent_convert_bank},
+    {"trap_latency_two_urgent_converts", test_trap_latency_two_urgent_converts},
     {"corner_load_flush_buffer", test_corner_load_flush_buffer},
     {"corner_contract_drop_trap", test_corner_contract_drop_trap, "+jv_contract_off=2"},
 };
