@@ -302,6 +302,8 @@ module jv_csr (
     end
   end
 
+  assign csr_turn_limit = turn_limit_reg;
+
   // read words
   always @* begin : read_words
     integer ctx;
@@ -371,14 +373,13 @@ module jv_csr (
     end
   end
 
-  assign s_apb_prdata   = read_data;
-  assign s_apb_pready   = rst_n;
-  assign s_apb_pslverr  = access && !mapped;
+  assign s_apb_prdata  = read_data;
+  assign s_apb_pready  = rst_n;
+  assign s_apb_pslverr = access && !mapped;
 
   // configuration outputs
-  assign csr_rm         = rm_reg;
-  assign csr_trap_en    = trap_en_reg;
-  assign csr_weight     = weight_reg;
-  assign csr_turn_limit = turn_limit_reg;
+  assign csr_rm        = rm_reg;
+  assign csr_trap_en   = trap_en_reg;
+  assign csr_weight    = weight_reg;
 
 endmodule

@@ -347,47 +347,53 @@ module jv_sched_fma_issue (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slot_busy_reg   <= 1'b0;
-      slot_ctx_reg    <= {CTX_W{1'b0}};
-      slot_group_reg  <= 1'b0;
-      slot_phase_reg  <= {PHASE_W{1'b0}};
-      stall_reg       <= {STALL_W{1'b0}};
       select_wait_reg <= {CTX_N{1'b0}};
       select_tail_reg <= {(2 * CTX_N) {1'b0}};
-      read_valid_reg  <= 1'b0;
-      read_ctx_reg    <= {CTX_W{1'b0}};
-      data_valid_reg  <= 1'b0;
-      data_ctx_reg    <= {CTX_W{1'b0}};
-      resv_valid_reg  <= {RESV_N{1'b0}};
-      resv_trap_reg   <= {RESV_N{1'b0}};
-      resv_mark_reg   <= {MARK_AT{1'b0}};
-      marked_reg      <= {CTX_N{1'b0}};
-      trap_hold_reg   <= {CTX_N{1'b0}};
-      slot_event_reg  <= {CTX_N{1'b0}};
-      lost_event_reg  <= {CTX_N{1'b0}};
-      resv_bank_reg   <= {(RESV_N * BANK_W) {1'b0}};
-      resv_ctx_reg    <= {(RESV_N * CTX_W) {1'b0}};
     end else begin
-      slot_busy_reg   <= slot_busy_next;
-      slot_ctx_reg    <= slot_ctx_next;
-      slot_group_reg  <= slot_group_next;
-      slot_phase_reg  <= slot_phase_next;
-      stall_reg       <= stall_next;
-      read_valid_reg  <= issue;
-      read_ctx_reg    <= cur_ctx;
-      data_valid_reg  <= read_valid_reg & ~flush[read_ctx_reg];
-      data_ctx_reg    <= read_ctx_reg;
-      resv_valid_reg  <= resv_valid_next;
-      resv_trap_reg   <= resv_trap_next;
-      resv_mark_reg   <= resv_mark_next;
-      marked_reg      <= marked_next;
-      trap_hold_reg   <= trap_hold_next;
       select_wait_reg <= select_wait_next;
       select_tail_reg <= select_tail_next;
-      slot_event_reg  <= slot_event;
-      lost_event_reg  <= lost_event;
-      resv_bank_reg   <= resv_bank_next;
-      resv_ctx_reg    <= resv_ctx_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy_reg  <= 1'b0;
+      slot_ctx_reg   <= {CTX_W{1'b0}};
+      slot_group_reg <= 1'b0;
+      slot_phase_reg <= {PHASE_W{1'b0}};
+      stall_reg      <= {STALL_W{1'b0}};
+      read_valid_reg <= 1'b0;
+      read_ctx_reg   <= {CTX_W{1'b0}};
+      data_valid_reg <= 1'b0;
+      data_ctx_reg   <= {CTX_W{1'b0}};
+      resv_valid_reg <= {RESV_N{1'b0}};
+      resv_trap_reg  <= {RESV_N{1'b0}};
+      resv_mark_reg  <= {MARK_AT{1'b0}};
+      marked_reg     <= {CTX_N{1'b0}};
+      trap_hold_reg  <= {CTX_N{1'b0}};
+      slot_event_reg <= {CTX_N{1'b0}};
+      lost_event_reg <= {CTX_N{1'b0}};
+      resv_bank_reg  <= {(RESV_N * BANK_W) {1'b0}};
+      resv_ctx_reg   <= {(RESV_N * CTX_W) {1'b0}};
+    end else begin
+      slot_busy_reg  <= slot_busy_next;
+      slot_ctx_reg   <= slot_ctx_next;
+      slot_group_reg <= slot_group_next;
+      slot_phase_reg <= slot_phase_next;
+      stall_reg      <= stall_next;
+      read_valid_reg <= issue;
+      read_ctx_reg   <= cur_ctx;
+      data_valid_reg <= read_valid_reg & ~flush[read_ctx_reg];
+      data_ctx_reg   <= read_ctx_reg;
+      resv_valid_reg <= resv_valid_next;
+      resv_trap_reg  <= resv_trap_next;
+      resv_mark_reg  <= resv_mark_next;
+      marked_reg     <= marked_next;
+      trap_hold_reg  <= trap_hold_next;
+      slot_event_reg <= slot_event;
+      lost_event_reg <= lost_event;
+      resv_bank_reg  <= resv_bank_next;
+      resv_ctx_reg   <= resv_ctx_next;
     end
   end
 
