@@ -369,11 +369,25 @@ module jv_sched_summary_chk (
           end
         end
       end
-      wire [31:0] half_index = 2 * (BANK_N * int'(vrf_wr_row[port*ROW_W+:ROW_W]) + port / 2) + port % 2;
+      int half_index;
+      always_comb half_index = 2 * (BANK_N * int'(vrf_wr_row[port*ROW_W+:ROW_W]) + port / 2) + port % 2;
+
+      // the write of the last cycle, compared in this one
+      logic written_reg;
+      int written_index_reg;
+      logic [SUM_W-1:0] written_expected_reg;
+      always_ff @(posedge clk) begin
+        written_reg <= rst_n && vrf_wr_en[port];
+        written_index_reg <= half_index;
+        written_expected_reg <= expected;
+      end
+      wire [SUM_W-1:0] written_got = summary_reg[SUM_W*written_index_reg+:SUM_W];
 
       a_summary_written :
-      assert property (disable iff (!rst_n)
-        vrf_wr_en[port] |=> summary_reg[SUM_W*$past(half_index)+:SUM_W] == $past(expected));
+      assert property (disable iff (!rst_n) written_reg |-> written_got == written_expected_reg)
+      else
+        $error("summary of half %0d: %b, expected %b from the data written", written_index_reg, written_got,
+               written_expected_reg);
     end
   endgenerate
 
