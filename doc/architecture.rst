@@ -274,8 +274,8 @@ A CVT.N that traps has both groups to select when it becomes the oldest entry in
 A convert op is urgent from O+1 while it is the oldest entry of its context, its captured trap enable is set and it is predicted to overflow (see Exponent summary). CVT.W and MOV are never urgent. The convert queue entry carries the captured trap enable for this. An urgent group goes first in the convert pick, ahead of a group in the last cycle of its bypass window. Among urgent groups that can be selected in the same cycle the round-robin pointer decides, and the pointer stays on an op after its group 0, so group 1 follows as soon as it can be selected. An urgent op whose next group cannot be selected in a cycle, because its write buffer is full or a port is taken, does not keep the unit, and another urgent op goes in that cycle. While an op is urgent:
 
 - no new FMA op is granted that writes the bank of its destination, nor, while its next group has its source ready, one whose read cycles use a bank that its remaining groups read. Neither claim holds an urgent FMA op, which goes first;
-- its register-file reads do not give way to the first ports of a due or urgent FMA op, nor to the slot's ports held for another context's near-urgent op;
-- its reads give way only to the read cycles of the FMA op already in the slot, when that op is its context's oldest entry or convert reads have already held two of its read cycles, and to an aged load write or store read.
+- its register-file reads do not give way to the first ports of a due or urgent FMA op;
+- its reads give way only to the read cycles of the FMA op already in the slot, when that op is its context's oldest entry, another context's oldest op is near urgent or convert reads have already held two of its read cycles, and to an aged load write or store read. A convert read, urgent or not, therefore never holds a read cycle of the slot while another context's oldest op is near urgent.
 
 The op in the slot at O issues its last read cycle by O+5, because it has at most six read cycles and from then on no convert holds one back. Group 0 is then selected by O+6 and group 1 by O+7, and the record appears by O+13. An urgent FMA op of another context is not held by the claim. When one is selected after O and its read cycles use the convert op's source ports, it is its context's oldest entry, so its read cycles go first, up to six, and group 1 is then selected by O+13 and the record appears by O+19. Each urgent convert op of another context that goes first adds its two groups, so with urgent convert ops in all four contexts and no urgent FMA op the last record appears by O+19, and with an urgent FMA op ahead of them by O+25.
 

@@ -288,7 +288,6 @@ module jv_sched_fma (
   // that goes first when the slot is free for it and no due op takes it
   reg [PORT_N-1:0] urgent_ports;
   reg slot_keep;
-  reg slot_oldest;
   integer urgent;
 
   always @* begin
@@ -298,11 +297,14 @@ module jv_sched_fma (
         urgent_ports = urgent_ports | first_ports[urgent*PORT_N+:PORT_N];
       end
     end
-    slot_oldest = slot_busy & rob_head_valid[slot_ctx] & (rob_head[slot_ctx*ROB_W+:ROB_W] == slot_rob);
-    slot_keep = slot_oldest | |(op_near & ~(CTX_ONE << slot_ctx));
+    slot_keep = (slot_busy & rob_head_valid[slot_ctx] &
+                 (rob_head[slot_ctx*ROB_W+:ROB_W] == slot_rob)) | |(op_near & ~(CTX_ONE << slot_ctx));
   end
 
   assign hold_port = slot_hold_port | first_hold_ports | urgent_ports;
+
+  // an urgent convert group keeps off only the slot's own ports
+  assign slot_port = slot_hold_port;
 
   jv_sched_fma_arb u_arb (
       .clk            (clk),
@@ -329,45 +331,43 @@ module jv_sched_fma (
 
   // slot, read and data stages
   jv_sched_fma_issue u_issue (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .flush           (flush),
-      .op_grant        (op_grant),
-      .op_ready        (op_ready),
-      .predict         (predict),
-      .head_entry      (head_entry),
-      .first_ports     (first_ports),
-      .claim_port      (claim_port),
-      .fma_mark        (fma_mark),
-      .slot_keep       (slot_keep),
-      .slot_oldest     (slot_oldest),
-      .wb_overflow     (wb_overflow),
-      .mark_hold       (mark_hold),
-      .trap_hold       (trap_hold),
-      .select_hold     (select_hold),
-      .slot_go         (slot_go),
-      .slot_busy       (slot_busy),
-      .slot_ctx        (slot_ctx),
-      .slot_rob        (slot_rob),
-      .slot_hold_port  (slot_hold_port),
-      .slot_oldest_port(slot_port),
-      .rd_en_next      (rd_en_next),
-      .rd_row_next     (rd_row_next),
-      .rd_data         (rd_data),
-      .fma_in_valid    (fma_in_valid),
-      .fma_in_tag      (fma_in_tag),
-      .fma_in_rm       (fma_in_rm),
-      .fma_in_a        (fma_in_a),
-      .fma_in_b        (fma_in_b),
-      .fma_in_c        (fma_in_c),
-      .resv_valid      (resv_valid),
-      .resv_bank       (resv_bank),
-      .resv_ctx        (resv_ctx),
-      .resv_pd         (resv_pd_near),
-      .pipe_valid      (pipe_valid),
-      .pipe_ctx        (pipe_ctx),
-      .ev_fma_slot     (ev_fma_slot),
-      .ev_fma_lost     (ev_fma_lost)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .op_grant      (op_grant),
+      .op_ready      (op_ready),
+      .predict       (predict),
+      .head_entry    (head_entry),
+      .first_ports   (first_ports),
+      .claim_port    (claim_port),
+      .fma_mark      (fma_mark),
+      .slot_keep     (slot_keep),
+      .wb_overflow   (wb_overflow),
+      .mark_hold     (mark_hold),
+      .trap_hold     (trap_hold),
+      .select_hold   (select_hold),
+      .slot_go       (slot_go),
+      .slot_busy     (slot_busy),
+      .slot_ctx      (slot_ctx),
+      .slot_rob      (slot_rob),
+      .slot_hold_port(slot_hold_port),
+      .rd_en_next    (rd_en_next),
+      .rd_row_next   (rd_row_next),
+      .rd_data       (rd_data),
+      .fma_in_valid  (fma_in_valid),
+      .fma_in_tag    (fma_in_tag),
+      .fma_in_rm     (fma_in_rm),
+      .fma_in_a      (fma_in_a),
+      .fma_in_b      (fma_in_b),
+      .fma_in_c      (fma_in_c),
+      .resv_valid    (resv_valid),
+      .resv_bank     (resv_bank),
+      .resv_ctx      (resv_ctx),
+      .resv_pd       (resv_pd_near),
+      .pipe_valid    (pipe_valid),
+      .pipe_ctx      (pipe_ctx),
+      .ev_fma_slot   (ev_fma_slot),
+      .ev_fma_lost   (ev_fma_lost)
   );
 
   // the select hold stops the head op only while another context has an op that could take

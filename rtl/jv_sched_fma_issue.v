@@ -13,7 +13,6 @@ module jv_sched_fma_issue (
     input  wire [           `JV_PORT_N-1:0] claim_port,
     input  wire                             fma_mark,
     input  wire                             slot_keep,
-    input  wire                             slot_oldest,
     input  wire                             wb_overflow,
     output reg  [            `JV_CTX_N-1:0] mark_hold,
     output wire [            `JV_CTX_N-1:0] trap_hold,
@@ -23,7 +22,6 @@ module jv_sched_fma_issue (
     output wire [            `JV_CTX_W-1:0] slot_ctx,
     output wire [            `JV_ROB_W-1:0] slot_rob,
     output wire [           `JV_PORT_N-1:0] slot_hold_port,
-    output wire [           `JV_PORT_N-1:0] slot_oldest_port,
     output reg  [           `JV_PORT_N-1:0] rd_en_next,
     output reg  [ `JV_PORT_N*`JV_ROW_W-1:0] rd_row_next,
     input  wire [`JV_PORT_N*`JV_HALF_W-1:0] rd_data,
@@ -112,9 +110,6 @@ module jv_sched_fma_issue (
   // slot is its context's oldest entry or another context's oldest op is near urgent
   assign slot_hold_port = (slot_go && (stall_reg == STALL_LIMIT || slot_keep)) ? slot_ports :
                                                                                 {PORT_N{1'b0}};
-  // the part that an urgent convert group also keeps off
-  assign slot_oldest_port = (slot_go && (stall_reg == STALL_LIMIT || slot_oldest)) ?
-                            slot_ports : {PORT_N{1'b0}};
 
   // writeback reservations, entry k for the cycle k ahead
   reg     [       RESV_N-1:0] resv_valid_reg;
