@@ -1105,8 +1105,8 @@ void run_isolation(Env& e, const IsolationCase& setup) {
   if (setup.backlogged)
     e.measure("wasted time (h + 11) x w0 / W = %.1f cycles, %d in whole two-cycle turns",
               (setup.ack_delay + 11) * double(w[0]) / (w[0] + w[1] + w[2] + w[3]),
-              2 * ((setup.ack_delay + 11) * int(w[0]) + 2 * int(w[0] + w[1] + w[2] + w[3]) - 1) /
-                  (2 * int(w[0] + w[1] + w[2] + w[3])));
+              2 * (((setup.ack_delay + 11) * int(w[0]) + 2 * int(w[0] + w[1] + w[2] + w[3]) - 1) /
+                   (2 * int(w[0] + w[1] + w[2] + w[3]))));
   if (shift.latest > 4 || shift.earliest < -4)
     e.error("the trap in context 0 moved another context's commit by more than 4 cycles");
 }
