@@ -60,11 +60,12 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | FMA share at 1:1:1:1 in every window after one context's load is held 300 cycles | 25% plus or minus 2 | 24.39-25.31% (`load_stall_300`) |
 | FMA share at 4:2:1:1 with up to 13 load beats of context 3 landed ahead of its LDs | 50/25/12.5/12.5 plus or minus 2 | 49.60-50.40 / 24.73-25.33 / 12.26-12.77 / 12.14-12.77% (`share_early_beats`) |
 | trap isolation, contexts 1 to 3 below their share, acknowledge at once | at most 4 cycles | -1 to 0 at 1:1:1:1, 0 to 0 at 4:2:1:1 (`target_trap_isolation_equal`, `target_trap_isolation_4211`) |
-| trap isolation, contexts 1 to 3 below their share, acknowledge after 2, 16 and 64 cycles, four seeds each | at most 4 cycles | -4 to +4 in 21 of 24 runs; +5 and +6 in three runs with a 64-cycle acknowledge: missed (`trap_isolation_*_below_*`) |
+| trap isolation, contexts 1 to 3 below their share, acknowledge after 2, 16 and 64 cycles, four seeds each | at most 4 cycles | -4 to +4 in all 24 runs, -4 to +2 at 1:1:1:1 and -2 to +4 at 4:2:1:1 (`trap_isolation_*_below_*`) |
 | trap isolation, all four backlogged, acknowledge at once | at most 4 cycles | 0 at 1:1:1:1; 0 to +10 at 4:2:1:1: missed (`target_trap_isolation_backlog`) |
-| trap isolation, all four backlogged, acknowledge after 2, 16 and 64 cycles, four seeds each | at most 4 cycles | 0 to +4 at 1:1:1:1 with 2 cycles and in two runs with 16; the other 18 runs from -347 to +28: missed (`trap_isolation_*_backlog_*`) |
+| trap isolation, all four backlogged, acknowledge after 2, 16 and 64 cycles, four seeds each | at most 4 cycles | 0 to +4 in 8 of 12 runs at 1:1:1:1; +6 with 16 cycles where context 0 ends first, and -70, -168 and -340 in three runs where register placement changes after the rollback: missed; at 4:2:1:1 -8 to +10 with 2 cycles, -19 to +20 with 16 and -36 to +55 with 64: missed (`trap_isolation_*_backlog_*`) |
+| kept turns after a flush under TURN_LIMIT, all four backlogged at 1:1:1:1, 64-cycle acknowledge | more commits of contexts 1 to 3 in the 88 cycles after the flush when the turns end early, none when the limit exceeds h + 3 | +6 with 0, +6 with 256 rewritten to 4 during the turns, +3 with 32, +0 with 1023, each against the reset value 256 (`turn_limit`) |
 | trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
-| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 20 with bank conflicts, 16 at 4:2:1:1, 20 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 11-20 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 23 with conflicts in every context, seed 16: missed (`target_trap_latency/16`); 25, 28 and 48 in three random mixes: missed (`random_mix/197`, `random_mix/581`, `random_mix/254`); 22 to 24 for a CVT.N overflow on a register-file source behind three streaming contexts at 1:1:1:1 and 22 to 27 with traps in several contexts at once: missed (`corner_convert_trap_latency`, `corner_multi_trap`, `corner_trap_ack`, `corner_chain_memory/10`) |
+| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 20 with bank conflicts, 16 at 4:2:1:1, 20 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 20 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 8 to 9 for a CVT.N overflow on a register-file source behind three streaming contexts (`corner_convert_trap_latency`); 15 and 10 with an urgent convert beside an urgent FMAW or a second urgent convert (`trap_latency_urgent_convert_bank`, `trap_latency_two_urgent_converts`); 20 in `corner_trap_ack` and `random_mix/197`; 23 with conflicts in every context, seed 16: missed, the exempt case (`target_trap_latency/16`); 22 and 41 in two random mixes: missed (`random_mix/581`, `random_mix/254`); 21 and 22 for bank-conflicting ops with traps in several contexts: missed (`corner_multi_trap/3`, `corner_multi_trap/12`, `corner_chain_memory/10`) |
 | flooding bound (specification, Arbitration and isolation) | at most 8 cycles added | worst +7 (`flooding`); +7 for contexts 0 to 2 while context 3 floods early-beat loads and traps (`share_early_beats`); under a move flood on shared banks 17 cycles write to retire against 12 alone (`cov_convert_flood`); a move parked in its write buffer while another context floods moves into its bank half +7 (`convert_buffer_flood`), and a paced convert stream beside an unpaced one into the same bank +1 (`convert_one_bank_two_contexts`) |
 | load beats of one context while another traps with load writes queued | no change against the trap-free run | no change in 26 run pairs per seed (`trap_load_latency`) |
 | load stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_load`) |
@@ -133,15 +134,16 @@ Coverage (`make coverage`): lines 2,112 of 2,112 (100.0%), branches 701 of 701 (
 
 Failing tests stay in the suite and are listed with their reason in `dv/tb/known_failures.txt`, which the test runner reads, and failing proofs likewise in `dv/formal/known_failures.txt`. The list below is the complete known-issues list.
 
-- Trap isolation with all four contexts backlogged is missed at 4:2:1:1: the others' commits move by up to +10 cycles after context 0's stream ends (target 4, `target_trap_isolation_backlog`). The op that slips past the overflow mark and the kept turns after the flush are lost lane time, and no arbitration order changes that sum (specification, Arbitration and isolation). With a handler that acknowledges 2, 16 or 64 cycles after the record, the backlogged cases miss in 18 of 24 runs, from -347 to +28 cycles, because after the 32 cycles of kept turns the others take the trapping context's share and move earlier. Below their share, contexts 1 to 3 move by +5 and +6 cycles in three of the eight runs with a 64-cycle acknowledge (`trap_isolation_*`). Three designs of the arbitration have been tried, and this is the best figure.
+- Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: -8 to +10 cycles with h = 0 and 2, -19 to +20 with h = 16, -36 to +55 with h = 64 (target 4, `target_trap_isolation_backlog`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the lane time that the trap wastes, (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles (6, 8, 14 and 38 in whole two-cycle turns), moves every later op of the others by up to that much, plus up to one op period (16 cycles for a weight-1 context) for the op that meets context 0's last ops; +55 at h = 64, seed 1, is 1.5 cycles above that sum and is not analysed further. No arbitration order changes the sum (specification, Arbitration and isolation). At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which a per-context spare quota per bank would fix and no arbitration rule can (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
-- The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). With conflicts in every context an op can also wait behind urgent ops of two other contexts: 23 cycles with seed 16 (`target_trap_latency/16`).
-- The trap-latency bound is also missed in two random mixes: 25 cycles at 2:2:2:2 (`random_mix/197`) and 48 at 4:2:1:1 (`random_mix/254`). The urgent grant of an op that has been oldest for eight cycles is withheld while its context leads by a whole op, and that lead also counts the context's squashed ops, kept turns and grants won by the rate tier. An urgent op whose first ports a convert read claims is passed over in that cycle. Widening the urgent grant brought both mixes to 25 and 26 cycles but broke the 4:2:1:1 share with early load beats (`share_early_beats`), so it was not kept.
-- The trap-latency bound is also missed at 1:1:1:1. A CVT.N whose source is in the register file, behind three contexts that stream chained FMAW/CVT.N pairs, has its group 1 selected behind the streams' chained groups and is recorded 22 to 24 cycles after it became oldest (`corner_convert_trap_latency` seeds 1, 3, 5 and 7, `corner_multi_trap/7` and `/12`, `corner_trap_ack/6` and `/13`). With overflow traps in several contexts at once, FMAW traps are recorded 22 to 27 cycles after (`corner_multi_trap/15`, `corner_chain_memory/10`), and a general mix at 2:2:2:2 reaches 28 (`random_mix/581`).
+- The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). With conflicts in every context an op can also wait behind urgent ops of two other contexts: 23 cycles with seed 16, the case the specification exempts (`target_trap_latency/16`).
+- The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 (9 traps over 20 cycles, worst 41). Context 3 (weight 1) becomes oldest in cycle 499 with an urgent lead of 2,304 built from its own executed grants, most of them won by the rate tier. The urgent lead counts rate-tier grants, a deviation from the fix as first asked for (leave out squashed ops, kept turns and rate-tier grants): with rate-tier grants left out, `share_early_beats` put the weight-1 context at 14.0 to 15.0% of the slots against 12.5 plus or minus 2. The urgent grant therefore waits until other grants lower the urgent lead below the step of 1,024, in cycle 528; the op is selected in 529 (w = 30) with k = 3 read cycles and recorded at 529 + 3 + 8 = 540.
+- The trap-latency bound is missed by one or two cycles for ops with bank conflicts when other work meets the ten-cycle wait. In `random_mix/581` (2:2:2:2, worst 22) an op with three read cycles, oldest in 3094, turns urgent in 3101, a due op of another context takes the free slot in 3102, and the op is selected in 3105 (w = 11) and recorded at 3116. In `corner_multi_trap/12` (21) and `corner_chain_memory/10` (22) ops with four and five read cycles are selected within the ten-cycle wait (w = 9), which leaves only 20 - 8 - k cycles. In `corner_multi_trap/3` (21), which passed before the per-context kept-turn limit, an op with four read cycles waits w = 9 behind two empty turns that context 0 still keeps 51 cycles after its flush (TURN_LIMIT 256, formerly a fixed 32), convert reads on its first ports, one of them an urgent CVT.N of another context, and another context's four-read-cycle op granted within its rate. Each case's arithmetic is in `dv/tb/known_failures.txt`.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles.
 - `make pnr` does not pass for two units, each after two attempts. `jv_vrf` missed: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints failing (worst -167 ps). It needs a macro placement that leaves routing channels at the pin edges. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route in its second attempt, but its detailed route was not finished (11,825 violations left at the first optimization pass after 45 minutes). The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 - The gate-level netlist runs only the `smoke` test, and only with the testbench's port-level checks.
-- The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, and the closed bound grows by 36 cycles with every trap or hold start of another context, because no proof limits how often other contexts trap (`jv_sched_fma_arb/progress_*`). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
+- The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry was proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context, and its induction no longer closes with the urgent lead (see below). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
-- A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.
+- A trapping context whose handler never returns, or returns later than its TURN_LIMIT, keeps empty turns for TURN_LIMIT cycles after its flush (256 from reset), and those are lost lane time of its own share.
+- The FMA arbiter's oldest-entry proofs (`jv_sched_fma_arb/oldest_equal`, `oldest_4211`) and progress proofs (`progress_one`, `progress_4211`) no longer close since the urgent lead was added: the induction step fails at its depth (verdict UNKNOWN, not a counterexample from reset). The oldest-entry induction finds a select at a wait of 11 from a state it does not show reachable, in which another context within its rate takes the slot while the tracked op's near-urgent flag has dropped, and the progress potential counts only the other contexts' grants while they are less than a step ahead by lead, whereas the urgent lead, cleared at each of their flushes, lets them take urgent grants beyond that. The `reference`, `reach` and `progress_reach` tasks pass, and the simulation twins of the wait and progress properties and the scheduler's ten-cycle checker pass in every top-level test.
