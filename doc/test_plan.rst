@@ -66,11 +66,11 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``corner_multi_trap``
      - 1 to 16
-     - traps of two, three or four contexts aimed at one cycle, over 150 trials in which the other contexts stream FMAW/CVT.N pairs. In most trials each trapping context finishes in a different unit (FMA or convert overflow, load fault or illegal op), and the write cycles come from the write-to-record latency of each kind, measured first in context 0 beside three streaming contexts and then taken from recent trials. Each planned context must take exactly one trap and no other context any, and the streaming contexts must keep retiring. The run fails unless some trial has traps of several contexts in one cycle with a commit of another and some trial has three or four in one cycle. Seeds 7 and 12 (the CVT.N latency probe recorded after 24 and 22 cycles, as in ``corner_convert_trap_latency``) and seed 15 (an FMAW.VV trap recorded after 22 cycles, not yet analysed) fail the trap-latency bound and are expected failures.
+     - traps of two, three or four contexts aimed at one cycle, over 150 trials in which the other contexts stream FMAW/CVT.N pairs. In most trials each trapping context finishes in a different unit (FMA or convert overflow, load fault or illegal op), and the write cycles come from the write-to-record latency of each kind, measured first in context 0 beside three streaming contexts and then taken from recent trials. Each planned context must take exactly one trap and no other context any, and the streaming contexts must keep retiring. The run fails unless some trial has traps of several contexts in one cycle with a commit of another and some trial has three or four in one cycle. Seeds 3 and 12 (an FMA op with four read cycles recorded after 21 cycles, selected within the ten-cycle wait) fail the trap-latency bound and are expected failures.
      -
    * - ``corner_trap_ack``
      - 1 to 16
-     - trap acknowledges over 40 trials with other contexts streaming, after the same latency probe. The core acknowledges in the cycle the record rises, with writes around it, or 1 to 4, 8 to 24 or 60 to 120 cycles later, with up to two writes while the record is pending, a write in the acknowledge cycle, stray acknowledges one or two cycles before the record and a trapping or plain op written in the cycle after the acknowledge. ``trap_valid`` must stay high until the acknowledge and be low the cycle after, the ops written from the record to the acknowledge must all be discarded and counted, the op written after it must be taken, and a trapping op there must take the next trap. The run fails if a write in the acknowledge cycle, a stray acknowledge in the trap cycle, an acknowledge 60 cycles or more after the record or a second trap never occurs. Seeds 6 and 13 fail the trap-latency bound with the CVT.N probe (22 cycles), as in ``corner_convert_trap_latency``, and are expected failures.
+     - trap acknowledges over 40 trials with other contexts streaming, after the same latency probe. The core acknowledges in the cycle the record rises, with writes around it, or 1 to 4, 8 to 24 or 60 to 120 cycles later, with up to two writes while the record is pending, a write in the acknowledge cycle, stray acknowledges one or two cycles before the record and a trapping or plain op written in the cycle after the acknowledge. ``trap_valid`` must stay high until the acknowledge and be low the cycle after, the ops written from the record to the acknowledge must all be discarded and counted, the op written after it must be taken, and a trapping op there must take the next trap. The run fails if a write in the acknowledge cycle, a stray acknowledge in the trap cycle, an acknowledge 60 cycles or more after the record or a second trap never occurs.
      - 2
    * - ``corner_rollback_full``
      - 1 to 16
@@ -94,7 +94,11 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``corner_convert_trap_latency``
      - 1 to 8
-     - 24 CVT.N overflow traps in one context, 20 to 60 cycles apart, on a source read from the register file, while the other three contexts stream chained FMAW/CVT.N pairs at full rate. Odd seeds run at 1:1:1:1 and even seeds at 4:2:1:1, and the seed picks the trapping context. The context must take all 24 traps, and the trap-latency monitor checks each record. Every run at 1:1:1:1 (seeds 1, 3, 5 and 7) records 4 to 7 of its traps 22 to 24 cycles after the op became oldest and is an expected failure. With seed 1, group 1 of the convert was seen to enter the unit many cycles after group 0 while the streams' chained groups went first.
+     - 24 CVT.N overflow traps in one context, 20 to 60 cycles apart, on a source read from the register file, while the other three contexts stream chained FMAW/CVT.N pairs at full rate. Odd seeds run at 1:1:1:1 and even seeds at 4:2:1:1, and the seed picks the trapping context. The context must take all 24 traps, and the trap-latency monitor checks each record.
+     -
+   * - ``trap_latency_urgent_convert_bank``, ``trap_latency_two_urgent_converts``
+     - 1 to 4
+     - 16 rounds at 1:1:1:1 in which two contexts picked by the seed write, in one cycle, a CVT.N predicted to overflow with its destination in bank 2 and either an overflowing FMAW.VV whose destination pair starts in bank 2 or a second such CVT.N, while the other two contexts stream chained FMAW/CVT.N pairs whose accumulators and convert results also use bank 2. Both contexts must take every trap, and the trap-latency monitor checks each record. The stimulus does not force the full write buffer of the failing cases of the design review.
      -
    * - ``corner_contract_drop_trap``
      - 1 to 4
@@ -154,8 +158,12 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 12, 16, 20, 25, 29
    * - ``trap_isolation_<w>_<load>_ack<d>``
      - 1 to 4
-     - the same comparison with context 0's acknowledge 2, 16 or 64 cycles after its record, at 1:1:1:1 and 4:2:1:1 (``equal``, ``4211``), contexts 1 to 3 below their share (context 3's chain written at 5/4 of its share period) or all four backlogged (``below``, ``backlog``); the seed picks the trapping op, the start of contexts 1 to 3 and their data, and each run prints the worst earlier and later shift per context. Eighteen of the 24 backlogged runs and three of the 24 below-share runs fail the 4-cycle bound and are expected failures: backlogged at 4:2:1:1 with every delay, backlogged at 1:1:1:1 with 16 cycles (seeds 1 and 2) and 64 cycles, and below their share with 64 cycles (seed 4 at 1:1:1:1, seeds 1 and 4 at 4:2:1:1)
+     - the same comparison with context 0's acknowledge 2, 16 or 64 cycles after its record, at 1:1:1:1 and 4:2:1:1 (``equal``, ``4211``), contexts 1 to 3 below their share (context 3's chain written at 5/4 of its share period) or all four backlogged (``below``, ``backlog``); the seed picks the trapping op, the start of contexts 1 to 3 and their data, and each run prints the worst earlier and later shift per context. The backlogged runs also print the specification's wasted time (h + 11) x w0 / W. Sixteen of the 24 backlogged runs fail the 4-cycle bound and are expected failures: at 4:2:1:1 with every delay, and at 1:1:1:1 with 16 cycles (seeds 1 and 2) and 64 cycles (seeds 1 and 2)
      - 12, 25
+   * - ``turn_limit``
+     - 1 to 4
+     - context 0 traps with a 64-cycle acknowledge while all four are backlogged at 1:1:1:1, once with TURN_LIMIT at its reset value and once with 0 (seed 1), 1023 (seed 2), 256 rewritten to 4 six cycles after the flush (seed 3) or 32 (seed 4); the commits of contexts 1 to 3 in the 88 cycles after the flush must rise by +4 to +16, +0, +3 to +16 and +2 to +12 against the reset value, a quarter of the slot for the cycles of kept turns that the limit removes, and the scheduler checker asserts that no kept turn outlasts the limit and none starts with a limit of 0
+     -
    * - ``trap_load_latency``
      - 1, 2
      - context 1 streams loads with FMAW.VF ops chained on them while context 0 traps (overflow and load fault) with up to five of its own beats between acceptance and register write; every beat-to-write latency of context 1 equals that of the run without the trap
