@@ -922,8 +922,12 @@ module jv_sched_fma_arb_twin (
 
       a_env_slots :
       assert property (disable iff (!rst_n) slots >= 3'd2 && slots <= 3'd6);
-      // the read cycles announced for the next cycle are those of the head op then, unless a
-      // grant or a flush changes the head
+      // the read cycles announced for the next cycle are the head op's, except for an op
+      // dispatched into an empty queue, which gives notice or comes to a held context, and
+      // they are those of the head op then, unless a grant or a flush changes it
+      a_env_slots_same :
+      assert property (disable iff (!rst_n) !op_soon[g] && !held[g] |->
+          op_slots_next[g*SLOTS_W+:SLOTS_W] == slots);
       a_env_slots_next :
       assert property (disable iff (!rst_n) !grant[g] && !flush[g] |=>
           flush[g] || slots == $past(op_slots_next[g*SLOTS_W+:SLOTS_W]));

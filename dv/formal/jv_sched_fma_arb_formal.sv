@@ -186,8 +186,11 @@ module jv_sched_fma_arb_formal (
       assume (op_slots_next[ctx*SLOTS_W+:SLOTS_W] >= SLOTS_MIN &&
               op_slots_next[ctx*SLOTS_W+:SLOTS_W] <= SLOTS_MAX);
 
-      // the read cycles announced for the next cycle are those of the head op then, unless a
-      // grant or a flush changes the head
+      // the read cycles announced for the next cycle are the head op's, except for an op
+      // dispatched into an empty queue, which gives notice or comes to a held context, and
+      // they are those of the head op then, unless a grant or a flush changes it
+      if (!op_soon[ctx] && !held[ctx])
+        assume (op_slots_next[ctx*SLOTS_W+:SLOTS_W] == op_slots[ctx*SLOTS_W+:SLOTS_W]);
       if (!init_reg && !grant_reg[ctx] && !flush_reg[ctx] && !flush[ctx])
         assume (op_slots[ctx*SLOTS_W+:SLOTS_W] == slots_next_reg[ctx*SLOTS_W+:SLOTS_W]);
 
