@@ -64,7 +64,8 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | trap isolation, all four backlogged, acknowledge at once | at most 4 cycles | 0 at 1:1:1:1; 0 to +10 at 4:2:1:1: missed (`target_trap_isolation_backlog`) |
 | trap isolation, all four backlogged, acknowledge after 2, 16 and 64 cycles, four seeds each | at most 4 cycles | 0 to +4 at 1:1:1:1 with 2 cycles and in two runs with 16; the other 18 runs from -347 to +28: missed (`trap_isolation_*_backlog_*`) |
 | trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
-| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 20 with bank conflicts, 16 at 4:2:1:1, 20 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 11-20 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 23 with conflicts in every context, seed 16: missed (`target_trap_latency/16`); 25, 28 and 48 in three random mixes: missed (`random_mix/197`, `random_mix/581`, `random_mix/254`); 22 to 24 for a CVT.N overflow on a register-file source behind three streaming contexts at 1:1:1:1 and 22 to 27 with traps in several contexts at once: missed (`corner_convert_trap_latency`, `corner_multi_trap`, `corner_trap_ack`, `corner_chain_memory/10`) |
+| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 20 with bank conflicts, 16 at 4:2:1:1, 20 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 11-20 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 23 with conflicts in every context, seed 16: missed (`target_trap_latency/16`); 25, 28 and 44 in three random mixes: missed (`random_mix/197`, `random_mix/581`, `random_mix/254`, the last stopped at the testbench's limit of 25 errors); 22 to 24 for a CVT.N overflow on a register-file source behind three streaming contexts at 1:1:1:1 and 22 to 27 with traps in several contexts at once: missed (`corner_convert_trap_latency`, `corner_multi_trap`, `corner_trap_ack`, `corner_chain_memory/10`) |
+| select of a conflict-free FMA op after it becomes its context's oldest entry, under the conditions of the specification (Trap latency) | at most 10 cycles | asserted by the scheduler's wait checker in every top-level test, no failure, including `random_mix/572`, `/704` and `/885`, `corner_load_fault_mix/60`, `corner_chain_memory/239`, `stress_backpressure/194` and `/218`, `stress_apb/24`, `stress_contract/31` and `stress_reset_random/35`, where an op dispatched into an empty queue raises the overrun in the cycle the wait runs out |
 | flooding bound (specification, Arbitration and isolation) | at most 8 cycles added | worst +7 (`flooding`); +7 for contexts 0 to 2 while context 3 floods early-beat loads and traps (`share_early_beats`); under a move flood on shared banks 17 cycles write to retire against 12 alone (`cov_convert_flood`); a move parked in its write buffer while another context floods moves into its bank half +7 (`convert_buffer_flood`), and a paced convert stream beside an unpaced one into the same bank +1 (`convert_one_bank_two_contexts`) |
 | load beats of one context while another traps with load writes queued | no change against the trap-free run | no change in 26 run pairs per seed (`trap_load_latency`) |
 | load stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_load`) |
@@ -136,7 +137,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - Trap isolation with all four contexts backlogged is missed at 4:2:1:1: the others' commits move by up to +10 cycles after context 0's stream ends (target 4, `target_trap_isolation_backlog`). The op that slips past the overflow mark and the kept turns after the flush are lost lane time, and no arbitration order changes that sum (specification, Arbitration and isolation). With a handler that acknowledges 2, 16 or 64 cycles after the record, the backlogged cases miss in 18 of 24 runs, from -347 to +28 cycles, because after the 32 cycles of kept turns the others take the trapping context's share and move earlier. Below their share, contexts 1 to 3 move by +5 and +6 cycles in three of the eight runs with a 64-cycle acknowledge (`trap_isolation_*`). Three designs of the arbitration have been tried, and this is the best figure.
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). With conflicts in every context an op can also wait behind urgent ops of two other contexts: 23 cycles with seed 16 (`target_trap_latency/16`).
-- The trap-latency bound is also missed in two random mixes: 25 cycles at 2:2:2:2 (`random_mix/197`) and 48 at 4:2:1:1 (`random_mix/254`). The urgent grant of an op that has been oldest for eight cycles is withheld while its context leads by a whole op, and that lead also counts the context's squashed ops, kept turns and grants won by the rate tier. An urgent op whose first ports a convert read claims is passed over in that cycle. Widening the urgent grant brought both mixes to 25 and 26 cycles but broke the 4:2:1:1 share with early load beats (`share_early_beats`), so it was not kept.
+- The trap-latency bound is also missed in two random mixes: 25 cycles at 2:2:2:2 (`random_mix/197`) and 44 at 4:2:1:1 (`random_mix/254`, which stops at the testbench's limit of 25 errors). The urgent grant of an op that has been oldest for eight cycles is withheld while its context leads by a whole op, and that lead also counts the context's squashed ops, kept turns and grants won by the rate tier. An urgent op whose first ports a convert read claims is passed over in that cycle. Widening the urgent grant brought both mixes to 25 and 26 cycles but broke the 4:2:1:1 share with early load beats (`share_early_beats`), so it was not kept.
 - The trap-latency bound is also missed at 1:1:1:1. A CVT.N whose source is in the register file, behind three contexts that stream chained FMAW/CVT.N pairs, has its group 1 selected behind the streams' chained groups and is recorded 22 to 24 cycles after it became oldest (`corner_convert_trap_latency` seeds 1, 3, 5 and 7, `corner_multi_trap/7` and `/12`, `corner_trap_ack/6` and `/13`). With overflow traps in several contexts at once, FMAW traps are recorded 22 to 27 cycles after (`corner_multi_trap/15`, `corner_chain_memory/10`), and a general mix at 2:2:2:2 reaches 28 (`random_mix/581`).
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles.
 - `make pnr` does not pass for two units, each after two attempts. `jv_vrf` missed: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints failing (worst -167 ps). It needs a macro placement that leaves routing channels at the pin edges. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route in its second attempt, but its detailed route was not finished (11,825 violations left at the first optimization pass after 45 minutes). The macro Liberty has one corner, so the layouts time the macros with it at both corners.
