@@ -75,9 +75,9 @@ Every figure below was measured by `make test`, in the top-level test named in b
 
 ## Synthesis, gate-level simulation and layout
 
-Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the current RTL: 280,306 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +90.1 ps and worst hold slack +47.8 ps. The run takes about 30 minutes, so it is not part of CI.
+Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the RTL of commit d03f9ab, before the scheduler's urgent-flag and convert-port changes that followed it: 280,306 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +90.1 ps and worst hold slack +47.8 ps. The run takes about 30 minutes, so it is not part of CI.
 
-Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from the current RTL: `jv_sched` 101,789 and 1 macro, `jv_rename` 40,704 and 4 macros, `jv_vmem` 21,419 and 4 macros, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the port delays of `syn/jv.sdc` on what are internal wires of the block, so only its register-to-register slack is meaningful there. The submodules below come from `make synth TOP=jv_sched KEEP_HIERARCHY=1` and `make synth TOP=jv_rename KEEP_HIERARCHY=1` on the current RTL, which keep the hierarchy and so count 104,724 and 42,819 cells, a little more than the flattened units.
+Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from the same RTL: `jv_sched` 101,789 and 1 macro, `jv_rename` 40,704 and 4 macros, `jv_vmem` 21,419 and 4 macros, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the port delays of `syn/jv.sdc` on what are internal wires of the block, so only its register-to-register slack is meaningful there. The submodules below come from `make synth TOP=jv_sched KEEP_HIERARCHY=1` and `make synth TOP=jv_rename KEEP_HIERARCHY=1` on the same RTL, which keep the hierarchy and so count 104,724 and 42,819 cells, a little more than the flattened units.
 
 | unit | submodule or structure | cells |
 |---|---|---|
@@ -128,7 +128,7 @@ Every unit's RTL files are the same in this commit as in the commit it ran on. S
 | `make gates` | the synthesized netlist from X through reset in Icarus, and the `smoke` test in Verilator | no |
 | `make pnr` | layout of each unit, then `syn/pnr/report.sh` | no |
 
-Coverage (`make coverage`): lines 2,112 of 2,112 (100.0%), branches 701 of 701 (100.0%), all 47 cover points of the test plan in all 204 of their instances, and toggles 25,225 of 25,270 bits (99.8%) of the modules made of continuous assignments, with 164 bits excluded for the reasons given in `dv/cov/toggle_exclusions.txt`.
+Coverage (`make coverage`, at commit d03f9ab and not run since): lines 2,112 of 2,112 (100.0%), branches 701 of 701 (100.0%), all 47 cover points of the test plan in all 204 of their instances, and toggles 25,225 of 25,270 bits (99.8%) of the modules made of continuous assignments, with 164 bits excluded for the reasons given in `dv/cov/toggle_exclusions.txt`.
 
 ## Known issues
 
