@@ -66,6 +66,7 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | kept turns after a flush under TURN_LIMIT, all four backlogged at 1:1:1:1, 64-cycle acknowledge | more commits of contexts 1 to 3 in the 88 cycles after the flush when the turns end early, none when the limit exceeds h + 3 | +6 with 0, +6 with 256 rewritten to 4 during the turns, +3 with 32, +0 with 1023, each against the reset value 256 (`turn_limit`) |
 | trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
 | trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 20 with bank conflicts, 16 at 4:2:1:1, 20 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 20 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 8 to 9 for a CVT.N overflow on a register-file source behind three streaming contexts (`corner_convert_trap_latency`); 15 and 10 with an urgent convert beside an urgent FMAW or a second urgent convert (`trap_latency_urgent_convert_bank`, `trap_latency_two_urgent_converts`); 20 in `corner_trap_ack` and `random_mix/197`; 23 with conflicts in every context, seed 16: missed, the exempt case (`target_trap_latency/16`); 22 and 41 in two random mixes: missed (`random_mix/581`, `random_mix/254`); 21 and 22 for bank-conflicting ops with traps in several contexts: missed (`corner_multi_trap/3`, `corner_multi_trap/12`, `corner_chain_memory/10`) |
+| select of a conflict-free FMA op after it becomes its context's oldest entry, under the conditions of the specification (Trap latency) | at most 10 cycles | asserted by the scheduler's wait checker in every top-level test, no failure, including `random_mix/572`, `/704` and `/885`, `corner_load_fault_mix/60`, `corner_chain_memory/239`, `stress_backpressure/194` and `/218`, `stress_apb/24`, `stress_contract/31` and `stress_reset_random/35`, where an op dispatched into an empty queue raises the overrun in the cycle the wait runs out |
 | flooding bound (specification, Arbitration and isolation) | at most 8 cycles added | worst +7 (`flooding`); +7 for contexts 0 to 2 while context 3 floods early-beat loads and traps (`share_early_beats`); under a move flood on shared banks 17 cycles write to retire against 12 alone (`cov_convert_flood`); a move parked in its write buffer while another context floods moves into its bank half +7 (`convert_buffer_flood`), and a paced convert stream beside an unpaced one into the same bank +1 (`convert_one_bank_two_contexts`) |
 | load beats of one context while another traps with load writes queued | no change against the trap-free run | no change in 26 run pairs per seed (`trap_load_latency`) |
 | load stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_load`) |
@@ -75,9 +76,9 @@ Every figure below was measured by `make test`, in the top-level test named in b
 
 ## Synthesis, gate-level simulation and layout
 
-Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the current RTL: 280,306 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +90.1 ps and worst hold slack +47.8 ps. The run takes about 30 minutes, so it is not part of CI.
+Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the RTL of commit d03f9ab, before the scheduler's urgent-flag and convert-port changes that followed it: 280,306 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +90.1 ps and worst hold slack +47.8 ps. The run takes about 30 minutes, so it is not part of CI.
 
-Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from the current RTL: `jv_sched` 101,789 and 1 macro, `jv_rename` 40,704 and 4 macros, `jv_vmem` 21,419 and 4 macros, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the port delays of `syn/jv.sdc` on what are internal wires of the block, so only its register-to-register slack is meaningful there. The submodules below come from `make synth TOP=jv_sched KEEP_HIERARCHY=1` and `make synth TOP=jv_rename KEEP_HIERARCHY=1` on the current RTL, which keep the hierarchy and so count 104,724 and 42,819 cells, a little more than the flattened units.
+Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from the same RTL: `jv_sched` 101,789 and 1 macro, `jv_rename` 40,704 and 4 macros, `jv_vmem` 21,419 and 4 macros, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the port delays of `syn/jv.sdc` on what are internal wires of the block, so only its register-to-register slack is meaningful there. The submodules below come from `make synth TOP=jv_sched KEEP_HIERARCHY=1` and `make synth TOP=jv_rename KEEP_HIERARCHY=1` on the same RTL, which keep the hierarchy and so count 104,724 and 42,819 cells, a little more than the flattened units.
 
 | unit | submodule or structure | cells |
 |---|---|---|
@@ -128,7 +129,7 @@ Every unit's RTL files are the same in this commit as in the commit it ran on. S
 | `make gates` | the synthesized netlist from X through reset in Icarus, and the `smoke` test in Verilator | no |
 | `make pnr` | layout of each unit, then `syn/pnr/report.sh` | no |
 
-Coverage (`make coverage`): lines 2,112 of 2,112 (100.0%), branches 701 of 701 (100.0%), all 47 cover points of the test plan in all 204 of their instances, and toggles 25,225 of 25,270 bits (99.8%) of the modules made of continuous assignments, with 164 bits excluded for the reasons given in `dv/cov/toggle_exclusions.txt`.
+Coverage (`make coverage`, at commit d03f9ab and not run since): lines 2,112 of 2,112 (100.0%), branches 701 of 701 (100.0%), all 47 cover points of the test plan in all 204 of their instances, and toggles 25,225 of 25,270 bits (99.8%) of the modules made of continuous assignments, with 164 bits excluded for the reasons given in `dv/cov/toggle_exclusions.txt`.
 
 ## Known issues
 
