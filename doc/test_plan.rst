@@ -30,7 +30,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``random_mix``
      - 1 to 17, 29, 54, 58, 142, 148, 197, 233, 254, 266, 572, 581, 704, 885, 913
-     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seeds 197 and 254 fail the trap-latency bound (25 and 44 cycles) because the urgent grant is withheld while the oldest op's context leads by a whole op, and seed 581 fails it (28 cycles) in a case outside the scheduler checker's ten-cycle wait. Seeds 572, 704 and 885 keep the case of an op dispatched into an empty queue that raises the overrun of another context's oldest op in the cycle its urgent wait runs out, which the ten-cycle wait (``a_oldest_granted``) checks. Seed 913 keeps a CVT.N group 1 past its bypass window while two contexts have urgent ops, which the convert-latency check allows to wait for the first read cycle of one of them only. The others named are expected failures.
+     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seed 254 fails the trap-latency bound (41 cycles) because the urgent grant of a weight-1 context is withheld while its urgent lead, built from rate-tier grants, is a whole step or more, and seed 581 fails it (22 cycles) for an op with three read cycles behind a due op of another context, a case outside the scheduler checker's ten-cycle wait. Seeds 572, 704 and 885 keep the case of an op dispatched into an empty queue that raises the overrun of another context's oldest op in the cycle its urgent wait runs out, which the ten-cycle wait (``a_oldest_granted``) checks. Seed 913 keeps a CVT.N group 1 past its bypass window while two contexts have urgent ops, which the convert-latency check allows to wait for the first read cycle of one of them only. The others named are expected failures.
      - 22
    * - ``corner_group1_overflow``
      - 1
