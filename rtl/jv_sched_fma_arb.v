@@ -140,10 +140,6 @@ module jv_sched_fma_arb (
   end
 
   reg     [  CTX_N-1:0] step_ahead;
-  // a whole step ahead by the lead, read only by the checkers of the ten-cycle wait
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg     [  CTX_N-1:0] lead_ahead;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg     [  CTX_N-1:0] urgent_wait;
   reg     [SLOTS_W-1:0] overrun;
   reg     [SLOTS_W-1:0] overrun_next;
@@ -175,7 +171,6 @@ module jv_sched_fma_arb (
         end
       end
       step_ahead[waited] = urgent_lead_reg[waited] >= step[waited];
-      lead_ahead[waited] = lead_reg[waited] >= step[waited];
       urgent_wait[waited] = ~step_ahead[waited] &
           ({1'b0, wait_reg[waited]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT});
       urgent_soon[waited] = op_oldest[waited] & ~step_ahead[waited] &

@@ -1004,7 +1004,7 @@ module jv_sched_fma_arb_twin (
       // context with a due or urgent op
       wire others_clear = ((op_due | urgent_ref) & ~(CTX_N'(1) << g)) == '0;
       wire conditions = op_eligible[g] && !held[g] && slots == 3'd2 &&
-          lead_ref_reg[g] < step_ref[g] && others_clear;
+          urgent_lead_ref_reg[g] < step_ref[g] && others_clear;
       logic held_off_reg;
       always_ff @(posedge clk) begin
         if (!rst_n || !op_oldest[g] || grant[g] || flush[g]) held_off_reg <= 1'b0;

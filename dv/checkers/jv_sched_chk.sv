@@ -516,8 +516,8 @@ bind jv_sched_cvt jv_sched_cvt_urgent_chk #(
 
 // the ten cycles that the trap-latency bound leaves a conflict-free op that is its context's
 // oldest entry, while no other context has a due or urgent op, its context is not a whole step
-// ahead by its lead, no urgent convert op claims its banks and no aged load write or store read
-// blocks them
+// ahead by its urgent lead, no urgent convert op claims its banks and no aged load write or store
+// read blocks them
 module jv_sched_wait_chk (
     input wire                   clk,
     input wire                   rst_n,
@@ -569,5 +569,5 @@ endmodule
 
 bind jv_sched_fma jv_sched_wait_chk u_jv_sched_wait_chk (
     .*,
-    .step_ahead(u_arb.lead_ahead)
+    .step_ahead(u_arb.step_ahead)
 );

@@ -478,13 +478,12 @@ module jv_sched_fma_arb_formal (
 `ifdef OLDEST
   // the conditions under which the specification gives the wait: from the cycle it becomes
   // oldest until its select, the op is conflict-free and eligible, its context is less than
-  // a whole step ahead by its lead (so neither by its urgent lead), and no other context has a
-  // due or urgent op
+  // a whole step ahead by its urgent lead, and no other context has a due or urgent op
   always @* begin
     if (!init_reg && rst_n && track_oldest) begin
       assume (op_eligible[track_ctx_reg] && !held[track_ctx_reg] && !flush[track_ctx_reg]);
       assume (op_slots[track_ctx_reg*SLOTS_W+:SLOTS_W] == SLOTS_MIN);
-      assume (lead_ref_reg[track_ctx_reg] < step_ref[track_ctx_reg]);
+      assume (urgent_lead_ref_reg[track_ctx_reg] < step_ref[track_ctx_reg]);
       for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
         if (ctx[CTX_W-1:0] != track_ctx_reg) assume (!op_due[ctx] && !urgent_ref[ctx]);
       end
