@@ -147,4 +147,4 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
 - A trapping context whose handler never returns, or returns later than its TURN_LIMIT, keeps empty turns for TURN_LIMIT cycles after its flush (256 from reset), and those are lost lane time of its own share.
-- The FMA arbiter's oldest-entry proofs (`jv_sched_fma_arb/oldest_equal`, `oldest_4211`) and progress proofs (`progress_one`, `progress_4211`) no longer close since the urgent lead was added: the induction step fails at its depth (verdict UNKNOWN, not a counterexample from reset). The oldest-entry induction finds a select at a wait of 11 from a state it does not show reachable, in which another context within its rate takes the slot while the tracked op's near-urgent flag has dropped, and the progress potential counts only the other contexts' grants while they are less than a step ahead by lead, whereas the urgent lead, cleared at each of their flushes, lets them take urgent grants beyond that. The `reference`, `reach` and `progress_reach` tasks pass, and the simulation twins of the wait and progress properties and the scheduler's ten-cycle checker pass in every top-level test.
+- The FMA arbiter's progress proofs (`jv_sched_fma_arb/progress_one`, `progress_4211`) no longer close since the urgent lead was added: the induction step fails at its depth (verdict UNKNOWN, not a counterexample from reset). Their potential counts the other contexts' grants only while those are less than a step ahead by lead, whereas the urgent lead, cleared at each of their flushes, lets them take urgent grants beyond that, so the bound needs a term per urgent grant and per flush of another context. The oldest-entry proofs (`oldest_equal`, `oldest_4211`) prove the ten-cycle wait with the urgent lead below the step, and the simulation twins of the progress properties pass in every top-level test.

@@ -23,7 +23,7 @@ A task passes only on a PASS verdict. A BMC task is reported as "BMC at depth N"
 | `jv_vmem_store/order` | store reads per context in program order: the next half of the oldest store that has not read both, half 0 then half 1 back to back, each once, and only when every older entry is a store that has read both halves, so no store of a squashed op is read; done the cycle after the second read; beats leave in read order, each exactly once, with the data read and the context as the id | k-induction at depth 2, unbounded | `jv_vmem_store_twin` |
 | `jv_vmem_store/drain` | with the sink always ready and every read granted at once, a store reads its second half at most 9 cycles after it becomes eligible (oldest, or behind a store that has read both halves) and each beat leaves 2 cycles after its read; an eligible store is never squashed | k-induction at depth 2, unbounded | `a_store_drained`, `a_beat_drained` in `jv_vmem_store_twin` |
 | `jv_sched_fma_arb/reference` | the arbiter's leads, urgent leads, allowances and oldest-entry waits follow the documented rules recomputed from its ports, the urgent lead never exceeds the lead, the ready order of the waiting contexts is a strict total order, and the slot keeps within its read cycles, at any fixed weights | k-induction at depth 2, unbounded | `a_lead_rule`, `a_allow_rule`, `a_wait_rule` in `jv_sched_fma_arb_twin` |
-| `jv_sched_fma_arb/oldest_equal`, `oldest_4211` | a conflict-free FMA op that is its context's oldest entry is granted at most 10 cycles after it becomes oldest, at equal and at 4:2:1:1 weights, while its context's lead (and so its urgent lead) is below its step and no other context has a due or urgent op, urgency recomputed from the urgent leads | k-induction at depth 12, with the relations of the `reference` task assumed; the induction step fails since the urgent lead was added (see the project README, Known issues) | `a_oldest_wait` in `jv_sched_fma_arb_twin` |
+| `jv_sched_fma_arb/oldest_equal`, `oldest_4211` | a conflict-free FMA op that is its context's oldest entry is granted at most 10 cycles after it becomes oldest, at equal and at 4:2:1:1 weights, while its context's urgent lead is below its step and no other context has a due or urgent op | k-induction at depth 12, unbounded, with the relations of the `reference` task assumed | `a_oldest_wait` in `jv_sched_fma_arb_twin` |
 | `jv_sched_fma_arb/progress_one`, `progress_4211` | a continuously eligible FMA head op is granted within B cycles plus 12 for every withheld cycle once its context is within its rate, and within B' cycles plus 36 for every flush or hold start of another context in that time (see FMA progress bound), at 1:1:1:1 and at 4:2:1:1; a context gives at most three notices between two grants of its ops, flushes or hold starts | k-induction at depth 4; the induction step fails since the urgent lead was added (see the project README, Known issues) | `a_progress`, `a_progress_quiet`, `a_notice_most` in `jv_sched_fma_arb_twin` |
 
 The `reach` and `reach_contract` tasks are cover runs that show the assumptions leave the interesting states reachable: a full queue turning over, a tracked item with seven ahead of it, discards in the acknowledge cycle, overflow without the contract, a dead beat dropped ahead of a live one, a flushed beat in the request buffer, an aged load write granted, an aged request granted after two cycles of waiting in the scheduler, a counter read in the cycle of its event and a write to a counter, and a commit beside a rename and a rollback beside a retire, a store read behind a store that is not the oldest entry, a trap of a context with a store waiting while an older store of it is still on the stream, a store beat leaving behind three others, an FMA grant at the longest wait allowed, an urgent grant, a grant after another context's op held the slot, and, for the progress tasks, a grant after a wait of twelve cycles, a withheld cycle with the slot free, a flush or hold start of another context during a wait and a grant of an op whose context was below its rate when the wait began.
