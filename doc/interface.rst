@@ -778,6 +778,11 @@ Each context c has a block of registers at 0x100 + 0x40 x c.
      - RO
      - 0
      - cycles in which another context's FMA read cycle issues or is held back while the context has a ready head FMA op that no mark holds
+   * - 0x2C
+     - TURN_LIMIT
+     - RW
+     - 0x00000100
+     - [9:0] cycles after a flush of the context in which it keeps its FMA turns, 0 for none
 
 Counters are 32 bits and wrap. The C header ``sw/jv_regs.h`` gives the same map.
 
@@ -889,6 +894,7 @@ Each context c has a block of registers at 0x100 + 0x40 x c.
      - cycles in which the context's next load access waits on the range of an older store
 
 ``irq`` is high while some context c has an ERROR bit set and IRQ_ENABLE bit c set. It is a level and falls in the cycle after the W1C that clears the last such bit. The STORE_ERROR registers keep the first failure until a W1C leaves ERROR[3:2] both clear, and a failure reported in the cycle of that write is kept as the new first one. A write of TLB_INVAL that completes in cycle t takes effect at the end of t+1, so lookups from t+2 miss the invalidated entries. Counters are 32 bits and wrap.
+After a trap a context that had FMA work queued or issuing keeps its FMA turns, left empty, from its flush until the first FMA op written by its handler is captured, so that the other contexts find its turns where its ops would have been. TURN_LIMIT ends the kept turns that many cycles after the flush if the handler has not returned by then, and a limit of 0 keeps none after the flush. A written limit is used from the next cycle, and a run of kept turns that is already as long as the new limit ends then.
 
 Requests that meet
 ------------------

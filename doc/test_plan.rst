@@ -3,8 +3,6 @@ Test plan
 
 Joinville-VPU is verified at the top level by one Verilator testbench. A C++ harness drives the four core models, the load-store model and the APB driver, and a transaction-level reference model written from the specification predicts every retire, trap record, register dump, store packet and register read, and the value of every committed destination register, taken from the register-file writes. Bound SystemVerilog checkers carry the handshake, queue and invariant assertions, and a bound monitor passes the observation points of the unit interfaces to the harness. The hardest units also have their own unit tests, and the model's arithmetic is checked against softfloatpy and ml-dtypes. Every test below runs from random initial state with assertions on, and the convert-latency and trap-latency monitors run in every test.
 
-In every top-level test the load-store model sends one store check for every store op written, in the order of the context's store ops and clean unless the test injects fault bits. It holds back a check or a load beat of an indexed op until that op's index packet has arrived, takes every index packet and returns one credit per beat after a random delay. It checks each packet's position, length, void bit, TLAST and credit, compares the write-cycle mark of every write with its own classification and ``retire_store`` with the model, and compares every retired indexed op's packet with the model's index register.
-
 The convert-latency monitor follows the groups that enter the convert unit (``cvt_in_valid``), and it checks every group whose source was written back by the FMA no earlier than the convert's dispatch. It also takes every convert select from the scheduler's group count event, which is high the cycle after the select. Each select must be followed by its group entering the unit one cycle after that event, unless a flush of its context comes first, so no group is lost and no squashed select is checked. A late group is excused only for the cycles in which it waited behind an older convert of its context, the unit selected another group (squashed ones included), a write buffer it needs could be full, or its source's read port was busy after the bypass window. The lane-utilization tests allow none of these. Every load-write request of the memory path (``ld_wr_req`` and ``ld_wr_pd``) must name the destination of a renamed LD that is still live, except in the flush cycle of its context.
 
 ``make test`` runs every suite. ``make coverage`` builds the same testbench twice, once with line and user coverage and once with toggle coverage, runs the whole top-level list on both and checks the figures and cover points below.
@@ -32,7 +30,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``random_mix``
      - 1 to 17, 29, 54, 58, 142, 148, 197, 233, 254, 266, 572, 581, 704, 885, 913
-     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seeds 197 and 254 fail the trap-latency bound (25 and 48 cycles) because the urgent grant is withheld while the oldest op's context leads by a whole op, and seed 581 fails it (29 cycles) in a case outside the scheduler checker's ten-cycle wait. Seeds 572 and 885 fire that wait (``a_oldest_granted``), with seed 572 because a convert read claims the waiting op's first ports in the cycle before its urgent flag is registered. Seed 704 fired it too until stores waited for their store checks. With seed 913 a CVT.N group 1 kept off its bank by two urgent ops is selected 10 cycles after its source's writeback. All are expected failures.
+     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seed 254 fails the trap-latency bound (41 cycles) because the urgent grant of a weight-1 context is withheld while its urgent lead, built from rate-tier grants, is a whole step or more, and seed 581 fails it (22 cycles) for an op with three read cycles behind a due op of another context, a case outside the scheduler checker's ten-cycle wait. Seeds 572, 704 and 885 keep the case of an op dispatched into an empty queue that raises the overrun of another context's oldest op in the cycle its urgent wait runs out, which the ten-cycle wait (``a_oldest_granted``) checks. Seed 913 keeps a CVT.N group 1 past its bypass window while two contexts have urgent ops, which the convert-latency check allows to wait for the first read cycle of one of them only. The others named are expected failures.
      - 22
    * - ``corner_group1_overflow``
      - 1
@@ -68,11 +66,11 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``corner_multi_trap``
      - 1 to 16
-     - traps of two, three or four contexts aimed at one cycle, over 150 trials in which the other contexts stream FMAW/CVT.N pairs. In most trials each trapping context finishes in a different unit (FMA or convert overflow, load fault or illegal op), and the write cycles come from the write-to-record latency of each kind, measured first in context 0 beside three streaming contexts and then taken from recent trials. Each planned context must take exactly one trap and no other context any, and the streaming contexts must keep retiring. The run fails unless some trial has traps of several contexts in one cycle with a commit of another and some trial has three or four in one cycle. Seeds 7 and 12 (the CVT.N latency probe recorded after 24 and 22 cycles, as in ``corner_convert_trap_latency``) and seed 15 (an FMAW.VV trap recorded after 22 cycles, not yet analysed) fail the trap-latency bound and are expected failures.
+     - traps of two, three or four contexts aimed at one cycle, over 150 trials in which the other contexts stream FMAW/CVT.N pairs. In most trials each trapping context finishes in a different unit (FMA or convert overflow, load fault or illegal op), and the write cycles come from the write-to-record latency of each kind, measured first in context 0 beside three streaming contexts and then taken from recent trials. Each planned context must take exactly one trap and no other context any, and the streaming contexts must keep retiring. The run fails unless some trial has traps of several contexts in one cycle with a commit of another and some trial has three or four in one cycle. Seeds 3 and 12 (an FMA op with four read cycles recorded after 21 cycles, selected within the ten-cycle wait) fail the trap-latency bound and are expected failures.
      -
    * - ``corner_trap_ack``
      - 1 to 16
-     - trap acknowledges over 40 trials with other contexts streaming, after the same latency probe. The core acknowledges in the cycle the record rises, with writes around it, or 1 to 4, 8 to 24 or 60 to 120 cycles later, with up to two writes while the record is pending, a write in the acknowledge cycle, stray acknowledges one or two cycles before the record and a trapping or plain op written in the cycle after the acknowledge. ``trap_valid`` must stay high until the acknowledge and be low the cycle after, the ops written from the record to the acknowledge must all be discarded and counted, the op written after it must be taken, and a trapping op there must take the next trap. The run fails if a write in the acknowledge cycle, a stray acknowledge in the trap cycle, an acknowledge 60 cycles or more after the record or a second trap never occurs. Seeds 6 and 13 fail the trap-latency bound with the CVT.N probe (22 cycles), as in ``corner_convert_trap_latency``, and are expected failures.
+     - trap acknowledges over 40 trials with other contexts streaming, after the same latency probe. The core acknowledges in the cycle the record rises, with writes around it, or 1 to 4, 8 to 24 or 60 to 120 cycles later, with up to two writes while the record is pending, a write in the acknowledge cycle, stray acknowledges one or two cycles before the record and a trapping or plain op written in the cycle after the acknowledge. ``trap_valid`` must stay high until the acknowledge and be low the cycle after, the ops written from the record to the acknowledge must all be discarded and counted, the op written after it must be taken, and a trapping op there must take the next trap. The run fails if a write in the acknowledge cycle, a stray acknowledge in the trap cycle, an acknowledge 60 cycles or more after the record or a second trap never occurs.
      - 2
    * - ``corner_rollback_full``
      - 1 to 16
@@ -80,11 +78,11 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``corner_chain_memory``
      - 1 to 16, 239
-     - 160 chain steps per context, each an FMA op, a CVT.N of its accumulator, a store of the result and a load back into the same register, with zero, subnormal, infinite, NaN and large load data, overflow of the FMAW or of the convert in either group, random weights and trap enables, load gaps, store backpressure and CTRL writes of rounding mode and trap enable under traffic. Every retire, trap and store packet is checked against the model, and the run fails without an overflow trap. With seed 10 three overflow traps are recorded 23 to 27 cycles after their op became oldest, with the FMA slot empty in some of the waiting cycles (not yet analysed), and with seed 239 the scheduler checker's ten-cycle oldest-op wait (``a_oldest_granted``) fires for context 0 at 1:3:3:3 before any trap. Both are expected failures.
+     - 160 chain steps per context, each an FMA op, a CVT.N of its accumulator, a store of the result and a load back into the same register, with zero, subnormal, infinite, NaN and large load data, overflow of the FMAW or of the convert in either group, random weights and trap enables, load gaps, store backpressure and CTRL writes of rounding mode and trap enable under traffic. Every retire, trap and store packet is checked against the model, and the run fails without an overflow trap. With seed 10 three overflow traps are recorded 23 to 27 cycles after their op became oldest, with the FMA slot empty in some of the waiting cycles (not yet analysed). It is an expected failure. Seed 239 keeps the same dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``) of context 0 at 1:3:3:3, before any trap.
      -
    * - ``corner_load_fault_mix``
      - 1 to 16, 60
-     - load element faults mixed with overflow traps in 260 ops per context, in four patterns (a faulting load ahead of an overflowing FMA op that finishes first, an overflowing op ahead of a faulting load, an FMA op that reads the faulting load's register, and clean loads), with the loads of one context or of all held for 4 to 120 cycles, load gaps and store backpressure at random weights. Every retire and trap record is checked against the model, and the run fails unless some context takes both load-fault and overflow traps. With seed 60 the ten-cycle oldest-op wait (``a_oldest_granted``) fires at 1:3:4:1 for context 3's first op after its load-fault trap, while no FMA read cycle issues for 14 cycles after traps in contexts 0 to 2, and is an expected failure.
+     - load element faults mixed with overflow traps in 260 ops per context, in four patterns (a faulting load ahead of an overflowing FMA op that finishes first, an overflowing op ahead of a faulting load, an FMA op that reads the faulting load's register, and clean loads), with the loads of one context or of all held for 4 to 120 cycles, load gaps and store backpressure at random weights. Every retire and trap record is checked against the model, and the run fails unless some context takes both load-fault and overflow traps. Seed 60 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``) of context 3's first op after its load-fault trap, at 1:3:4:1.
      -
    * - ``corner_cfg_at_trap``
      - 1 to 16
@@ -96,7 +94,11 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      -
    * - ``corner_convert_trap_latency``
      - 1 to 8
-     - 24 CVT.N overflow traps in one context, 20 to 60 cycles apart, on a source read from the register file, while the other three contexts stream chained FMAW/CVT.N pairs at full rate. Odd seeds run at 1:1:1:1 and even seeds at 4:2:1:1, and the seed picks the trapping context. The context must take all 24 traps, and the trap-latency monitor checks each record. Every run at 1:1:1:1 (seeds 1, 3, 5 and 7) records 4 to 7 of its traps 22 to 24 cycles after the op became oldest and is an expected failure. With seed 1, group 1 of the convert was seen to enter the unit many cycles after group 0 while the streams' chained groups went first.
+     - 24 CVT.N overflow traps in one context, 20 to 60 cycles apart, on a source read from the register file, while the other three contexts stream chained FMAW/CVT.N pairs at full rate. Odd seeds run at 1:1:1:1 and even seeds at 4:2:1:1, and the seed picks the trapping context. The context must take all 24 traps, and the trap-latency monitor checks each record.
+     -
+   * - ``trap_latency_urgent_convert_bank``, ``trap_latency_two_urgent_converts``
+     - 1 to 4
+     - 16 rounds at 1:1:1:1 in which two contexts picked by the seed write, in one cycle, a CVT.N predicted to overflow with its destination in bank 2 and either an overflowing FMAW.VV whose destination pair starts in bank 2 or a second such CVT.N, while the other two contexts stream chained FMAW/CVT.N pairs whose accumulators and convert results also use bank 2. Both contexts must take every trap, and the trap-latency monitor checks each record. The stimulus does not force the full write buffer of the failing cases of the design review.
      -
    * - ``corner_contract_drop_trap``
      - 1 to 4
@@ -156,8 +158,12 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 12, 16, 20, 25, 29
    * - ``trap_isolation_<w>_<load>_ack<d>``
      - 1 to 4
-     - the same comparison with context 0's acknowledge 2, 16 or 64 cycles after its record, at 1:1:1:1 and 4:2:1:1 (``equal``, ``4211``), contexts 1 to 3 below their share (context 3's chain written at 5/4 of its share period) or all four backlogged (``below``, ``backlog``); the seed picks the trapping op, the start of contexts 1 to 3 and their data, and each run prints the worst earlier and later shift per context. Eighteen of the 24 backlogged runs and three of the 24 below-share runs fail the 4-cycle bound and are expected failures: backlogged at 4:2:1:1 with every delay, backlogged at 1:1:1:1 with 16 cycles (seeds 1 and 2) and 64 cycles, and below their share with 64 cycles (seed 4 at 1:1:1:1, seeds 1 and 4 at 4:2:1:1)
+     - the same comparison with context 0's acknowledge 2, 16 or 64 cycles after its record, at 1:1:1:1 and 4:2:1:1 (``equal``, ``4211``), contexts 1 to 3 below their share (context 3's chain written at 5/4 of its share period) or all four backlogged (``below``, ``backlog``); the seed picks the trapping op, the start of contexts 1 to 3 and their data, and each run prints the worst earlier and later shift per context. The backlogged runs also print the specification's wasted time (h + 11) x w0 / W. Sixteen of the 24 backlogged runs fail the 4-cycle bound and are expected failures: at 4:2:1:1 with every delay, and at 1:1:1:1 with 16 cycles (seeds 1 and 2) and 64 cycles (seeds 1 and 2)
      - 12, 25
+   * - ``turn_limit``
+     - 1 to 4
+     - context 0 traps with a 64-cycle acknowledge while all four are backlogged at 1:1:1:1, once with TURN_LIMIT at its reset value and once with 0 (seed 1), 1023 (seed 2), 256 rewritten to 4 six cycles after the flush (seed 3) or 32 (seed 4); the commits of contexts 1 to 3 in the 88 cycles after the flush must rise by +4 to +16, +0, +3 to +16 and +2 to +12 against the reset value, a quarter of the slot for the cycles of kept turns that the limit removes, and the scheduler checker asserts that no kept turn outlasts the limit and none starts with a limit of 0
+     -
    * - ``trap_load_latency``
      - 1, 2
      - context 1 streams loads with FMAW.VF ops chained on them while context 0 traps (overflow and load fault) with up to five of its own beats between acceptance and register write; every beat-to-write latency of context 1 equals that of the run without the trap
@@ -256,7 +262,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 8
    * - ``stress_reset_random``, ``stress_reset_short``
      - 1 to 8, 12, 35; 1
-     - the same first-cycle accesses after resets at random cycles of random traffic, of three to five cycles and of one or two cycles. Expected failures are ``stress_reset_random`` and ``stress_reset_short`` with seed 1 (a convert group selected 10 cycles after its source's writeback, in a wait the testbench cannot excuse). Until stores waited for their store checks, seed 35 of ``stress_reset_random`` fired ``a_oldest_granted`` and seed 12 showed the convert wait instead.
+     - the same first-cycle accesses after resets at random cycles of random traffic, of three to five cycles and of one or two cycles. Seed 35 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``). Seed 12 keeps group 1 of a chained CVT.W that misses the bypass while a due op takes the slot beside an urgent op, whose first ports the convert must not wait for.
      - 8
    * - ``stress_reset_store_cut``
      - 1
@@ -264,60 +270,16 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 8
    * - ``stress_backpressure``
      - 1 to 40, 146, 194, 218
-     - random traffic in all four contexts with bursty store TREADY, bursty load TVALID, held load contexts, a move and load burst that fills a landing area, load faults, wrong TLAST, traps with replaying handlers and all rounding modes. Seed 194 (``a_oldest_granted`` at 1:3:7:15) is an expected failure, with every data check passing. Seed 218 failed the same way until stores waited for their store checks.
+     - random traffic in all four contexts with bursty store TREADY, bursty load TVALID, held load contexts, a move and load burst that fills a landing area, load faults, wrong TLAST, traps with replaying handlers and all rounding modes. Seeds 194 and 218 keep the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``) at 1:3:7:15.
      -
    * - ``stress_apb``
      - 1 to 8, 24
-     - CTRL writes of weight, trap enable and rounding mode at random times under traffic, counter reads against the testbench's counts, writes to read-only registers and accesses to unmapped and unaligned addresses. Seed 24 fires ``a_oldest_granted`` after weight changes and is an expected failure.
+     - CTRL writes of weight, trap enable and rounding mode at random times under traffic, counter reads against the testbench's counts, writes to read-only registers and accesses to unmapped and unaligned addresses. Seed 24 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``) after weight changes.
      -
    * - ``stress_contract``
      - 1 to 8, 9, 31
-     - cores that write three ops after almost-full rises, at once or with pauses, while both streams stall the block; no op is dropped and the issue-overflow bit stays clear. Seed 31 (``a_oldest_granted``) is an expected failure.
+     - cores that write three ops after almost-full rises, at once or with pauses, while both streams stall the block; no op is dropped and the issue-overflow bit stays clear. Seed 31 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``).
      - 4
-   * - ``lsu_new_ops``
-     - 1
-     - every LDS, STS, LDX and STX in both sizes in two contexts, acting as LD and ST at ``jv_top``; each indexed op's packet is compared with the model's index register at its retire
-     -
-   * - ``lsu_index_pair_illegal``
-     - 1
-     - LDX.H and STX.H with an odd index pair trap as illegal and are sent a void packet; the .W forms with an odd vb are legal
-     -
-   * - ``lsu_store_fault``
-     - 1
-     - ST, STS and STX whose check carries fault bits trap as memory fault at the lowest set slot and send no data, while another context's stores stream
-     - L1
-   * - ``lsu_store_late_check``
-     - 1
-     - a store whose check comes 40 to 140 cycles after it becomes oldest, and younger stores behind it, send nothing before that check
-     - L1
-   * - ``lsu_store_behind_store``
-     - 1
-     - a store behind an older store whose check is outstanding, clean or faulting, waits for the older store to issue or trap
-     - L1
-   * - ``lsu_index_credit``
-     - 1
-     - with no credit returned, an LDX.H or STX.H behind a two-beat packet waits until its four credits are back
-     - L5
-   * - ``lsu_index_trap``
-     - 1
-     - an overflow trap in the cycle in which an LDX.H packet starts: the packet is completed after the flush; with short credit the squashed LDX.H is sent void; a replaying handler and another context's indexed loads continue
-     - L5
-   * - ``lsu_check_early``
-     - 1
-     - store checks that arrive while their stores wait in the issue queue behind a full convert queue are held, one of them faulting
-     -
-   * - ``lsu_marks``
-     - 1
-     - the write-cycle mark of dropped (a core breaking the contract), discarded (written while a trap is pending) and illegal memory ops, and their checks and packets at their positions
-     - 4
-   * - ``lsu_check_protocol``
-     - 1
-     - a store check of a context with no store op waiting sets that context's check-protocol error bit and is dropped, and the stores written after it are unharmed
-     -
-   * - ``lsu_random``
-     - 1 to 4
-     - random mixes of every memory op with load faults, store check faults, odd index pairs, late checks, slow credit and overflow traps in four contexts
-     -
 
 Invariants and corner cases
 ---------------------------
@@ -362,111 +324,6 @@ The three invariants of the specification are checked in every top-level test, a
    * - a weight change under full load
      - ``weight_change``
      - ``cp_weight_write_loaded``
-
-Load-store unit testbench
--------------------------
-
-``jv_lsu`` has a unit testbench of its own in ``dv/unit/lsu``, run by ``dv/unit/lsu/run.sh``. A C++ Verilator harness plays the four cores, the vector unit's side of the four streams, an AXI4 memory and the page-table walker (models shared with the cluster testbench in ``dv/models/lsu_env.h``), and the load-store part of the reference model (``dv/model/jv_lsu_model.h``) predicts every check, load beat, read, write and memory byte. The tests and seeds are in ``dv/unit/lsu/tests.txt`` and the suite's known failures in ``dv/unit/lsu/known_failures.txt``. The RTL of ``jv_lsu`` does not exist yet, so the suite has been compiled against the port list of the interface document but has not run against the unit. Until ``rtl/jv_lsu.v`` exists, ``run.sh`` fails with every test counted as failed, and the suite is not part of ``dv/run_all.sh``.
-
-The reference model keeps a page table per context and one physical memory image. It plans each op when it is written: the element addresses with 48-bit wrap, the translation, permission, alignment and read-error faults of every element, the lowest faulting element and its slots, and the accesses in issue order (one burst per page part of a unit-stride op, one single-beat access per 32-byte block of up to four elements otherwise). A store takes effect on the image at its retire, translated again with the tables in force then, element by element so that the higher element wins on a shared byte, and without the blocks that answer writes with an error. A load is predicted at its retire from the image and the older stores of its context that are still owed. The model's self-test, ``jv_lsu_model_test``, runs in the model suite (``dv/arith/run.sh``).
-
-The models of the environment:
-
-- Each core writes its script on the request port, keeps the issue contract against ``req_afull`` and the limit of 31 load ops owed, and marks an op dropped, illegal or, while ``trap_valid`` is high, discarded.
-- The vector unit keeps each context's ops in program order. A load retires when both beats have arrived and a store when its check has arrived clean and its data has been sent. A faulting op, an illegal op or a trapping vector-unit op raises ``trap_valid`` until a random acknowledge, and every op of the context written before that has not retired is squashed. Store data is sent only after a clean check, when every older op of the context is a store that has sent its data, and the store retires one to four cycles later. Index packets start only on credit for the whole packet and are always completed, and squashed or dead ops get void packets. Load beats are taken with random TREADY and checks at once.
-- The memory accepts addresses with random ready, answers after a random or a fixed 24-cycle latency, in order per ID and in any order and interleaved across IDs, and answers the 32-byte blocks marked bad with SLVERR or DECERR. A read returns memory as it was at the address handshake, and a write takes effect at its response.
-- The walker answers after a random latency in any order, from the context's table as it was at the request, or youngest first where a test asks for it.
-
-Every test checks, at every transfer: the load beats and checks of every op at its position with the model's fault mask (exactly the lowest faulting element's slots), zero beats and masks of dead ops, the load data of every retired load byte by byte, every read against the accesses of the context's loads in program order (no read of a dead op, none past a translation or alignment fault), every write against the accesses of the retired stores of its ID in order, strobes and data included, no write before its store's retire, the AXI4 attributes, bursts of at most three beats inside 4 KiB, W after its address, RREADY and BREADY high, index credit never above four, one walk per context and port and only for a page that an op of the context looks up on that port (none past an alignment or translation fault), at most 16 stores of a context checked and not yet written, and the reset rules (outputs quiet and ``req_afull`` high during reset, every port ready and an APB access completing in the first cycle after it). After the drain it compares every memory byte with the model and reads every error bit, the store-error record, the counters, the idle bits, ``irq`` and an unmapped address. The bound checker ``dv/checkers/jv_lsu_port_chk.sv`` adds the valid and payload stability of every handshake, the same burst, credit and walk rules, WLAST against AWLEN, and that a context writes only after it has retired a store.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 8 56 10
-
-   * - test
-     - seeds
-     - what it covers
-     - review
-   * - ``lsu_random_mix``
-     - 1 to 6
-     - four contexts, random mixes of every mode and size over private, read-only, write-only and unmapped pages and shared read-only pages, misalignment, dropped and illegal ops, trapping vector-unit ops, random latencies and backpressure
-     -
-   * - ``lsu_random_errors``
-     - 1 to 3
-     - as ``lsu_random_mix`` with 200 blocks answering reads or writes with errors
-     -
-   * - ``lsu_misaligned``
-     - 1
-     - as ``lsu_random_mix`` with a quarter of the addresses odd
-     -
-   * - ``lsu_reset_traffic``
-     - 1 to 3
-     - resets at random cycles in mid-traffic, a write on every request port and an APB read completing in the first cycle after each
-     -
-   * - ``lsu_backpressure``
-     - 1, 2
-     - as ``lsu_random_mix`` with every ready of the memory, the walker and the load stream high in three cycles of ten, slow index and store beats, and read data interleaved across IDs
-     -
-   * - ``lsu_shared_block``
-     - 1
-     - two contexts storing and loading alternate halfwords of the same physical blocks through their own pages, so that every write must keep to its strobes
-     -
-   * - ``lsu_faults_unit``, ``lsu_faults_strided_h``, ``lsu_faults_strided_w``, ``lsu_faults_indexed_h``, ``lsu_faults_indexed_w``
-     - 1
-     - loads and stores with a missing mapping, a missing permission or a read error at every element position, and misaligned elements (every position for indexed ops, positions 0 and 1 for strided ones, 0 for unit stride), each followed by a clean op once the trap has been taken
-     -
-   * - ``lsu_faulting_sts_then_st``
-     - 1, 2
-     - STS with element 3 unmapped followed by STs and loads of their addresses, walks of 5 to 80 cycles
-     - L1
-   * - ``target_lsu_store_stream``
-     - 1
-     - 1,000 aligned STs of one context at the fixed latency, W beats per cycle at least 0.9, peak of pending stores reported
-     - L2
-   * - ``lsu_walk_reorder``
-     - 1
-     - the write-port walk of a retired STS whose entry was invalidated and the access-port walk of a younger load, answered youngest first, onto swapped physical pages
-     - L3
-   * - ``lsu_page_cross_store_load``
-     - 1, 2
-     - unit-stride and strided stores across a page boundary onto a second page below the first, followed by loads of each part, with write latencies of 40 to 90 cycles
-     - L4
-   * - ``lsu_trap_mid_index_packet``
-     - 1, 2
-     - a trap after two of the four beats of an LDX.H packet that waited for credit held by an LDX.W, then LDX and STX ops checked against the model; the index-protocol bit must stay clear
-     - L5
-   * - ``lsu_write_errors``
-     - 1, 2
-     - write errors in three contexts and a write-port lookup that lost its permission in the fourth, the store-error record, ``irq`` under IRQ_ENABLE, a write with no byte strobe, and the W1C that clears the bits and the record
-     -
-   * - ``lsu_invalidate_walk``
-     - 1
-     - whole-context and page invalidations while a walk of the page is in flight: the remapped page is walked again and the page beside it only after a whole-context invalidation
-     -
-   * - ``lsu_protocol_errors``
-     - 1
-     - a core that writes into a full request queue, index beats of a context with no indexed op waiting, store beats with no store waiting
-     -
-   * - ``target_lsu_load_stream``
-     - 1
-     - 1,000 LDs of one context at the fixed latency, load beats per cycle at least 0.9
-     -
-   * - ``target_lsu_strided``
-     - 1
-     - 32-element LDS and LDX with strides and indices of 32 bytes or more issue one read per cycle, and a 2-byte stride gives four elements per read
-     -
-   * - ``target_lsu_share``
-     - 1
-     - four contexts streaming LDs, every 1,024-cycle window within 25% plus or minus 2 points of the load beats
-     -
-   * - ``target_lsu_isolation``
-     - 1
-     - contexts 1 to 3 streaming LDs keep 90% of their beat rate while context 0 floods indexed loads that miss or fault, and while it floods strided stores
-     -
-
-The targets are measured here at the unit, with the stream models above in place of the vector unit. The cluster tests of the same names, which the load-store document names for its targets, are described in Cluster testbench below.
-
-Bytes that two contexts write while both stores are in flight are ordered freely, so the model cannot predict them. The random tests keep every writable page private to its context and share only read-only pages, so the order between contexts is not exercised on written bytes. The reads of a squashed load are accepted wherever some assignment of the reads to the context's loads keeps program order, and the data of squashed and dead loads is not checked.
 
 Coverage
 --------
@@ -562,7 +419,7 @@ The points are ``cover property`` statements in ``dv/checkers/jv_cov_points.sv``
      - an LD written to a full issue queue
    * - ``cp_illegal_opcode``, ``cp_illegal_rm``, ``cp_illegal_odd``
      - 1
-     - an op with a reserved opcode (16 to 31), with rounding mode 5 or 6, and with an odd pair base written
+     - an op with opcode 8 to 15, with rounding mode 5 or 6, and with an odd pair base written
    * - ``cp_first_cycle_write``
      - 1
      - an issue write in the first cycle after reset
@@ -617,116 +474,3 @@ The points are ``cover property`` statements in ``dv/checkers/jv_cov_points.sv``
    * - ``cp_error_clear_new``
      - 1
      - a W1C of ERROR in the cycle a new error of the same context is raised
-
-Cluster testbench
------------------
-
-``jv_cluster`` has a testbench of its own in ``dv/cluster``, run by ``dv/cluster/run.sh``, which prints the same closing line as the other suites. The tests and seeds are in ``dv/cluster/tests.txt`` and the suite's known failures in ``dv/cluster/known_failures.txt``. A C++ Verilator harness drives the cluster's ports only: four issue ports with base and stride, the trap acknowledges, the AXI4 port, the walk port and APB with the load-store registers at 0x1000. The cores are the vector unit's core models (``dv/tb/tb_core.h``), which keep the issue contract and the limit of 31 load ops owed and acknowledge traps after a random delay. The AXI4 memory and the page-table walker are the models of the load-store unit testbench (``dv/models/lsu_env.h``), with random or fixed latency, reordering across IDs, error blocks and walks answered in any order or youngest first.
-
-The reference model joins the vector unit's model (``dv/model/jv_model.h``) and the load-store model (``dv/model/jv_lsu_model.h``). A memory op is planned by the load-store model when it is written, with the tables in force then. At each retire pulse and each rising ``trap_valid`` the next op of the context in program order is executed by the vector unit's model, with a load's beats taken from the load-store model's memory image and its fault mask from the plan, and a store's check from the plan. The stored register, as the vector unit's model holds it at the store's retire, is the store's data, and the store takes effect on the image then. Bytes stored from register words that the model does not know are left out of every comparison. The indices that a test gives an LDX or STX are checked against the model's index register at the op.
-
-The ports between ``jv_top`` and ``jv_lsu`` are not cluster ports, so a bound monitor (``dv/cluster/jv_cluster_mon.sv``) passes the named ports of both blocks to the harness at every clock edge: the write-cycle mark, the load stream, the store checks, the store and index streams, the index credit, and ``req_wr_en`` and ``req_full`` of ``jv_lsu``. The monitor only observes. The vector unit's checkers that report to its own testbench are left out of the build, and every other bound checker is in.
-
-Every test checks, at every transfer:
-
-- every retire and trap record against the model: tag, flags, cause and element, so the trap element of every memory fault is the model's lowest faulting slot;
-- every op on the issue port reaching the blocks it must, and its mark (taken, discarded in the trap window, illegal); a memory op that meets ``req_full`` reaches neither block and sets the request-overflow bit, and a full queue or a dropped op is an error unless that core broke the contract;
-- the load beats of every load op at their position, TLAST on beat 1, never in the op's write cycle, zero data and mask for ops not taken, the model's fault mask (exactly the lowest faulting element's slots) for live loads, and every byte of every retired load against the model;
-- every store check at its position against the model's mask, every index packet at its position (void for dead ops, length and TLAST from the op, started only on credit for all its beats), and the index credit never above four;
-- every read against the accesses planned for the live loads of its context, none for dead ops, and every access of a retired load made (reads of a squashed load are accepted for 2,000 cycles after its trap);
-- every write against the writes of the retired stores of its ID in program order, address, length, strobes and data, no write before its store's retire, the AXI4 attributes and bursts inside 4 KiB, W never ahead of its address, RREADY and BREADY high;
-- the reset rules: afull high, AXI4 and walk valids low, RREADY, BREADY and PREADY low and ``irq`` low in every reset cycle, the trap and retire ports zero from the third reset cycle, and in the first cycle after reset afull low, an op taken where a test writes one on every issue port, RREADY and BREADY high and a read of LSU_ID completing.
-
-After the drain, every memory byte is compared with the model's image, and the registers are read: STATUS, ERROR, TRAP_COUNT and FLAGS of the vector unit, LSU_STATUS, ERROR, STORE_ERROR and the counters LOAD_OPS, STORE_OPS, READ_BEATS, WRITE_BEATS and TLB_MISSES of the load-store unit, ``irq`` against the error bits and IRQ_ENABLE, and an unmapped address in each window. Every test ends with register dumps, stores of all 32 registers of each context to its own page, so the memory comparison also checks every register against the model.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 8 56 10
-
-   * - test
-     - seeds
-     - what it covers
-     - review
-   * - ``cluster_smoke``
-     - 1
-     - one context: LD, ST, LDS.W, STS.H with a negative stride, LDX.W and STX.H
-     -
-   * - ``cluster_vector_ops``
-     - 1
-     - moves and illegal ops in four contexts, which reach the vector unit only
-     -
-   * - ``lsu_random_mix``
-     - 1 to 4
-     - four contexts, random mixes of every mode and size whose loads and stores overlap on three private pages, page crossings, zero and negative strides, the shared read-only page, the write-only page and the hole, misalignment, illegal ops and moves, random latencies and ready
-     -
-   * - ``cluster_misaligned``
-     - 1
-     - as ``lsu_random_mix`` with a quarter of the addresses or indices odd
-     -
-   * - ``cluster_errors``
-     - 1, 2
-     - as ``lsu_random_mix`` with blocks that answer reads or writes with SLVERR or DECERR: read errors trap at their element, write errors set the error bit, STORE_ERROR and ``irq``
-     -
-   * - ``cluster_write_error_clear``
-     - 1
-     - a write error in every context, the store-error record, ``irq`` high and low after the W1C of the error bits
-     -
-   * - ``cluster_faults_unit``, ``cluster_faults_strided_h``, ``cluster_faults_strided_w``, ``cluster_faults_indexed_h``, ``cluster_faults_indexed_w``
-     - 1
-     - loads and stores with a missing mapping or a missing permission at every element position, loads with a read error at every position, misaligned elements (every position for indexed ops, positions 0 and 1 for strided ones, 0 for unit stride); every faulting op is written alone and a clean op follows its trap, and each must trap
-     -
-   * - ``lsu_page_cross_store_load``
-     - 1, 2
-     - unit-stride and strided stores across a page boundary onto a second page placed below the first and not next to it, each followed by loads of both parts, write latency 40 to 90 cycles
-     - L4
-   * - ``lsu_faulting_sts_then_st``
-     - 1, 2
-     - 24 STS ops per context with element 3 unmapped, each followed by STs and loads of their addresses, walks of 5 to 80 cycles, memory image checked
-     - L1
-   * - ``lsu_walk_reorder``
-     - 1
-     - STS ops and younger loads of one context on two pages mapped onto each other's physical pages, whole-context invalidations every 37 cycles so that the stores' writes walk on the write port, walks answered youngest first; the run fails without write-port walks and reversed answers
-     - L3
-   * - ``cluster_invalidate_walk``
-     - 1
-     - six remappings of a page while its walk is in flight, with whole-context and page invalidations; the walk serves its load with the old page and the loads written two cycles after the invalidation see the new one
-     -
-   * - ``cluster_contract_break``
-     - 1
-     - context 1 writes every cycle whatever almost-full says while walks take 150 to 250 cycles; the ops that meet a full request queue reach neither block and set the request-overflow bit, and the other contexts lose nothing
-     -
-   * - ``cluster_reset_traffic``
-     - 1 to 3
-     - eight resets per run, each while a walk, an AXI4 transaction, an index packet or store data is in flight, in turn, each followed by an op on every issue port and a read of LSU_ID in the first cycle after reset and new traffic checked against the model
-     -
-   * - ``lsu_trap_mid_index_packet``
-     - 1, 2
-     - in every context, an LDX.W whose element 0 is misaligned followed by LDX.H, STX.H and LDX.H, so that the LDX.H packet waits for credit held by the LDX.W and the LDX.W traps around the packet; the run fails unless four traps come with a packet of the context half sent, and the index-protocol bit must stay clear
-     - L5
-   * - ``target_lsu_load_stream``
-     - 1
-     - 1,000 LDs of one context after 100 that fill the TLB, fixed 24-cycle memory, load-stream beats per cycle at least 0.9
-     -
-   * - ``target_lsu_store_stream``
-     - 1
-     - 1,000 STs of one context after 100, fixed 24-cycle memory, W beats per cycle at least 0.9; reports the peak of stores with a clean check not yet written
-     - L2
-   * - ``target_lsu_strided``
-     - 1
-     - LDS.H with strides of 64 and 32 bytes and LDS.W with 128 bytes issue 32 or 16 reads in as many consecutive cycles, LDS.H with a 2-byte stride eight reads of four elements, LDX.W with indices 96 bytes apart 16 reads in 16 cycles
-     -
-   * - ``target_lsu_share``
-     - 1
-     - four contexts streaming 1,500 LDs each; every 1,024-cycle window, in steps of 64 cycles after the first, within 25% plus or minus 2 points of the load beats
-     -
-   * - ``target_lsu_isolation``
-     - 1
-     - the beats per cycle of contexts 1 to 3 streaming 600 LDs each, alone and while context 0 floods LDX.W ops whose elements all lie on unmapped pages, and while it floods STS ops; each must keep 90%
-     -
-
-The load stream is counted at ``jv_top``'s ``s_axis_load`` port through the bound monitor, and the W beats at the AXI4 port. The memory runs at a fixed 24-cycle latency with every ready high and the walker at 10 cycles for the targets.
-
-``jv_lsu`` does not exist yet, so the suite has not run against the design. Until ``rtl/jv_cluster.v`` and ``rtl/jv_lsu.v`` both exist, ``run.sh`` prints ``jv_cluster not built`` and counts every test as failed. The harness has been compiled with ``rtl/jv_cluster.v``, the whole vector unit and a port-only stub of ``jv_lsu`` kept outside the repository. In that build ``cluster_vector_ops`` checks 588 retires and 30 illegal-op traps of the vector unit against the model with no mismatch and fails on the load-store registers that the stub does not have, and every other test runs without a crash until a 15-second limit, because the stub answers no memory op. In the same build the vector unit's APB checker (``a_enable_select`` in ``jv_csr_chk``) fires at every access of the load-store window, because ``jv_top`` sees PENABLE high with its PSEL low. Every cluster test reads LSU_ID in the first cycle after reset, so every one will fail on it until the window decode or the checker changes. The suite is not part of ``dv/run_all.sh``.
-
-What the cluster tests do not check: HAZARD_CYCLES and the vector unit's counters other than TRAP_COUNT, and the data of squashed or dead loads. Written pages are private to their context, so the free order between contexts is not exercised on written bytes. The trap and retire ports are checked from the third reset cycle, as the vector unit's testbench does, because the interface document's "from the second reset cycle" can be read as either the second cycle or the second edge.
-

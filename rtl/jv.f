@@ -30,4 +30,5 @@ rtl/jv_vmem_check.v
 rtl/jv_vmem_index.v
 rtl/jv_vmem.v
 rtl/jv_csr.v
+rtl/jv_config_check.v
 rtl/jv_top.v

@@ -6,6 +6,7 @@ module jv_sched_fma (
     input  wire                                          rst_n,
     input  wire [                         `JV_CTX_N-1:0] flush,
     input  wire [            `JV_CTX_N*`JV_WEIGHT_W-1:0] csr_weight,
+    input  wire [              `JV_CTX_N*`JV_TURN_W-1:0] csr_turn_limit,
     input  wire [               `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input  wire [                         `JV_CTX_N-1:0] rob_head_valid,
     input  wire                                          disp_valid,
@@ -15,15 +16,19 @@ module jv_sched_fma (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [                         `JV_CTX_N-1:0] fma_room,
     input  wire [                      2*`JV_PREG_N-1:0] ready,
+    input  wire [            `JV_SUM_W*2*`JV_PREG_N-1:0] summary,
     input  wire [                        `JV_BANK_N-1:0] block_rd_bank,
     input  wire [                        `JV_BANK_N-1:0] block_wr_bank,
     input  wire [                        `JV_BANK_N-1:0] cvt_wr_bank,
+    input  wire [                        `JV_BANK_N-1:0] cvt_urgent_rd_bank,
+    input  wire [                        `JV_BANK_N-1:0] cvt_urgent_wr_bank,
     input  wire [                        `JV_PORT_N-1:0] claim_port,
     input  wire                                          fma_mark,
     input  wire                                          wb_overflow,
     input  wire [                        `JV_PORT_N-1:0] note,
     input  wire [              `JV_PORT_N*`JV_ROW_W-1:0] note_row,
     output wire [                        `JV_PORT_N-1:0] hold_port,
+    output wire [                        `JV_PORT_N-1:0] slot_port,
     output wire [                        `JV_PORT_N-1:0] rd_en_next,
     output wire [              `JV_PORT_N*`JV_ROW_W-1:0] rd_row_next,
     input  wire [             `JV_PORT_N*`JV_HALF_W-1:0] rd_data,
@@ -62,6 +67,9 @@ module jv_sched_fma (
   localparam ENTRY_W = `JV_FQ_W;
   localparam KIND_W = `JV_FQ_KIND_W;
   localparam SLOTS_W = `JV_SLOTS_W;
+  localparam PHASE_W = `JV_PHASE_W;
+  localparam BANK_W = `JV_BANK_W;
+  localparam [KIND_W-1:0] KIND_FMA_VV = `JV_FQ_KIND_FMA_VV;
   localparam [CTX_N-1:0] CTX_ONE = 1;
 
   // capture at the end of the rename cycle
@@ -126,50 +134,119 @@ module jv_sched_fma (
   wire [CTX_N-1:0] first_claimed;
   wire [CTX_N-1:0] mark_hold;
   wire [CTX_N-1:0] op_urgent;
+  wire [CTX_N-1:0] op_urgent_first;
   wire [ROB_W-1:0] slot_rob;
   wire [CTX_N-1:0] op_near;
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CTX_N-1:0] head_mem_blocked;
+  wire [CTX_N-1:0] head_cvt_claimed;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CTX_N-1:0] held_eligible;
   wire [CTX_N-1:0] trap_hold;
+  wire [CTX_N-1:0] predict;
+  wire [CTX_N-1:0] select_hold;
+  reg [CTX_N-1:0] select_held;
   wire [2*PREG_W-1:0] resv_pd_near;
 
   generate
     for (gctx = 0; gctx < CTX_N; gctx = gctx + 1) begin : g_head
       jv_sched_fma_head u_head (
-          .flush         (flush[gctx]),
-          .push          (push[gctx]),
-          .head_valid    (head_valid[gctx]),
-          .hold          (held[gctx]),
-          .note          (note),
-          .note_row      (note_row),
-          .head_entry    (head_entry[gctx*ENTRY_W+:ENTRY_W]),
-          .ready         (ready),
-          .resv_valid    (resv_valid[1:0]),
-          .resv_pd       (resv_pd_near),
-          .block_rd_bank (block_rd_bank),
-          .block_wr_bank (block_wr_bank),
-          .cvt_wr_bank   (cvt_wr_bank),
-          .urgent        (op_urgent[gctx]),
-          .claim_port    (claim_port),
-          .rob_head      (rob_head[gctx*ROB_W+:ROB_W]),
-          .rob_head_valid(rob_head_valid[gctx]),
-          .op_ready      (op_ready[gctx]),
-          .op_soon       (op_soon[gctx]),
-          .op_later      (op_later[gctx]),
-          .op_eligible   (op_eligible[gctx]),
-          .op_oldest     (op_oldest[gctx]),
-          .blocked       (head_blocked[gctx]),
-          .mem_blocked   (head_mem_blocked[gctx]),
-          .held_eligible (held_eligible[gctx]),
-          .slots         (head_slots[gctx*SLOTS_W+:SLOTS_W]),
-          .first_ports   (first_ports[gctx*PORT_N+:PORT_N]),
-          .first_claimed (first_claimed[gctx])
+          .flush             (flush[gctx]),
+          .push              (push[gctx]),
+          .head_valid        (head_valid[gctx]),
+          .hold              (held[gctx]),
+          .note              (note),
+          .note_row          (note_row),
+          .head_entry        (head_entry[gctx*ENTRY_W+:ENTRY_W]),
+          .ready             (ready),
+          .summary           (summary),
+          .resv_valid        (resv_valid[1:0]),
+          .resv_pd           (resv_pd_near),
+          .block_rd_bank     (block_rd_bank),
+          .block_wr_bank     (block_wr_bank),
+          .cvt_wr_bank       (cvt_wr_bank),
+          .cvt_urgent_rd_bank(cvt_urgent_rd_bank),
+          .cvt_urgent_wr_bank(cvt_urgent_wr_bank),
+          .urgent            (op_urgent[gctx]),
+          .claim_port        (claim_port),
+          .rob_head          (rob_head[gctx*ROB_W+:ROB_W]),
+          .rob_head_valid    (rob_head_valid[gctx]),
+          .op_ready          (op_ready[gctx]),
+          .op_soon           (op_soon[gctx]),
+          .op_later          (op_later[gctx]),
+          .op_eligible       (op_eligible[gctx]),
+          .op_oldest         (op_oldest[gctx]),
+          .blocked           (head_blocked[gctx]),
+          .mem_blocked       (head_mem_blocked[gctx]),
+          .cvt_claimed       (head_cvt_claimed[gctx]),
+          .held_eligible     (held_eligible[gctx]),
+          .slots             (head_slots[gctx*SLOTS_W+:SLOTS_W]),
+          .first_ports       (first_ports[gctx*PORT_N+:PORT_N]),
+          .first_claimed     (first_claimed[gctx]),
+          .predict           (predict[gctx])
       );
     end
   endgenerate
+
+  // read cycles of an op dispatched into an empty queue, known a cycle before it is the head,
+  // so that the registered urgent flags count it in the overrun from its first cycle there
+  wire [PHASE_W-1:0] disp_last_phase0;
+  wire [PHASE_W-1:0] disp_last_phase1;
+  // only the last phase of each group is needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] disp_plan0;
+  wire [3:0] disp_plan1;
+  wire [PORT_N-1:0] disp_ports0_a;
+  wire [PORT_N-1:0] disp_ports0_b;
+  wire [PORT_N-1:0] disp_ports0_c;
+  wire [PORT_N-1:0] disp_ports1_a;
+  wire [PORT_N-1:0] disp_ports1_b;
+  wire [PORT_N-1:0] disp_ports1_c;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jv_sched_fma_plan u_disp_plan0 (
+      .kind      (disp_opc[KIND_W-1:0]),
+      .bank_a    (disp_bus[`JV_DISP_PA0_LSB+:BANK_W]),
+      .bank_b    (disp_bus[`JV_DISP_PB_LSB+:BANK_W]),
+      .bank_c    (disp_bus[`JV_DISP_PC0_LSB+:BANK_W]),
+      .group     (1'b0),
+      .phase     ({PHASE_W{1'b0}}),
+      .plan      (disp_plan0),
+      .last_phase(disp_last_phase0),
+      .ports_a   (disp_ports0_a),
+      .ports_b   (disp_ports0_b),
+      .ports_c   (disp_ports0_c)
+  );
+
+  jv_sched_fma_plan u_disp_plan1 (
+      .kind      (disp_opc[KIND_W-1:0]),
+      .bank_a    (disp_bus[`JV_DISP_PA0_LSB+:BANK_W]),
+      .bank_b    (disp_bus[`JV_DISP_PB_LSB+:BANK_W]),
+      .bank_c    (disp_bus[`JV_DISP_PC1_LSB+:BANK_W]),
+      .group     (1'b1),
+      .phase     ({PHASE_W{1'b0}}),
+      .plan      (disp_plan1),
+      .last_phase(disp_last_phase1),
+      .ports_a   (disp_ports1_a),
+      .ports_b   (disp_ports1_b),
+      .ports_c   (disp_ports1_c)
+  );
+
+  wire [SLOTS_W-1:0] disp_slots = (disp_opc[KIND_W-1:0] == KIND_FMA_VV) ?
+      {1'b0, disp_last_phase0} + 3'd1 :
+      {1'b0, disp_last_phase0} + {1'b0, disp_last_phase1} + 3'd2;
+  reg [CTX_N*SLOTS_W-1:0] next_slots;
+  integer entering;
+
+  always @* begin
+    next_slots = head_slots;
+    for (entering = 0; entering < CTX_N; entering = entering + 1) begin
+      if (push[entering] && !head_valid[entering]) begin
+        next_slots[entering*SLOTS_W+:SLOTS_W] = disp_slots;
+      end
+    end
+  end
 
   // kept turns while held or after a trap, and head ops due after convert reads held them off
   wire slot_go;
@@ -184,8 +261,9 @@ module jv_sched_fma (
       .flush           (flush),
       .push            (push),
       .head_valid      (head_valid),
-      .mark_hold       (mark_hold),
+      .mark_hold       (mark_hold | select_held),
       .trap_hold       (trap_hold),
+      .turn_limit      (csr_turn_limit),
       .head_slots      (head_slots),
       .held_eligible   (held_eligible),
       .head_blocked    (head_blocked),
@@ -206,8 +284,8 @@ module jv_sched_fma (
   );
 
   // converts keep off the slot's ports while another context's oldest op is near urgent or
-  // the op in the slot is its context's oldest entry, and off an urgent op's first ports when
-  // the slot is free for it
+  // the op in the slot is its context's oldest entry, and off the first ports of the urgent op
+  // that goes first when the slot is free for it and no due op takes it
   reg [PORT_N-1:0] urgent_ports;
   reg slot_keep;
   integer urgent;
@@ -215,7 +293,7 @@ module jv_sched_fma (
   always @* begin
     urgent_ports = {PORT_N{1'b0}};
     for (urgent = 0; urgent < CTX_N; urgent = urgent + 1) begin
-      if (slot_open && op_urgent[urgent]) begin
+      if (slot_open && first_turn == {CTX_N{1'b0}} && op_urgent_first[urgent]) begin
         urgent_ports = urgent_ports | first_ports[urgent*PORT_N+:PORT_N];
       end
     end
@@ -225,24 +303,30 @@ module jv_sched_fma (
 
   assign hold_port = slot_hold_port | first_hold_ports | urgent_ports;
 
+  // an urgent convert group keeps off only the slot's own ports
+  assign slot_port = slot_hold_port;
+
   jv_sched_fma_arb u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (flush),
-      .csr_weight (csr_weight),
-      .slot_free  (slot_open),
-      .op_ready   ((op_ready & ~flush) | empty_turn),
-      .op_eligible((op_eligible & ~first_claimed) | empty_turn),
-      .op_oldest  (op_oldest),
-      .op_slots   (head_slots),
-      .op_soon    (op_soon),
-      .op_later   (op_later),
-      .op_free    (op_eligible | empty_turn),
-      .op_due     (first_turn),
-      .op_urgent  (op_urgent),
-      .op_near    (op_near),
-      .grant      (arb_grant),
-      .free_grant (free_grant)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .csr_weight     (csr_weight),
+      .slot_free      (slot_open),
+      .op_ready       ((op_ready & ~flush) | empty_turn),
+      .op_eligible    ((op_eligible & ~first_claimed) | empty_turn),
+      .op_oldest      (op_oldest),
+      .op_slots       (head_slots),
+      .op_slots_next  (next_slots),
+      .op_soon        (op_soon),
+      .op_later       (op_later),
+      .op_free        (op_eligible | empty_turn),
+      .op_due         (first_turn),
+      .empty_turn     (empty_turn),
+      .op_urgent      (op_urgent),
+      .op_urgent_first(op_urgent_first),
+      .op_near        (op_near),
+      .grant          (arb_grant),
+      .free_grant     (free_grant)
   );
 
   // slot, read and data stages
@@ -252,6 +336,7 @@ module jv_sched_fma (
       .flush         (flush),
       .op_grant      (op_grant),
       .op_ready      (op_ready),
+      .predict       (predict),
       .head_entry    (head_entry),
       .first_ports   (first_ports),
       .claim_port    (claim_port),
@@ -260,6 +345,7 @@ module jv_sched_fma (
       .wb_overflow   (wb_overflow),
       .mark_hold     (mark_hold),
       .trap_hold     (trap_hold),
+      .select_hold   (select_hold),
       .slot_go       (slot_go),
       .slot_busy     (slot_busy),
       .slot_ctx      (slot_ctx),
@@ -284,7 +370,17 @@ module jv_sched_fma (
       .ev_fma_lost   (ev_fma_lost)
   );
 
-  assign held          = mark_hold | trap_hold;
+  // the select hold stops the head op only while another context has an op that could take
+  // the slot, so a context alone is never held by it
+  integer holding;
+
+  always @* begin
+    for (holding = 0; holding < CTX_N; holding = holding + 1) begin
+      select_held[holding] = select_hold[holding] & |(held_eligible & ~(CTX_ONE << holding));
+    end
+  end
+
+  assign held          = mark_hold | trap_hold | select_held;
   assign grant         = op_grant;
   assign empty_grant   = arb_grant & empty_turn;
   assign head_eligible = op_eligible;

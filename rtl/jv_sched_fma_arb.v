@@ -10,11 +10,14 @@ module jv_sched_fma_arb (
     input  wire [             `JV_CTX_N-1:0] op_eligible,
     input  wire [             `JV_CTX_N-1:0] op_oldest,
     input  wire [           3*`JV_CTX_N-1:0] op_slots,
+    input  wire [           3*`JV_CTX_N-1:0] op_slots_next,
     input  wire [             `JV_CTX_N-1:0] op_soon,
     input  wire [             `JV_CTX_N-1:0] op_later,
     input  wire [             `JV_CTX_N-1:0] op_free,
     input  wire [             `JV_CTX_N-1:0] op_due,
+    input  wire [             `JV_CTX_N-1:0] empty_turn,
     output wire [             `JV_CTX_N-1:0] op_urgent,
+    output reg  [             `JV_CTX_N-1:0] op_urgent_first,
     output wire [             `JV_CTX_N-1:0] op_near,
     output reg  [             `JV_CTX_N-1:0] grant,
     output reg  [             `JV_CTX_N-1:0] free_grant
@@ -58,22 +61,26 @@ module jv_sched_fma_arb (
   endfunction
 
   // lead of each context's finish time over the system virtual time
-  reg        [ LEAD_W-1:0] lead_reg     [0:CTX_N-1];
-  reg        [ LEAD_W-1:0] lead_next    [0:CTX_N-1];
-  reg        [ LEAD_W-1:0] step         [0:CTX_N-1];
+  reg        [ LEAD_W-1:0] lead_reg        [0:CTX_N-1];
+  reg        [ LEAD_W-1:0] lead_next       [0:CTX_N-1];
+  reg        [ LEAD_W-1:0] step            [0:CTX_N-1];
+
+  // lead seen by the urgent rule, raised only by ops that issue and cleared at the flush
+  reg        [ LEAD_W-1:0] urgent_lead_reg [0:CTX_N-1];
+  reg        [ LEAD_W-1:0] urgent_lead_next[0:CTX_N-1];
 
   // allowance at the reserved rate, which a context earns at its weight every cycle and pays
   // at two weight sums per op
-  reg signed [ALLOW_W-1:0] allow_reg    [0:CTX_N-1];
-  reg signed [ALLOW_W-1:0] allow_next   [0:CTX_N-1];
-  reg signed [ALLOW_W-1:0] earned       [0:CTX_N-1];
+  reg signed [ALLOW_W-1:0] allow_reg       [0:CTX_N-1];
+  reg signed [ALLOW_W-1:0] allow_next      [0:CTX_N-1];
+  reg signed [ALLOW_W-1:0] earned          [0:CTX_N-1];
   reg signed [ALLOW_W-1:0] op_price;
   reg signed [ALLOW_W-1:0] allow_floor;
   reg        [PRICE_W-1:0] weight_sum;
   reg        [  CTX_N-1:0] in_rate;
 
-  reg        [ WAIT_W-1:0] wait_reg     [0:CTX_N-1];
-  reg        [ WAIT_W-1:0] wait_next    [0:CTX_N-1];
+  reg        [ WAIT_W-1:0] wait_reg        [0:CTX_N-1];
+  reg        [ WAIT_W-1:0] wait_next       [0:CTX_N-1];
   reg        [  CTX_W-1:0] pointer_reg;
   reg        [  CTX_W-1:0] pointer_next;
 
@@ -135,6 +142,7 @@ module jv_sched_fma_arb (
   reg     [  CTX_N-1:0] step_ahead;
   reg     [  CTX_N-1:0] urgent_wait;
   reg     [SLOTS_W-1:0] overrun;
+  reg     [SLOTS_W-1:0] overrun_next;
   integer               waited;
   integer               others;
 
@@ -142,6 +150,8 @@ module jv_sched_fma_arb (
   // the wait limit; a context already a whole op ahead waits for the others instead.
   // The flags that keep convert reads off its ports are registered a cycle ahead, near two
   // cycles before it turns urgent and urgent when it does, because they feed the convert pick.
+  // They take the overrun from the head ops of the next cycle, so an op dispatched into an
+  // empty queue counts from its first cycle at the head.
   reg     [  CTX_N-1:0] urgent_soon;
   reg     [  CTX_N-1:0] near_soon;
   reg     [  CTX_N-1:0] urgent_reg;
@@ -150,18 +160,23 @@ module jv_sched_fma_arb (
   always @* begin
     for (waited = 0; waited < CTX_N; waited = waited + 1) begin
       overrun = {SLOTS_W{1'b0}};
+      overrun_next = {SLOTS_W{1'b0}};
       for (others = 0; others < CTX_N; others = others + 1) begin
         if (others != waited && op_slots[others*SLOTS_W+:SLOTS_W] - TURN_SLOTS > overrun) begin
           overrun = op_slots[others*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
         end
+        if (others != waited &&
+            op_slots_next[others*SLOTS_W+:SLOTS_W] - TURN_SLOTS > overrun_next) begin
+          overrun_next = op_slots_next[others*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
+        end
       end
-      step_ahead[waited] = lead_reg[waited] >= step[waited];
+      step_ahead[waited] = urgent_lead_reg[waited] >= step[waited];
       urgent_wait[waited] = ~step_ahead[waited] &
           ({1'b0, wait_reg[waited]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT});
       urgent_soon[waited] = op_oldest[waited] & ~step_ahead[waited] &
-          ({1'b0, wait_reg[waited]} + {2'b00, overrun} + {1'b0, SOON_WAIT} >= {1'b0, URGENT_WAIT});
+          ({1'b0, wait_reg[waited]} + {2'b00, overrun_next} + {1'b0, SOON_WAIT} >= {1'b0, URGENT_WAIT});
       near_soon[waited] = op_oldest[waited] & ~step_ahead[waited] &
-          ({1'b0, wait_reg[waited]} + {2'b00, overrun} + {1'b0, NEAR_WAIT} >= {1'b0, URGENT_WAIT});
+          ({1'b0, wait_reg[waited]} + {2'b00, overrun_next} + {1'b0, NEAR_WAIT} >= {1'b0, URGENT_WAIT});
     end
   end
 
@@ -260,6 +275,19 @@ module jv_sched_fma_arb (
         lead_next[update] = raised[LEAD_W-1:0];
       end
 
+      lowered = urgent_lead_reg[update] > advance ?
+          urgent_lead_reg[update] - advance : {LEAD_W{1'b0}};
+      raised = {1'b0, lowered} + {1'b0, step[update]};
+      if (flush[update]) begin
+        urgent_lead_next[update] = {LEAD_W{1'b0}};
+      end else if (!grant[update] || empty_turn[update]) begin
+        urgent_lead_next[update] = lowered;
+      end else if (raised[LEAD_W]) begin
+        urgent_lead_next[update] = {LEAD_W{1'b1}};
+      end else begin
+        urgent_lead_next[update] = raised[LEAD_W-1:0];
+      end
+
       // allowance between four ops owed and one op in hand
       allow_sum = allow_reg[update] + earned[update] - (grant[update] ? op_price : {ALLOW_W{1'b0}});
       if (allow_sum > op_price) begin
@@ -286,9 +314,10 @@ module jv_sched_fma_arb (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (entry = 0; entry < CTX_N; entry = entry + 1) begin
-        lead_reg[entry]  <= {LEAD_W{1'b0}};
+        lead_reg[entry] <= {LEAD_W{1'b0}};
+        urgent_lead_reg[entry] <= {LEAD_W{1'b0}};
         allow_reg[entry] <= {ALLOW_W{1'b0}};
-        wait_reg[entry]  <= {WAIT_W{1'b0}};
+        wait_reg[entry] <= {WAIT_W{1'b0}};
       end
       pointer_reg <= {CTX_W{1'b0}};
       waiting_reg <= {CTX_N{1'b0}};
@@ -297,9 +326,10 @@ module jv_sched_fma_arb (
       ahead_reg   <= {(CTX_N * CTX_N) {1'b0}};
     end else begin
       for (entry = 0; entry < CTX_N; entry = entry + 1) begin
-        lead_reg[entry]  <= lead_next[entry];
+        lead_reg[entry] <= lead_next[entry];
+        urgent_lead_reg[entry] <= urgent_lead_next[entry];
         allow_reg[entry] <= allow_next[entry];
-        wait_reg[entry]  <= wait_next[entry];
+        wait_reg[entry] <= wait_next[entry];
       end
       pointer_reg <= pointer_next;
       waiting_reg <= op_ready & ~grant & ~flush;
@@ -312,5 +342,16 @@ module jv_sched_fma_arb (
   // a flag left from a head op that has gone is cleared by the current oldest test
   assign op_urgent = urgent_reg & op_oldest;
   assign op_near   = near_reg & op_oldest;
+
+  // of several urgent ops the one that goes first, by the order below the urgent rule, from
+  // registered state alone because it feeds the convert pick
+  integer urgent_ctx;
+
+  always @* begin
+    for (urgent_ctx = 0; urgent_ctx < CTX_N; urgent_ctx = urgent_ctx + 1) begin
+      op_urgent_first[urgent_ctx] = op_urgent[urgent_ctx] &
+          ~|(op_urgent & ~precedes[urgent_ctx*CTX_N+:CTX_N] & ~(1 << urgent_ctx));
+    end
+  end
 
 endmodule

@@ -7,6 +7,7 @@ module jv_sched_fma_issue (
     input  wire [            `JV_CTX_N-1:0] flush,
     input  wire [            `JV_CTX_N-1:0] op_grant,
     input  wire [            `JV_CTX_N-1:0] op_ready,
+    input  wire [            `JV_CTX_N-1:0] predict,
     input  wire [   `JV_CTX_N*`JV_FQ_W-1:0] head_entry,
     input  wire [ `JV_CTX_N*`JV_PORT_N-1:0] first_ports,
     input  wire [           `JV_PORT_N-1:0] claim_port,
@@ -15,6 +16,7 @@ module jv_sched_fma_issue (
     input  wire                             wb_overflow,
     output reg  [            `JV_CTX_N-1:0] mark_hold,
     output wire [            `JV_CTX_N-1:0] trap_hold,
+    output wire [            `JV_CTX_N-1:0] select_hold,
     output wire                             slot_go,
     output wire                             slot_busy,
     output wire [            `JV_CTX_W-1:0] slot_ctx,
@@ -188,6 +190,12 @@ module jv_sched_fma_issue (
 
   // counter events leave through registers
   reg     [        CTX_N-1:0] slot_event;
+  reg                         last_read;
+  reg     [        CTX_N-1:0] select_wait_reg;
+  reg     [        CTX_N-1:0] select_wait_next;
+  reg     [      2*CTX_N-1:0] select_tail_reg;
+  reg     [      2*CTX_N-1:0] select_tail_next;
+  reg     [        CTX_N-1:0] select_hold_out;
   reg     [        CTX_N-1:0] lost_event;
   reg     [        CTX_N-1:0] slot_event_reg;
   reg     [        CTX_N-1:0] lost_event_reg;
@@ -307,10 +315,38 @@ module jv_sched_fma_issue (
       end
     end
 
+    // a predicted op holds its context from the cycle after its grant until two cycles after
+    // its last read cycle, when the marks of all its groups have arrived
+    last_read = issue & cur_plan[`JV_PLAN_LAST] & (~cur_fmaw | cur_group);
+    for (held = 0; held < CTX_N; held = held + 1) begin
+      select_wait_next[held] = ~flush[held] & ((op_grant[held] & predict[held]) |
+          (select_wait_reg[held] & ~(last_read & (cur_ctx == held[CTX_W-1:0]))));
+      if (flush[held]) begin
+        select_tail_next[held*2+:2] = 2'd0;
+      end else if (select_wait_reg[held] && last_read && cur_ctx == held[CTX_W-1:0]) begin
+        select_tail_next[held*2+:2] = 2'd2;
+      end else if (select_tail_reg[held*2+:2] != 2'd0) begin
+        select_tail_next[held*2+:2] = select_tail_reg[held*2+:2] - 2'd1;
+      end else begin
+        select_tail_next[held*2+:2] = 2'd0;
+      end
+      select_hold_out[held] = select_wait_reg[held] | (select_tail_reg[held*2+:2] != 2'd0);
+    end
+
     // counter events
     for (owner = 0; owner < CTX_N; owner = owner + 1) begin
       slot_event[owner] = (issue | slot_go) & (cur_ctx == owner[CTX_W-1:0]);
       lost_event[owner] = (issue | slot_go) & (cur_ctx != owner[CTX_W-1:0]) & op_ready[owner];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      select_wait_reg <= {CTX_N{1'b0}};
+      select_tail_reg <= {(2 * CTX_N) {1'b0}};
+    end else begin
+      select_wait_reg <= select_wait_next;
+      select_tail_reg <= select_tail_next;
     end
   end
 
@@ -417,6 +453,7 @@ module jv_sched_fma_issue (
   assign resv_ctx     = resv_ctx_reg;
   assign resv_pd      = resv_pd_reg[0+:2*PREG_W];
   assign trap_hold    = trap_hold_reg;
+  assign select_hold  = select_hold_out;
   assign slot_busy    = slot_busy_reg;
   assign slot_ctx     = slot_ctx_reg;
   assign slot_rob     = slot_entry_reg[`JV_FQ_ROB+:ROB_W];

@@ -713,6 +713,7 @@ module jv_sched_fma_arb_twin (
     input wire        [             `JV_CTX_N-1:0] op_eligible,
     input wire        [             `JV_CTX_N-1:0] op_oldest,
     input wire        [           3*`JV_CTX_N-1:0] op_slots,
+    input wire        [           3*`JV_CTX_N-1:0] op_slots_next,
     input wire        [             `JV_CTX_N-1:0] op_soon,
     input wire        [             `JV_CTX_N-1:0] op_later,
     input wire        [             `JV_CTX_N-1:0] op_free,
@@ -729,6 +730,7 @@ module jv_sched_fma_arb_twin (
     input wire        [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input wire        [             `JV_CTX_N-1:0] rob_head_valid,
     input wire        [                      11:0] arb_lead      [`JV_CTX_N],
+    input wire        [                      11:0] arb_urgent_lead[`JV_CTX_N],
     input wire signed [`JV_WEIGHT_W+`JV_CTX_W+4:0] arb_allow     [`JV_CTX_N],
     input wire        [                       3:0] arb_wait      [`JV_CTX_N]
 );
@@ -853,10 +855,12 @@ module jv_sched_fma_arb_twin (
     end
   endfunction
 
-  // lead and urgency as the specification states them, from the ports
+  // lead and urgency as the specification states them, from the ports; the urgent lead rises
+  // only at a grant that issues an op and is cleared at the flush
   localparam LEAD_W = 12;
   localparam URGENT_WAIT = 8;
   logic [LEAD_W-1:0] lead_ref_reg[CTX_N];
+  logic [LEAD_W-1:0] urgent_lead_ref_reg[CTX_N];
   int                waited_reg  [CTX_N];
   logic [LEAD_W-1:0] step_ref    [CTX_N];
   logic [LEAD_W-1:0] advance;
@@ -876,7 +880,7 @@ module jv_sched_fma_arb_twin (
         if (k != c && int'(op_slots[k*SLOTS_W+:SLOTS_W]) - 2 > overrun)
           overrun = int'(op_slots[k*SLOTS_W+:SLOTS_W]) - 2;
       end
-      urgent_ref[c] = op_eligible[c] && lead_ref_reg[c] < step_ref[c] &&
+      urgent_ref[c] = op_eligible[c] && urgent_lead_ref_reg[c] < step_ref[c] &&
           waited_reg[c] + overrun >= URGENT_WAIT;
     end
   end
@@ -887,6 +891,10 @@ module jv_sched_fma_arb_twin (
       raised = int'(lead_ref_reg[c] > advance ? lead_ref_reg[c] - advance : '0) +
           (grant[c] ? int'(step_ref[c]) : 0);
       lead_ref_reg[c] <= !rst_n ? '0 : (raised > 4095 ? '1 : LEAD_W'(raised));
+      raised = int'(urgent_lead_ref_reg[c] > advance ? urgent_lead_ref_reg[c] - advance : '0) +
+          ((grant[c] && !empty_turn[c]) ? int'(step_ref[c]) : 0);
+      urgent_lead_ref_reg[c] <= (!rst_n || flush[c]) ? '0 :
+          (raised > 4095 ? '1 : LEAD_W'(raised));
       if (!rst_n || flush[c] || grant[c] || !op_oldest[c]) waited_reg[c] <= 0;
       else if (waited_reg[c] != URGENT_WAIT) waited_reg[c] <= waited_reg[c] + 1;
     end
@@ -941,6 +949,15 @@ module jv_sched_fma_arb_twin (
 
       a_env_slots :
       assert property (disable iff (!rst_n) slots >= 3'd2 && slots <= 3'd6);
+      // the read cycles announced for the next cycle are the head op's, except for an op
+      // dispatched into an empty queue, which gives notice or comes to a held context, and
+      // they are those of the head op then, unless a grant or a flush changes it
+      a_env_slots_same :
+      assert property (disable iff (!rst_n) !op_soon[g] && !held[g] |->
+          op_slots_next[g*SLOTS_W+:SLOTS_W] == slots);
+      a_env_slots_next :
+      assert property (disable iff (!rst_n) !grant[g] && !flush[g] |=>
+          flush[g] || slots == $past(op_slots_next[g*SLOTS_W+:SLOTS_W]));
       a_env_slots_kept :
       assert property (disable iff (!rst_n) kept_reg && !flush[g] |-> slots == slots_reg);
       a_env_soon :
@@ -1007,7 +1024,7 @@ module jv_sched_fma_arb_twin (
       // context with a due or urgent op
       wire others_clear = ((op_due | urgent_ref) & ~(CTX_N'(1) << g)) == '0;
       wire conditions = op_eligible[g] && !held[g] && slots == 3'd2 &&
-          lead_ref_reg[g] < step_ref[g] && others_clear;
+          urgent_lead_ref_reg[g] < step_ref[g] && others_clear;
       logic held_off_reg;
       always_ff @(posedge clk) begin
         if (!rst_n || !op_oldest[g] || grant[g] || flush[g]) held_off_reg <= 1'b0;
@@ -1052,6 +1069,8 @@ module jv_sched_fma_arb_twin (
     for (g = 0; g < CTX_N; g = g + 1) begin : g_rules
       a_lead_rule :
       assert property (disable iff (!rst_n) arb_lead[g] == lead_ref_reg[g]);
+      a_urgent_lead_rule :
+      assert property (disable iff (!rst_n) arb_urgent_lead[g] == urgent_lead_ref_reg[g]);
       a_allow_rule :
       assert property (disable iff (!rst_n) arb_allow[g] == allow_ref_reg[g]);
       a_wait_rule :
@@ -1269,6 +1288,7 @@ bind jv_sched_fma jv_sched_fma_arb_twin u_sched_fma_arb_twin (
     .op_eligible   (u_arb.op_eligible),
     .op_oldest     (u_arb.op_oldest),
     .op_slots      (u_arb.op_slots),
+    .op_slots_next (u_arb.op_slots_next),
     .op_soon       (u_arb.op_soon),
     .op_later      (u_arb.op_later),
     .op_free       (u_arb.op_free),
@@ -1285,6 +1305,7 @@ bind jv_sched_fma jv_sched_fma_arb_twin u_sched_fma_arb_twin (
     .rob_head      (rob_head),
     .rob_head_valid(rob_head_valid),
     .arb_lead      (u_arb.lead_reg),
+    .arb_urgent_lead(u_arb.urgent_lead_reg),
     .arb_allow     (u_arb.allow_reg),
     .arb_wait      (u_arb.wait_reg)
 );
