@@ -214,7 +214,7 @@ The trap record appears at most 20 cycles after the trapping entry becomes the o
 
 For an FMA op that becomes the oldest entry in cycle O and is selected in O + w, with k read cycles, the record appears in O + w + k + 8 (see Pipeline and budgets), where k counts any cycle in which convert reads hold a read cycle back. The bound needs w + k <= 12. A conflict-free op (k = 2) spends ten cycles from its select to its record, which leaves a wait of ten cycles: the op must be selected no later than O + 10, and its read cycles must not be held by convert reads.
 
-Three rules serve this wait. The op turns urgent at a wait of eight cycles less the overrun of the other head ops (their read cycles less two), and near urgent two cycles before that. While another context has a near-urgent oldest op, convert reads keep off the read ports of the op in the slot, and they never hold a read cycle of an op in the slot that is its context's oldest entry. In a cycle in which the slot is free and no due op takes it, they keep off the first read ports of the urgent op that goes first, by the order among several urgent ops given below, so that a convert waits for the first read cycle of one urgent op at a time and never for the ports of an urgent op that is not selected in that cycle. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets).
+Three rules serve this wait. The op turns urgent at a wait of eight cycles less the overrun of the other head ops (their read cycles less two), and near urgent two cycles before that. While another context has a near-urgent oldest op, convert reads keep off the read ports of the op in the slot, and they never hold a read cycle of an op in the slot that is its context's oldest entry. In a cycle in which the slot is free and no due op takes it, they keep off the first read ports of the urgent op that goes first, by the order among several urgent ops given below as it stood in the cycle before, so that a convert waits for the first read cycle of one urgent op at a time. When that order changes from one cycle to the next, for example because an allowance turns positive, the op kept clear can differ from the urgent op selected. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets).
 
 The ten-cycle wait then holds whenever, from O until the select, the op's context is not a whole step ahead (its lead is below its step), no other context has a due or urgent op, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns near urgent was a head op whose read cycles count in the overrun, and from then on no convert holds its read cycles, so it frees the slot by a wait of nine cycles at most, and the urgent op is selected then. The scheduler checker asserts the ten-cycle wait under exactly these conditions, and a formal proof of the FMA arbiter uses the same figure and conditions.
 

@@ -16,7 +16,7 @@ module jv_sched_fma_arb (
     input  wire [             `JV_CTX_N-1:0] op_free,
     input  wire [             `JV_CTX_N-1:0] op_due,
     output wire [             `JV_CTX_N-1:0] op_urgent,
-    output reg  [             `JV_CTX_N-1:0] op_urgent_first,
+    output wire [             `JV_CTX_N-1:0] op_urgent_first,
     output wire [             `JV_CTX_N-1:0] op_near,
     output reg  [             `JV_CTX_N-1:0] grant,
     output reg  [             `JV_CTX_N-1:0] free_grant
@@ -323,15 +323,29 @@ module jv_sched_fma_arb (
   assign op_urgent = urgent_reg & op_oldest;
   assign op_near   = near_reg & op_oldest;
 
-  // of several urgent ops the one that goes first, by the order below the urgent rule, from
-  // registered state alone because it feeds the convert pick
-  integer urgent_ctx;
+  // of several urgent ops the one that goes first, by the order below the urgent rule as it
+  // stands a cycle ahead, registered with the urgent flags because it feeds the convert pick
+  reg     [CTX_N-1:0] urgent_next;
+  reg     [CTX_N-1:0] first_next;
+  reg     [CTX_N-1:0] first_reg;
+  integer             urgent_ctx;
 
   always @* begin
+    urgent_next = urgent_soon & ~grant & ~flush;
     for (urgent_ctx = 0; urgent_ctx < CTX_N; urgent_ctx = urgent_ctx + 1) begin
-      op_urgent_first[urgent_ctx] = op_urgent[urgent_ctx] &
-          ~|(op_urgent & ~precedes[urgent_ctx*CTX_N+:CTX_N] & ~(1 << urgent_ctx));
+      first_next[urgent_ctx] = urgent_next[urgent_ctx] &
+          ~|(urgent_next & ~precedes[urgent_ctx*CTX_N+:CTX_N] & ~(1 << urgent_ctx));
     end
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_reg <= {CTX_N{1'b0}};
+    end else begin
+      first_reg <= first_next;
+    end
+  end
+
+  assign op_urgent_first = first_reg & op_oldest;
 
 endmodule
