@@ -56,6 +56,10 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 1
      - the trapping context's next op written at every cycle from four before to five after the trap
      - 1
+   * - ``trap_rollback``
+     - 1
+     - eight overflow traps in context 0 while context 1 streams FMAW/CVT.N pairs, each followed by younger ops that accumulate into their own sources and stores of their results, so a write that escaped the rollback changes a later store. Every second trap is handled by writing the younger ops again. Its checks need only the ports (retire tags and flags, trap records, store data, register dumps and APB counters), so ``make gates`` also runs it on the synthesized netlist
+     -
    * - ``corner_ack_after_three``
      - 1
      - a core that launches three ops after the trap and acknowledges at the earliest legal cycle

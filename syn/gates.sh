@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # the synthesized jv_top netlist in simulation: it leaves reset with known control
-# outputs when started from x in icarus, and passes the top-level smoke test in
-# verilator with the testbench's port-level checks
+# outputs when started from x in icarus, and passes the top-level smoke and
+# trap_rollback tests in verilator with the testbench's port-level checks
 # usage: syn/gates.sh   environment: NETLIST (default build/synth/jv_top/jv_top.v), JOBS
 set -uo pipefail
 cd "$(dirname "$0")/.."
@@ -33,10 +33,12 @@ else
   status=1
 fi
 
-# smoke test in verilator; the bound checkers probe internal signals that the
-# flattened netlist lacks, so the testbench runs on its port-level checks alone.
+# top-level tests in verilator, smoke and an overflow trap with its rollback; the
+# bound checkers probe internal signals that the flattened netlist lacks, so the
+# testbench runs on its port-level checks alone.
 # the cells are replaced by their liberty functions first, because verilator
 # runs out of memory on 300,000 instances of the udp-based cell models
+tests=(smoke trap_rollback)
 start=$SECONDS
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=""
@@ -58,20 +60,22 @@ if verilator --cc --exe --x-assign unique --x-initial unique \
     "$out/jv_top_gates.v" dv/models/fakeregfile_64x64.v dv/tb/*.cpp "${model[@]}" \
     -CFLAGS "-std=c++17 -O1 -I$PWD/dv/model -I$PWD/dv/tb -I$PWD/sw" > "$out/build.log" 2>&1 &&
     make -C "$out/obj" -f Vjv_top.mk -j "$jobs" >> "$out/build.log" 2>&1; then
-  build_time=$((SECONDS - start))
-  start=$SECONDS
-  "$out/obj/Vjv_tb" +test=smoke +seed=1 +jv_ports_only +verilator+rand+reset+2 +verilator+seed+1 \
-    > "$out/smoke.log" 2>&1
-  if grep -q '^RESULT smoke 1 PASS' "$out/smoke.log"; then
-    echo "PASS smoke on the netlist (build $build_time s, run $((SECONDS - start)) s)"
-  else
-    grep -m 5 -E '^ERROR|%Error|RESULT' "$out/smoke.log"
-    echo "FAIL smoke on the netlist, see $out/smoke.log"
-    status=1
-  fi
+  echo "netlist testbench built in $((SECONDS - start)) s"
+  for test in "${tests[@]}"; do
+    start=$SECONDS
+    "$out/obj/Vjv_tb" +test="$test" +seed=1 +jv_ports_only +verilator+rand+reset+2 +verilator+seed+1 \
+      > "$out/$test.log" 2>&1
+    if grep -q "^RESULT $test 1 PASS" "$out/$test.log"; then
+      echo "PASS $test on the netlist ($((SECONDS - start)) s)"
+    else
+      grep -m 5 -E '^ERROR|%Error|RESULT' "$out/$test.log"
+      echo "FAIL $test on the netlist, see $out/$test.log"
+      status=1
+    fi
+  done
 else
   grep -m 10 -E '%Error|error:' "$out/build.log"
-  echo "FAIL smoke build, see $out/build.log"
+  echo "FAIL netlist testbench build, see $out/build.log"
   status=1
 fi
 exit $status

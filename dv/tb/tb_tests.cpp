@@ -482,6 +482,42 @@ void test_corner_trap_next_op(Env& e) {
   e.final_checks();
 }
 
+// 4: overflow traps rolled back while another context streams, with checks that need only the ports
+void test_trap_rollback(Env& e) {
+  e.set_ctrl(0, 1, true, RM_RNE);
+  for (int r = 0; r < kArchRegs; r++) e.push(0, load(unsigned(r), rvec(e, r == 2 || r == 4 ? PROF_BIG : PROF_NORMAL)));
+  init_regs(e, 1, PROF_NORMAL);
+  e.drain();
+  const int trials = 8;
+  for (int trial = 0; trial < trials; trial++) {
+    for (int k = 0; k < 4; k++) {
+      PairOps p = bank_rule_pair(trial * 4 + k);
+      e.push(1, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+      e.push(1, cvt_n(p.dst, p.acc));
+    }
+
+    // the younger ops accumulate into their own sources, so a write that escaped the rollback changes what the
+    // replay computes
+    e.core[0].cfg.replay = trial % 2 == 1;
+    e.push(0, fmaw_vv(0, 2, 4, 6));
+    e.push(0, fma_vv(16, 17, 18, 16));
+    e.push(0, mov(12, 16));
+    e.push(0, cvt_n(20, 16));
+    e.push(0, fmaw_vv(22, 24, 25, 22));
+    e.push(0, store(12));
+    e.push(0, store(20));
+    e.drain();
+  }
+  e.measure("traps %lld, retired ctx 0: %lld, ctx 1: %lld", (long long)e.traps[0], (long long)e.retired[0],
+            (long long)e.retired[1]);
+  if (e.traps[0] != trials) e.error("%lld traps in context 0, expected one per trial (%d)", (long long)e.traps[0], trials);
+  if (e.traps[1] != 0) e.error("context 1 trapped with its traps disabled");
+  e.core[0].cfg.replay = false;
+  e.set_ctrl(0, 1, false, RM_RNE);
+  e.dump_regs(3);
+  e.final_checks();
+}
+
 // 4: a core that launches three ops after the trap and acknowledges at the earliest legal cycle
 void test_corner_ack_after_three(Env& e) {
   e.set_ctrl(0, 1, true, RM_RNE);
@@ -1408,6 +1444,7 @@ const TestEntry kTests[] = {
     {"corner_two_traps", test_corner_two_traps},
     {"corner_rollback_empty", test_corner_rollback_empty},
     {"corner_trap_next_op", test_corner_trap_next_op},
+    {"trap_rollback", test_trap_rollback},
     {"corner_ack_after_three", test_corner_ack_after_three},
     {"corner_illegal", test_corner_illegal},
     {"contract_blocked", test_contract_blocked},
