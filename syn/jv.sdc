@@ -35,6 +35,28 @@ set registered_inputs [get_ports -quiet -filter "direction==input" \
 if {[llength $registered_inputs] > 0} {
   set_input_delay -clock clk -max [jv_setting REGISTERED_INPUT_DELAY_MAX 400] {*}$reference $registered_inputs
 }
+
+# the register-file ports of jv_vrf leave registers of the scheduler, the
+# convert buffers and the memory path, which sit on the same clock tree as the
+# macro they reach, so each port counts from the clock pin of that macro and
+# not from one register of the unit. a reference elsewhere in the unit's own
+# tree would show the skew between macros as a hold violation at every port
+set macro_ports [get_ports -quiet -filter "direction==input" {wr_data* wr_row* wr_en* rd_row* rd_en*}]
+foreach port $macro_ports {
+  set clock_pin [expr {[string match w* [get_name $port]] ? "wclk" : "rclk"}]
+  set loads [get_pins -quiet -of_objects [get_nets -quiet [get_full_name $port]] -filter "direction==input"]
+  set macro_clock {}
+  if {[llength $loads] > 0} {
+    set macro [get_cells -of_objects [lindex $loads 0]]
+    set macro_clock [get_pins -quiet -of_objects $macro -filter "lib_pin_name==$clock_pin"]
+  }
+  if {[llength $macro_clock] != 1} {
+    error "no macro clock pin found for port [get_full_name $port]"
+  }
+  set_input_delay -clock clk -max [jv_setting INPUT_DELAY_MAX 900] -reference_pin $macro_clock $port
+  set_input_delay -clock clk -min [jv_setting INPUT_DELAY_MIN 50] -reference_pin $macro_clock $port
+}
+
 set_output_delay -clock clk -max [jv_setting OUTPUT_DELAY_MAX 900] {*}$reference [all_outputs]
 set_output_delay -clock clk -min [jv_setting OUTPUT_DELAY_MIN 0] {*}$reference [all_outputs]
 

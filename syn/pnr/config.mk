@@ -25,10 +25,17 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(JV_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# a unit is sized by its utilization, or by its die and core where its macros
+# are placed by hand
 export CORE_UTILIZATION  = $(JV_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
+export DIE_AREA          = $(JV_DIE_AREA)
+export CORE_AREA         = $(JV_CORE_AREA)
 export PLACE_DENSITY     = $(JV_DENSITY)
+
+export MACRO_PLACEMENT_TCL = $(JV_MACRO_PLACEMENT)
+export PLACE_PINS_ARGS     = $(JV_PIN_ARGS)
 
 # hold is repaired with some margin, because routing moves it by a few ps
 export HOLD_SLACK_MARGIN = 10

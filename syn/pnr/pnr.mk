@@ -8,9 +8,15 @@ PNR_BUILD   := $(abspath $(BUILD))/pnr
 PNR_CORES   ?= 4
 PNR_REDUCED_DEFINES ?= -D JV_CTX_N=2 -D JV_PREG_N=96 -D JV_LANE_N=4
 
-pnr_utilization = $(or $(pnr_utilization_$(1)),50)
+pnr_utilization = $(if $(pnr_die_$(1)),,$(or $(pnr_utilization_$(1)),50))
 pnr_density     = $(or $(pnr_density_$(1)),0.60)
-pnr_utilization_jv_vrf := 25
+
+# jv_vrf has its macros placed by syn/pnr/jv_vrf_place.tcl, which also puts
+# every port at the end of its channel, one pin per M5 track
+pnr_die_jv_vrf       := 0 0 147.42 149.04
+pnr_core_jv_vrf      := 2.16 2.16 145.26 146.88
+pnr_placement_jv_vrf := $(abspath syn/pnr/jv_vrf_place.tcl)
+pnr_pin_args_jv_vrf  := -min_distance 1 -min_distance_in_tracks
 pnr_macros_jv_vrf      := fakeregfile_64x64
 pnr_macros_jv_vmem     := fakeregfile_64x64
 pnr_macros_jv_rename   := fakeregfile_64x64
@@ -36,6 +42,8 @@ pnr-%:
 	  WORK_HOME=$(PNR_BUILD)/$* NUM_CORES=$(PNR_CORES) JV_ROOT=$(CURDIR) JV_UNIT=$* \
 	  JV_MACROS="$(pnr_macros_$*)" JV_DEFINES="$(pnr_defines_$*)" \
 	  JV_UTILIZATION=$(call pnr_utilization,$*) JV_DENSITY=$(call pnr_density,$*) \
+	  JV_DIE_AREA="$(pnr_die_$*)" JV_CORE_AREA="$(pnr_core_$*)" \
+	  JV_MACRO_PLACEMENT="$(pnr_placement_$*)" JV_PIN_ARGS="$(pnr_pin_args_$*)" \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
 	cd $(PNR_BUILD)/$* && if [ results/asap7/$*/base/1_2_yosys.v -nt rtl.txt ]; then \
 	  mv rtl.next rtl.txt; else rm rtl.next; fi
