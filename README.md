@@ -74,7 +74,7 @@ Every figure below was measured by `make test`, in the top-level test named in b
 
 ## Synthesis, gate-level simulation and layout
 
-Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the current RTL: 280,306 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +90.1 ps and worst hold slack +47.8 ps. The run takes about 30 minutes, so it is not part of CI.
+Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the current RTL, run again on commit d03f9ab: 280,306 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +90.1 ps and worst hold slack +47.8 ps. The run takes 30 minutes on an idle machine and took 59 on a shared one, so it is not part of CI.
 
 Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from the current RTL: `jv_sched` 101,789 and 1 macro, `jv_rename` 40,704 and 4 macros, `jv_vmem` 21,419 and 4 macros, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the port delays of `syn/jv.sdc` on what are internal wires of the block, so only its register-to-register slack is meaningful there. The submodules below come from `make synth TOP=jv_sched KEEP_HIERARCHY=1` and `make synth TOP=jv_rename KEEP_HIERARCHY=1` on the current RTL, which keep the hierarchy and so count 104,724 and 42,819 cells, a little more than the flattened units.
 
@@ -94,9 +94,9 @@ Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from the cur
 
 The three largest structures of `jv_rename` sit in its own module: the physical-register decoders and allocation masks, the map reads of the head ops and the completion-event merge. Two structures were larger than their job. The reorder-buffer fields read only at commit (tag, destination and the new and old registers) now sit in one macro per context behind the RAM wrapper, which took `jv_rename` from 61,356 to 40,566 cells. The four convert queues, which see one dispatch and one pop per cycle, share one macro, and the write buffers and map updates are written as and-or selects, which took `jv_sched` from 103,575 to 93,155 cells. Both changes keep every cycle figure of the specification, and the top-level test logs matched the ones before cycle for cycle.
 
-Gate-level simulation (`make gates`) of that netlist: started from X in Icarus with the ASAP7 cell models, it leaves reset with every control output known (81 s), and it passes the top-level `smoke` test in Verilator (20 minutes to build, under a second to run). The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
+Gate-level simulation (`make gates`) of that netlist: started from X in Icarus with the ASAP7 cell models, it leaves reset with every control output known (81 s), and it passes the top-level `smoke` test in Verilator (20 minutes to build, under a second to run). `make gates` now also runs `trap_rollback` on the netlist, eight overflow traps of one context rolled back beside a streaming context, whose checks need only the ports. On the RTL built without the bound checkers and run with `+jv_ports_only`, `smoke` and `trap_rollback` pass. On the netlist of commit d03f9ab, `make gates` passed the reset check from X (152 s) and its Verilator build had not finished when this was written. The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
 
-Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast corner BC, one configuration `syn/pnr/config.mk` and the constraints `syn/jv.sdc` with separate minimum and maximum delays on every port): each unit is laid out alone, `jv_fma` as one of its sixteen identical lanes, and `jv_sched` and `jv_rename` at the reduced size of the layout build (specification, Configuration). The port delays of `syn/jv.sdc` count from the clock at one of the unit's own registers, because the logic on the far side of every port sits on the same clock tree. A unit input gets 900 ps of input delay, or 400 ps where it leaves a register of its driving unit through a few gates (the SDC lists those ports with the reason). The whole-block synthesis above times these paths end to end. The reset is timed from placement on. `syn/pnr/report.sh` prints one line per unit from the flow's reports and fails on a missing report or a missed unit.
+Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast corner BC, one configuration `syn/pnr/config.mk` and the constraints `syn/jv.sdc` with separate minimum and maximum delays on every port): each unit is laid out alone, `jv_fma` as one of its sixteen identical lanes, and `jv_sched` and `jv_rename` at the reduced size of the layout build (specification, Configuration). The port delays of `syn/jv.sdc` count from the clock at one of the unit's own registers, because the logic on the far side of every port sits on the same clock tree. The write and read ports of `jv_vrf` count from the clock pin of the macro that each one reaches, because with 32 macros the skew inside the unit's own tree is larger than the macros' hold time, and a single reference made it a hold violation at every port behind a later clock pin (after the clock tree of the run below the macro clock pins are reached from 206 to 324 ps at the fast corner, and the old reference fails 187 write-data pins by up to 24 ps where the new one fails none). Their minimum input delay stays at the 50 ps of every input. In the netlist of `make synth`, timed with the fast-corner libraries, the earliest write data reaches a register-file macro 71.6 ps after the clock (a register's clock-to-output and one AO21 of the port select, with no wire), and the rows and enables 102 ps or later. A unit input gets 900 ps of input delay, or 400 ps where it leaves a register of its driving unit through a few gates (the SDC lists those ports with the reason). `jv_vrf` is not sized by utilization: `syn/pnr/jv_vrf_place.tcl` places its macros in one row per bank, in pairs that face each other across a routing channel on their pin edge (every signal pin of the macro is on one edge), and puts the ports of banks 0 and 1 on the bottom edge and those of banks 2 and 3 on the top, each pair's ports across the end of its own channel. The whole-block synthesis above times these paths end to end. The reset is timed from placement on. `syn/pnr/report.sh` prints one line per unit from the flow's reports and fails on a missing report or a missed unit.
 
 | unit | cells | macros | utilization | routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | commit |
 |---|---|---|---|---|---|---|---|---|
@@ -106,10 +106,10 @@ Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast
 | `jv_cvt` | 4,727 | 0 | 58% | yes | 0 | +549.7 / +38.6 | +630.4 / +27.3 | 0197b8b |
 | `jv_vmem` | 23,177 | 4 | 53% | yes | 0 | +367.3 / +68.1 | +606.5 / +11.6 | 0197b8b |
 | `jv_rename`, layout build | 17,839 | 2 | 51% | yes | 0 | +27.3 / +57.3 | +370.0 / +5.8 | 1fae9cf |
-| `jv_sched`, layout build | 35,318 at global route | 1 | 52% | not finished: missed | | +9.3 setup at global route, hold +19.9 at BC | | bcb9fde |
-| `jv_vrf` | 10,010 after the clock tree | 32 | 25% and 12% | no: missed | | +890.2 / +10.1 after the clock tree | | 4a3180a |
+| `jv_sched`, layout build | 35,318 at global route | 1 | 52% | not finished | | +9.3 setup at global route, hold +19.9 at BC | | bcb9fde, d03f9ab |
+| `jv_vrf` | 6,503 after the clock tree | 32 | 39%, macros placed by hand | not finished: no overflow at global route | | +1,280.2 / +20.0 at global route | | 15d4ded |
 
-Every unit's RTL files are the same in this commit as in the commit it ran on. Since those commits only `jv_sched` and the FMA unit's output stage (`rtl/jv_fma.v`, outside the lane) changed, and `rtl/jv_defs.vh` gives the same values as at 4a3180a, before its widths were derived. The units that ran before the 400 ps budgets were added to `syn/jv.sdc` saw 900 ps on more of their inputs, which is stricter. Each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it. Run times on two or three cores of a shared machine were 18 to 147 minutes for the units that finished. `jv_sched` had two attempts. The first missed setup by 192 ps at global route, every failing path starting at an input port with 900 ps of input delay. The second, with the per-port budgets, met setup (+9.3 ps) and hold at global route, and its detailed route had 11,825 violations left at the first optimization pass after 45 minutes when it was stopped to free the machine for the closing checks.
+Every unit's RTL files are the same in this commit as in the commit it ran on, and the `jv_sched` RTL is the same in bcb9fde and d03f9ab. Since those commits only `jv_sched` and the FMA unit's output stage (`rtl/jv_fma.v`, outside the lane) changed, and `rtl/jv_defs.vh` gives the same values as at 4a3180a, before its widths were derived. The units that ran before the 400 ps budgets were added to `syn/jv.sdc` saw 900 ps on more of their inputs, which is stricter. Each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it. Run times on two or three cores of a shared machine were 18 to 147 minutes for the units that finished. `jv_sched` had two attempts. The first missed setup by 192 ps at global route, every failing path starting at an input port with 900 ps of input delay. The second, with the per-port budgets, met setup (+9.3 ps) and hold at global route, and its detailed route had 11,825 violations left at the first optimization pass after 45 minutes when it was stopped to free the machine for the closing checks. The same configuration was run again on d03f9ab with the same global-route result and left to finish its detailed route. Its global route has no overflow, with M2 and M3 47% and 44% used and M4 to M7 15% or less, so the violations are in the pin access of the lower layers. `jv_vrf` had two attempts with the macros placed by the flow: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 write-data endpoints failing (worst -167 ps). The third, with the placement and port references above, needed 66 hold buffers after the clock tree, routed globally without overflow and had 503 violations left after the first pass of its detailed route.
 
 ## Checks
 
@@ -124,7 +124,7 @@ Every unit's RTL files are the same in this commit as in the commit it ran on. S
 | `make coverage` | line and branch coverage of `rtl/` over the top-level tests, toggle coverage of the modules made of continuous assignments, and the cover points of `doc/test_plan.rst` | yes |
 | `make formal` | SymbiYosys proofs in `dv/formal/` (depths, assumptions and limits in its README) | yes |
 | `make synth` | whole-block synthesis and timing | no |
-| `make gates` | the synthesized netlist from X through reset in Icarus, and the `smoke` test in Verilator | no |
+| `make gates` | the synthesized netlist from X through reset in Icarus, and the `smoke` and `trap_rollback` tests in Verilator | no |
 | `make pnr` | layout of each unit, then `syn/pnr/report.sh` | no |
 
 Coverage (`make coverage`): lines 2,112 of 2,112 (100.0%), branches 701 of 701 (100.0%), all 47 cover points of the test plan in all 204 of their instances, and toggles 25,225 of 25,270 bits (99.8%) of the modules made of continuous assignments, with 164 bits excluded for the reasons given in `dv/cov/toggle_exclusions.txt`.
@@ -140,8 +140,8 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The trap-latency bound is also missed at 1:1:1:1. A CVT.N whose source is in the register file, behind three contexts that stream chained FMAW/CVT.N pairs, has its group 1 selected behind the streams' chained groups and is recorded 22 to 24 cycles after it became oldest (`corner_convert_trap_latency` seeds 1, 3, 5 and 7, `corner_multi_trap/7` and `/12`, `corner_trap_ack/6` and `/13`). With overflow traps in several contexts at once, FMAW traps are recorded 22 to 27 cycles after (`corner_multi_trap/15`, `corner_chain_memory/10`), and a general mix at 2:2:2:2 reaches 28 (`random_mix/581`).
 - The ten-cycle wait of a conflict-free oldest FMA op (specification, Trap latency), which the scheduler's wait checker asserts, is broken in ten runs: `random_mix/572`, `/704` and `/885`, `corner_load_fault_mix/60`, `corner_chain_memory/239`, `stress_backpressure/194` and `/218`, `stress_apb/24`, `stress_contract/31` and `stress_reset_random/35`. In `random_mix/572` the free slot is withheld for a context whose op enters its empty queue, and in the next cycle that op's five read cycles raise the waiting op's overrun but not yet its registered urgent flag, so a convert read claims the waiting op's first ports and the other op goes first; the waiting op is selected after 11 cycles. The other runs are not analysed apart from it. No data is lost or wrong in any of them.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles. Two strict failures remain: in `random_mix/913` a CVT.N group past its bypass window is kept off its bank by the first ports and slot holds of urgent ops in two contexts and is selected 10 cycles after its source's writeback, where the specification allows the wait for one urgent op only, and in `stress_reset_random/12` group 1 of a CVT.W chained on an FMAW is selected 5 cycles after the writeback, after its group 0 took the last bypass cycle.
-- `make pnr` does not pass for two units, each after two attempts. `jv_vrf` missed: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints failing (worst -167 ps). It needs a macro placement that leaves routing channels at the pin edges. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route in its second attempt, but its detailed route was not finished (11,825 violations left at the first optimization pass after 45 minutes). The macro Liberty has one corner, so the layouts time the macros with it at both corners.
-- The gate-level netlist runs only the `smoke` test, and only with the testbench's port-level checks.
+- `make pnr` has not passed for two units. `jv_vrf`, with its macros placed by hand and its ports timed from the clock of the macro each reaches (15d4ded), met setup (+1,280.2 ps) and hold (+20.0 ps) at global route with no overflow, and its detailed route had 503 violations left after the first pass and was still running. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route (bcb9fde, and again on d03f9ab), and its detailed route has not been seen to finish. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
+- The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks.
 - The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, and the closed bound grows by 36 cycles with every trap or hold start of another context, because no proof limits how often other contexts trap (`jv_sched_fma_arb/progress_*`). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
