@@ -665,7 +665,7 @@ module jv_lsu_load (
     end
   endgenerate
 
-  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_arvalid = ar_valid_reg && rst_n;
   assign m_axi_arid = ar_entry_reg[AR_W-1-:CTX_W];
   assign m_axi_arlen = {{(`JV_AXI_LEN_W - 2) {1'b0}}, ar_entry_reg[PA_W+:2]};
   assign m_axi_araddr = ar_entry_reg[PA_W-1:0];
@@ -675,7 +675,7 @@ module jv_lsu_load (
   assign m_axi_arcache = `JV_AXI_CACHE;
   assign m_axi_arprot = `JV_AXI_PROT;
   assign m_axi_rready = rst_n;
-  assign m_axis_load_tvalid = out_valid_reg;
+  assign m_axis_load_tvalid = out_valid_reg && rst_n;
   assign m_axis_load_tdata  = (out_last_reg ? bank_high_data : bank_low_data) &
       {DATA_W{!out_zero_reg}};
   assign m_axis_load_tid = out_ctx_reg;

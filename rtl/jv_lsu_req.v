@@ -17,6 +17,9 @@ module jv_lsu_req (
     output wire [             `JV_CTX_N-1:0] head_valid,
     output wire [   `JV_CTX_N*`JV_REQ_W-1:0] head_req,
     input  wire [             `JV_CTX_N-1:0] head_pop,
+    output wire [             `JV_CTX_N-1:0] index_wr,
+    output wire [             `JV_CTX_N-1:0] index_wr_word,
+    output wire [             `JV_CTX_N-1:0] index_wr_live,
     output wire [             `JV_CTX_N-1:0] err_overflow,
     output wire [             `JV_CTX_N-1:0] req_idle
 );
@@ -47,6 +50,12 @@ module jv_lsu_req (
   reg  [      CTX_N-1:0] trap_ack_seen_reg;
   reg  [      CTX_N-1:0] kill_reg;
   reg  [      CTX_N-1:0] overflow_reg;
+  reg  [      CTX_N-1:0] index_wr_reg;
+  reg  [      CTX_N-1:0] index_wr_word_reg;
+  reg  [      CTX_N-1:0] index_wr_live_reg;
+  wire [      CTX_N-1:0] indexed;
+  wire [      CTX_N-1:0] word;
+  wire [      CTX_N-1:0] taken;
 
   wire [      CTX_N-1:0] write;
   wire [      CTX_N-1:0] full;
@@ -79,6 +88,9 @@ module jv_lsu_req (
       end
 
       assign request[c*REQ_W+:REQ_W] = decoded;
+      assign indexed[c] = (opcode[OPC_W-1:`JV_OPC_MEM_BIT] == 2'b01) && opcode[`JV_OPC_INDEXED_BIT];
+      assign word[c] = opcode[`JV_OPC_WORD_BIT];
+      assign taken[c] = decoded[`JV_REQ_LIVE];
       assign write[c] = rst_n && req_wr_en[c];
       assign full[c] = count == FULL_COUNT;
       assign accept[c] = write[c] && !full[c];
@@ -139,6 +151,7 @@ module jv_lsu_req (
       trap_ack_seen_reg <= {CTX_N{1'b0}};
       kill_reg          <= {CTX_N{1'b0}};
       overflow_reg      <= {CTX_N{1'b0}};
+      index_wr_reg      <= {CTX_N{1'b0}};
     end else begin
       count_reg         <= count_next;
       wr_ptr_reg        <= wr_ptr_next;
@@ -148,10 +161,20 @@ module jv_lsu_req (
       trap_ack_seen_reg <= trap_ack;
       kill_reg          <= trap_first;
       overflow_reg      <= write & full;
+      index_wr_reg      <= accept & indexed;
     end
   end
 
-  assign kill         = kill_reg;
-  assign err_overflow = overflow_reg;
+  // every indexed op stored owes one index packet, whatever its mark
+  always @(posedge clk) begin
+    index_wr_word_reg <= word;
+    index_wr_live_reg <= taken;
+  end
+
+  assign kill          = kill_reg;
+  assign err_overflow  = overflow_reg;
+  assign index_wr      = index_wr_reg;
+  assign index_wr_word = index_wr_word_reg;
+  assign index_wr_live = index_wr_live_reg;
 
 endmodule

@@ -541,7 +541,7 @@ module jv_lsu_tlb (
   assign tlb_w_ppn      = ppn_reg[PORT_WRITE*PPN_W+:PPN_W];
   assign tlb_w_read     = read_reg[PORT_WRITE];
   assign tlb_w_write    = write_reg[PORT_WRITE];
-  assign walk_req_valid = walk_valid_reg;
+  assign walk_req_valid = walk_valid_reg && rst_n;
   assign walk_req_tag   = walk_tag_reg;
   assign walk_req_vpn   = walk_vpn_reg;
   assign ev_tlb_miss    = miss_event_reg;
