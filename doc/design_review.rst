@@ -238,7 +238,7 @@ The load-store unit and the cluster were reviewed the same way before their desi
 Load-store specification
 ------------------------
 
-The specification of the load-store unit and the cluster (the load-store document, the load-store unit interfaces and the load-store sections of the interface document) was reviewed against the requirements and its plan by a reviewer who had no part in either, before any RTL of the unit was written. The cases were worked through the stated rules and budgets by hand. The rows continue those of the plan review. The fixes are proposed and are not yet in the specification, and the tests named are planned with the cluster testbench.
+The specification of the load-store unit and the cluster (the load-store document, the load-store unit interfaces and the load-store sections of the interface document) was reviewed against the requirements and its plan by a reviewer who had no part in either, before any RTL of the unit was written. The cases were worked through the stated rules and budgets by hand. The rows continue those of the plan review. The fix of L8 is in the specification and in the RTL of access generation. The other fixes are proposed and are not yet in the specification, and the tests named are planned with the cluster testbench.
 
 .. list-table:: Review of the load-store specification
    :header-rows: 1
@@ -262,7 +262,7 @@ The specification of the load-store unit and the cluster (the load-store documen
    * - L8
      - An LDS.W of context 2 with sixteen TLB misses keeps access generation busy for hundreds of cycles, with an LD at the queue head and an LDX.W behind it. The vector unit sends the LDX.W packet as soon as vb is ready, while access generation sees only its current op and the queue head, so the beats count as having no indexed op waiting. They are dropped with the index-protocol error, and the LDX.W later waits forever for a packet that has already been sent. A void packet of a discarded LDX arrives early in the same way.
      - high
-     - Access generation counts the indexed ops written per context, from a pulse of ``jv_lsu_req`` at the write, and keeps every beat that credit admits. A beat is a protocol error only when the context has received more packets than indexed ops were written. Packet length and void are checked when the op takes its packet.
+     - ``jv_lsu_req`` pulses ``index_wr`` with the op's size and mark for every indexed op that it stores, and access generation keeps these in order per context and every beat that credit admits. The first beat of a packet takes the oldest op written whose packet has not started, which gives the packet's length, so length, void and a real packet for an op not taken are checked as the beats arrive. A beat is a protocol error for want of an op only when every indexed op written has its packet. Done in the specification and in ``jv_lsu_agen``.
      - Cluster test ``lsu_index_packet_early`` (an LDX and a discarded LDX behind an op that waits for walks). Checker assertion that no index-protocol error is raised in legal traffic.
    * - L9
      - The store stream cannot reach 0.9 W beats per cycle. A pending entry is taken at the first pick P and kept until the write response. With the check in P+3 and registered on arrival as load beats are, the vector unit's store read in P+4 and P+5, commit in P+6, the retire pulse in P+7, the write pick in P+8, AW in P+11 and the response 24 cycles after AW, an entry lives at least 36 cycles, so sixteen entries give at most 0.89 beats per cycle (0.86 with the latency counted from the last W beat).

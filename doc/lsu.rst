@@ -100,7 +100,7 @@ Nothing else is ordered. Ops of different contexts are not ordered with respect 
 Positions, credits and reservations
 -----------------------------------
 
-The streams between the two blocks carry no op number. Each is matched to the ops by position, so everything that one block owes the other for an op is owed whatever became of the op (interface document, section Load-store streams). The unit answers every memory op at its position: two load beats for a load op, one check for a store op, and it consumes one index packet for every indexed op. An op that the vector unit dropped, discarded or found illegal is dead from the start. It is answered without any access, its beats carry zero data and no fault bit, its check has no bit set, and it never writes.
+The streams between the two blocks carry no op number. Each is matched to the ops by position, so everything that one block owes the other for an op is owed whatever became of the op (interface document, section Load-store streams). The unit answers every memory op at its position: two load beats for a load op, one check for a store op, and it consumes one index packet for every indexed op. An index packet may arrive while its op still waits in the request queue behind other ops of its context. The unit keeps it in the context's index rows, which the vector unit's credit keeps from overflowing, and counts the indexed ops written, so such a packet is never taken for a protocol error. An op that the vector unit dropped, discarded or found illegal is dead from the start. It is answered without any access, its beats carry zero data and no fault bit, its check has no bit set, and it never writes.
 
 .. list-table::
    :header-rows: 1
@@ -189,7 +189,7 @@ Errors
      - write-error bit; the first failing write's AWADDR and the store's tag in STORE_ERROR; interrupt while enabled and not cleared
    * - write-port lookup with no mapping or no write permission
      - write-lookup error bit; the element's virtual address and the store's tag in STORE_ERROR; the element is not written; interrupt as above
-   * - index beat that breaks the packet rule, or of a context with no indexed op waiting
+   * - index beat that breaks the packet rule, or of a context with no indexed op written whose packet has not started
      - index-protocol error bit; a beat with no op waiting is dropped, any other is used by position
    * - store beat of a context with no live store waiting for data, or TLAST on the wrong beat
      - store-protocol error bit; a beat with no store waiting is dropped, any other is used by position

@@ -116,6 +116,18 @@ Requests
      - agen
      - C
      - combinational: the head is taken in this cycle, and the next entry is presented from the next cycle
+   * - ``index_wr``
+     - req
+     - C
+     - an indexed op (LDX or STX) was stored in the queue in the cycle before, whatever its mark
+   * - ``index_wr_word``
+     - req
+     - C
+     - with ``index_wr``: the op is .W, so its packet is two beats unless void (four for .H)
+   * - ``index_wr_live``
+     - req
+     - C
+     - with ``index_wr``: the vector unit took the op, so its packet may be real
 
 A request written in cycle W is at the head in W+1 when the queue was empty. ``req_afull[c]`` is high when ``JV_LSU_REQ_AFULL_FREE`` or fewer entries are free and ``req_full[c]`` when none is, both decoded from the count register, and both are high during reset. A write that meets ``req_full[c]`` is not stored and pulses ``err_overflow[c]`` in the next cycle.
 
@@ -124,14 +136,30 @@ Access generation
 
 ``jv_lsu_agen`` keeps one current op per context and picks one access per cycle, round robin over the contexts whose current op can proceed. A context cannot proceed while it waits for a walk (until its ``tlb_a_walk_done``), for a store range (until its ``range_freed``), for its index packet, or for room (``ld_room``, ``rd_room``, ``st_room``, ``st_room_index``). A context whose current op is finished takes its next head with ``head_pop`` and may pick that op's first access in the same cycle.
 
+Each context keeps the ops that it has opened and not yet closed in a window of four, oldest first, with a cursor on the op that picks next. Ops are closed in order, so the access in the TLB stage always belongs to the oldest op of its window. An access carries its op's window slot, its first element and its address, and an access sent back restores the cursor from them.
+
 When an access in the TLB stage misses, must wait for a store range, or faults, the accesses of the same context picked after it are squashed, whichever op they belong to. After a miss or a wait the context resumes from the access that stopped, and after a fault the op is closed and the context goes on with its next op. Accesses of other contexts are not affected. An op is opened once, in the pick cycle of its first access, and an access picked again after a squash does not open its op again, so ``jv_lsu_agen`` keeps an op until its last access has left the TLB stage. A dead op is picked once, without a lookup, to open and close it in order.
 
 Unit-stride ops are one access per page part. Strided and indexed ops are one access per 32-byte block, covering the current element and every following element of the op, up to ``JV_ACCESS_ELEMS``, that lies in the same block. Alignment is checked per element in the pick cycle. A misaligned element ends the access before it, and the next access of the op carries only the fault.
 
+An access whose context meets a miss, a store range or a fault in the TLB stage in the access's own lookup cycle drives no lookup (``tlb_a_valid`` is low), so no walk is requested for an element beyond a fault. An access in flight whose op has become dead makes no read and sets no range, and if it is the op's last access it closes the op as dead.
+
+An STX sends its index rows on ``st_index`` before its first access. Each of its first two or four picks makes no access and sends one row in the next cycle, and the first of them opens the op. A dead STX sends no rows.
+
 Index buffer
 ------------
 
-``jv_lsu_agen`` takes ``s_axis_index`` (see the interface document, section Load-store streams) into ``JV_INDEX_ROWS`` rows per context. It frees the rows of an op at the op's close (``ld_close_valid`` or ``st_close_valid``), when no access of the op can be squashed and picked again, and returns each row with a pulse of ``index_credit[c]`` from the next cycle, one row per cycle and context. An STX has sent its rows on ``st_index`` by then. An indexed op, dead or not, is closed only after its packet has arrived. A void beat takes and returns a row like any other beat. ``s_axis_index_tready`` is high outside reset. A beat of a context that has no LDX or STX waiting for its packet pulses ``err_index[c]``, is dropped and returns its row at once.
+``jv_lsu_agen`` takes ``s_axis_index`` (see the interface document, section Load-store streams) into ``JV_INDEX_ROWS`` rows per context. A packet can arrive long before its op reaches access generation, because the vector unit sends it once the op's index register is read, so every beat that credit admits is kept, in a ring of rows per context. Access generation learns each indexed op from ``index_wr`` when the op is stored in the request queue and keeps its length and mark in order per context. The first beat of a packet takes the oldest of these: a beat with TUSER set is the whole packet, and otherwise the packet is two beats for a .W op and four for a .H op, whatever TLAST says.
+
+An indexed op takes its packet in the pick cycle of its first pick, once every beat of the packet has arrived, and an op whose packet is void is dead. It frees the rows of the packet at the op's close (``ld_close_valid`` or ``st_close_valid``), when no access of the op can be squashed and picked again, and returns each row with a pulse of ``index_credit[c]`` from the next cycle, one row per cycle and context. An STX has sent its rows on ``st_index`` by then. An indexed op, dead or not, is closed only after its packet has arrived. A void beat takes and returns a row like any other beat. ``s_axis_index_tready`` is high outside reset.
+
+These beats pulse ``err_index[c]`` in the next cycle:
+
+- a first beat of a context that has no indexed op stored whose packet has not started; the beat is dropped and its row is returned at once,
+- a later beat of a packet with TUSER set, or with TLAST that does not mark the packet's last beat, and
+- the first beat of a packet that is not void for an op that the vector unit did not take.
+
+Every beat but the first kind is used by its position.
 
 TLB lookups
 -----------
@@ -330,7 +358,7 @@ Store ops
    * - ``st_open_valid``
      - agen
      - 1
-     - combinational, in the pick cycle of a store op's first access (or of a dead store): allocate its pending entry and reserve its rows
+     - combinational, in the pick cycle of a store op's first pick (its first access, the first row of an STX, or the pick of a dead store): allocate its pending entry and reserve its rows
    * - ``st_open_ctx``
      - agen
      - 2
