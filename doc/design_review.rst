@@ -257,8 +257,8 @@ The specification of the load-store unit and the cluster (the load-store documen
    * - L7
      - An LD waits for a walk when an older op of its context traps, so the LD is dead and never looks up again. The response is cached and also held for the context and lookup port. The handler remaps the page and writes TLB_INVAL for the context, which clears the entry but not the held result, and the restarted LD of the same page is answered from the held result with the old physical page. Across a context switch this is another address space's page.
      - high
-     - A held walk result is dropped at the kill of its context and by every invalidation that matches its context and page. A waiting access that then misses sends a new walk.
-     - Cluster test ``lsu_inval_after_dead_walk``: a walk in flight for an LD killed by an older trap, the walker model's mapping changed and TLB_INVAL written before the acknowledge, and the restarted LD checked against the model's new mapping.
+     - A held walk result is dropped at the kill of its context and by every invalidation that matches its context and page. A waiting access that then misses sends a new walk. Done in the specification and in ``jv_lsu_tlb``, which takes ``kill``: the kill drops the access port's held result and marks an access-port walk still owed so that its response is cached but not held, and an invalidation drops a result held from an earlier cycle.
+     - Unit test of ``jv_lsu_tlb``: directed ``held_result_dropped`` (this case, a held no-mapping result followed by a page invalidation, and a no-mapping result of a killed walk) and random ``kills_and_invalidations``, against the bench's model of the rules. Cluster test ``lsu_inval_after_dead_walk``: a walk in flight for an LD killed by an older trap, the walker model's mapping changed and TLB_INVAL written before the acknowledge, and the restarted LD checked against the model's new mapping.
    * - L8
      - An LDS.W of context 2 with sixteen TLB misses keeps access generation busy for hundreds of cycles, with an LD at the queue head and an LDX.W behind it. The vector unit sends the LDX.W packet as soon as vb is ready, while access generation sees only its current op and the queue head, so the beats count as having no indexed op waiting. They are dropped with the index-protocol error, and the LDX.W later waits forever for a packet that has already been sent. A void packet of a discarded LDX arrives early in the same way.
      - high

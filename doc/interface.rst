@@ -929,7 +929,9 @@ Requests that meet
    * - a trap while an index packet of the context is on the stream
      - the packet is completed, with unspecified data after the trap, and taken by its op, which is dead; packets not yet started are sent void
    * - a trap while a walk of the context is in flight
-     - the walk completes and its result is cached as usual; the dead access does not use it, and a later miss of the same context and lookup port waits for it before it sends its own walk
+     - the walk completes and its result is cached as usual; the dead access does not use it, no later lookup is answered from it other than through a TLB entry, and a later miss of the same context and lookup port waits for it before it sends its own walk
+   * - TLB_INVAL of a context and page taking effect after a walk response of that context and page that the waiting access has not yet used
+     - the result is dropped with the entries, so the access misses when it looks up again and sends a new walk
    * - an invalidation of a context (TLB_INVAL) while a walk of that context is in flight, the response in the same cycle or later
      - the response serves the access waiting for it once and is not cached
    * - TLB_INVAL write completing in cycle t and a lookup

@@ -72,7 +72,7 @@ Translation
 
 The TLB holds 32 entries, tagged with context and virtual page number, fully associative and replaced by pseudo-LRU. Access generation and the store writes have one lookup port each. A miss sends a walk request on the walk port, tagged with the context and the lookup port, unless a walk with that tag is outstanding, so at most one walk per context and port is in flight. The walker answers each request once, in any order, and the tag of a response says which access it serves. Hits of every context continue while walks are outstanding.
 
-A response with a mapping fills an entry, and its permissions are cached with it. A response with no mapping is not cached, and the element faults. Every response also serves the access that waits for it, which looks up again within two cycles, so an access makes progress even when its result was not cached.
+A response with a mapping fills an entry, and its permissions are cached with it. A response with no mapping is not cached, and the element faults. Every response also serves the access that waits for it, which looks up again within two cycles, so an access makes progress even when its result was not cached. A result kept for a waiting access is dropped when that access dies at a trap of its context and when an invalidation of its context and page takes effect after the response, so an access restarted after a trap never uses a translation older than the last invalidation.
 
 Software invalidates entries through TLB_INVAL, for whole contexts or for one page of them. A lookup from the second cycle after the APB write completes misses the invalidated entries. A walk of a context that is in flight when an invalidation of that context takes effect still serves its access but is not cached, so a mapping that was changed before the invalidation never enters the TLB through a walk that read the old tables. Software must drain a context's stores before it changes a mapping that they use, because stores are translated again when they write (see Stores).
 
@@ -140,7 +140,7 @@ A context that lacks any of these waits, and round robin gives its turn to the o
 Traps
 -----
 
-A load or store that is squashed in the vector unit stays in the load-store unit until it is answered. When ``trap_valid`` of a context rises, every op of that context written before that cycle becomes dead two cycles later, wherever it is in the load-store unit, except a store that has received its retire pulse, which is still written. An op written from the rise on is not affected by this trap: the vector unit discards the ops written up to its acknowledge, and an op written after an acknowledge in the first cycle of the trap record is live. A dead load picks no new access and is answered at its position, and the data and mask of its beats are not specified. A dead store never writes, still sends its check if that is owed, and frees its rows, ranges and pending entry. A load waiting on a dead store's range stops waiting. A walk in flight for a dead access completes and is cached as usual. An index packet that the vector unit has started is completed and is taken by its dead op. The vector unit sends void packets for indexed ops that it squashes before their packets start, so an op that the load-store unit took as live can receive a void packet, and it is then dead too.
+A load or store that is squashed in the vector unit stays in the load-store unit until it is answered. When ``trap_valid`` of a context rises, every op of that context written before that cycle becomes dead two cycles later, wherever it is in the load-store unit, except a store that has received its retire pulse, which is still written. An op written from the rise on is not affected by this trap: the vector unit discards the ops written up to its acknowledge, and an op written after an acknowledge in the first cycle of the trap record is live. A dead load picks no new access and is answered at its position, and the data and mask of its beats are not specified. A dead store never writes, still sends its check if that is owed, and frees its rows, ranges and pending entry. A load waiting on a dead store's range stops waiting. A walk in flight for a dead access completes and is cached as usual, and no later access is answered from its result without a lookup in the TLB. An index packet that the vector unit has started is completed and is taken by its dead op. The vector unit sends void packets for indexed ops that it squashes before their packets start, so an op that the load-store unit took as live can receive a void packet, and it is then dead too.
 
 Arbitration and isolation
 -------------------------

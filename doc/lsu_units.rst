@@ -87,7 +87,7 @@ Trap cancel
    * - ``kill``
      - req
      - C
-     - high for one cycle, the cycle after the first cycle of a trap record of context c (a cycle in which ``trap_valid[c]`` is high and in the cycle before it was low or ``trap_ack[c]`` was high). Every op of context c that ``jv_lsu`` holds in the kill cycle, and was therefore written before it, is dead from the next cycle unless it is a store that has received its retire pulse. An op written in the kill cycle itself is not affected.
+     - high for one cycle, the cycle after the first cycle of a trap record of context c (a cycle in which ``trap_valid[c]`` is high and in the cycle before it was low or ``trap_ack[c]`` was high). Every op of context c that ``jv_lsu`` holds in the kill cycle, and was therefore written before it, is dead from the next cycle unless it is a store that has received its retire pulse. An op written in the kill cycle itself is not affected. ``jv_lsu_tlb`` takes ``kill`` too (section TLB lookups).
 
 A dead load is still answered with two beats, and a dead store with a check, at its position. A unit may finish the accesses of a dead load that are already in flight, but it picks no new access for it. ``jv_lsu_store`` frees a dead store's rows, ranges and pending entry as soon as its check has been sent and its data, which never comes, is no longer expected.
 
@@ -218,6 +218,8 @@ TLB lookups
 The write port has ``tlb_w_valid``, ``tlb_w_ctx``, ``tlb_w_vpn``, ``tlb_w_done``, ``tlb_w_hit``, ``tlb_w_map``, ``tlb_w_ppn``, ``tlb_w_read``, ``tlb_w_write`` and ``tlb_w_walk_done`` with the same meaning.
 
 The TLB holds ``JV_TLB_N`` entries, each valid, context, VPN, PPN, read and write, fully associative and replaced by pseudo-LRU. A miss requests a walk with tag {context, port} unless a walk with that tag is outstanding, so at most one walk per context and port is in flight. A response fills an entry in its cycle unless it has no mapping or an invalidation of its context hit it while it was in flight (from the cycle its request was valid to its response), and a fill whose context and VPN are already held updates that entry instead of a second one. Every response is also held per context and port, and the next lookup of that context and port is answered from it when the VPN matches, which serves the waiting access even when nothing was cached. That next lookup clears the held result.
+
+A held result is also dropped at the end of a cycle in which ``kill`` of its context is high, on the access port only, because a kill leaves retired stores live and their accesses on the write port still wait for their walks. It is dropped as well by an invalidation of its context and page in a later cycle than its response, while an invalidation up to and including the response cycle leaves it to serve the waiting access, as above. An access-port walk of a context that is requested or in flight in its kill cycle, or that a lookup in the kill cycle starts, is cached as usual but its result is not held, and a lookup in its response cycle does not take it and starts a new walk when it misses. An access restarted after a trap therefore never uses a translation older than the last invalidation of its page.
 
 .. list-table::
    :header-rows: 1

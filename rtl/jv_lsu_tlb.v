@@ -3,6 +3,7 @@
 module jv_lsu_tlb (
     input  wire                      clk,
     input  wire                      rst_n,
+    input  wire [     `JV_CTX_N-1:0] kill,
     input  wire                      tlb_a_valid,
     input  wire [     `JV_CTX_W-1:0] tlb_a_ctx,
     input  wire [     `JV_VPN_W-1:0] tlb_a_vpn,
@@ -86,6 +87,8 @@ module jv_lsu_tlb (
   reg  [  SLOT_N*VPN_W-1:0] slot_vpn_next;
   reg  [        SLOT_N-1:0] slot_nocache_reg;
   reg  [        SLOT_N-1:0] slot_nocache_next;
+  reg  [        SLOT_N-1:0] slot_drop_reg;
+  reg  [        SLOT_N-1:0] slot_drop_next;
   reg  [SLOT_N*ENTRY_N-1:0] slot_copy_reg;
   reg  [SLOT_N*ENTRY_N-1:0] slot_copy_next;
   reg  [  SLOT_N*PPN_W-1:0] slot_ppn_reg;
@@ -117,6 +120,7 @@ module jv_lsu_tlb (
   // walk response
   reg  [        SLOT_N-1:0] respond;
   reg  [        SLOT_N-1:0] slot_inval;
+  reg  [        SLOT_N-1:0] slot_kill;
   wire                      respond_any;
   wire                      fill;
   reg  [       ENTRY_N-1:0] fill_copy;
@@ -206,6 +210,7 @@ module jv_lsu_tlb (
           (slot_state_reg[slot*STATE_W+:STATE_W] == SLOT_WALK);
       slot_inval[slot] = inval_valid && inval_ctx[slot>>1] &&
           (!inval_page || (slot_vpn_reg[slot*VPN_W+:VPN_W] == inval_vpn));
+      slot_kill[slot] = kill[slot>>1] && ((slot & 1) == PORT_ACCESS);
     end
 
     for (entry = 0; entry < ENTRY_N; entry = entry + 1) begin
@@ -289,7 +294,7 @@ module jv_lsu_tlb (
       // in the same cycle, so a waiting access never misses its walk's result
       for (slot = 0; slot < SLOT_N; slot = slot + 1) begin
         if (lookup_valid[port] && (slot[SLOT_W-1:1] == ctx) && ((slot & 1) == port)) begin
-          own_response = respond[slot];
+          own_response = respond[slot] && !slot_drop_reg[slot];
           held = own_response || (slot_state_reg[slot*STATE_W+:STATE_W] == SLOT_HELD);
           slot_lookup[slot] = held;
           if (held && (slot_vpn_reg[slot*VPN_W+:VPN_W] == vpn)) begin
@@ -308,14 +313,14 @@ module jv_lsu_tlb (
           end
 
           // a miss walks unless the slot's walk is still outstanding
-          if (!lookup_hit[port] &&
-              ((slot_state_reg[slot*STATE_W+:STATE_W] == SLOT_IDLE) || held)) begin
+          if (!lookup_hit[port] && ((slot_state_reg[slot*STATE_W+:STATE_W] == SLOT_IDLE) ||
+              held || respond[slot])) begin
             slot_start[slot] = 1'b1;
           end
 
-          // a fill of the same page in this cycle comes from the other port's slot
-          slot_start_copy[slot] = fill && respond[slot^1] &&
-              (slot_vpn_reg[(slot^1)*VPN_W+:VPN_W] == vpn);
+          // a fill of the same page in this cycle comes from the other port's
+          // slot, or from this slot's own walk when a kill dropped its result
+          slot_start_copy[slot] = fill && (respond[slot^1] || respond[slot]) && (fill_vpn == vpn);
         end
       end
     end
@@ -447,6 +452,7 @@ module jv_lsu_tlb (
     slot_state_next   = slot_state_reg;
     slot_vpn_next     = slot_vpn_reg;
     slot_nocache_next = slot_nocache_reg;
+    slot_drop_next    = slot_drop_reg;
 
     for (slot = 0; slot < SLOT_N; slot = slot + 1) begin
       port = slot & 1;
@@ -465,26 +471,38 @@ module jv_lsu_tlb (
           if (walk_pick[slot]) begin
             slot_state_next[slot*STATE_W+:STATE_W] = SLOT_WALK;
           end
+          if (slot_kill[slot]) begin
+            slot_drop_next[slot] = 1'b1;
+          end
         end
         SLOT_WALK: begin
           if (slot_inval[slot]) begin
             slot_nocache_next[slot] = 1'b1;
           end
+          if (slot_kill[slot]) begin
+            slot_drop_next[slot] = 1'b1;
+          end
           if (respond[slot]) begin
-            slot_state_next[slot*STATE_W+:STATE_W] = slot_lookup[slot] ? SLOT_IDLE : SLOT_HELD;
+            slot_state_next[slot*STATE_W+:STATE_W] =
+                (slot_lookup[slot] || slot_drop_reg[slot] || slot_kill[slot]) ? SLOT_IDLE :
+                SLOT_HELD;
           end
         end
-        default: begin
-          if (slot_lookup[slot]) begin
+        SLOT_HELD: begin
+          if (slot_lookup[slot] || slot_inval[slot] || slot_kill[slot]) begin
             slot_state_next[slot*STATE_W+:STATE_W] = SLOT_IDLE;
           end
         end
+        default: begin
+        end
       endcase
 
+      // the waiting access of a killed context is dead, so its walk serves no lookup
       if (slot_start[slot]) begin
         slot_state_next[slot*STATE_W+:STATE_W] = SLOT_REQUEST;
         slot_vpn_next[slot*VPN_W+:VPN_W] = lookup_vpn[port*VPN_W+:VPN_W];
         slot_nocache_next[slot] = 1'b0;
+        slot_drop_next[slot] = slot_kill[slot];
         slot_copy_next[slot*ENTRY_N+:ENTRY_N] = slot_start_copy[slot] ? fill_target :
             {ENTRY_N{1'b0}};
       end
@@ -512,10 +530,12 @@ module jv_lsu_tlb (
     if (!rst_n) begin
       slot_state_reg   <= {(SLOT_N * STATE_W) {1'b0}};
       slot_nocache_reg <= {SLOT_N{1'b0}};
+      slot_drop_reg    <= {SLOT_N{1'b0}};
       slot_copy_reg    <= {(SLOT_N * ENTRY_N) {1'b0}};
     end else begin
       slot_state_reg   <= slot_state_next;
       slot_nocache_reg <= slot_nocache_next;
+      slot_drop_reg    <= slot_drop_next;
       slot_copy_reg    <= slot_copy_next;
     end
   end

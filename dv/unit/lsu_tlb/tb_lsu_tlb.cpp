@@ -4,6 +4,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -49,6 +50,7 @@ struct Scenario {
   int reset_pm = 0;          // reset rate, per mille
   int max_walks = -1;        // bound on walks, when the working set fits
   int stray_pct = 0;         // a waiting access is abandoned, as at a trap
+  int kill_pm = 0;           // trap cancel of a context, per mille
 };
 
 // reference model of the TLB rules: cached pages, walk slots, expected results.
@@ -68,6 +70,7 @@ struct Model {
     bool walking = false;      // the request has been valid
     bool overtaken = false;
     bool held = false;
+    bool drop = false;         // killed while owed: the response is not held
     uint64_t held_vpn = 0;
     uint64_t held_cycle = 0;
     Trans held_value;
@@ -84,13 +87,26 @@ struct Model {
   uint64_t epoch = 0;
   Slot slot[kSlots];
   std::vector<Pending> pending;
+  std::set<std::pair<int, uint64_t>> kills;
 
   void reset() {
     cache.clear();
     ++epoch;
     for (auto &s : slot) s = Slot();
     pending.clear();
+    kills.clear();
   }
+
+  // the kill of a context drops the access port's held result, this cycle's
+  // response included, and the result of a walk still owed
+  void kill(uint64_t now, int ctx) {
+    Slot &s = slot[ctx * kPorts];
+    s.held = false;
+    if (s.busy) s.drop = true;
+    kills.insert(std::make_pair(ctx, now));
+  }
+
+  bool killed_at(int ctx, uint64_t cycle) const { return kills.count(std::make_pair(ctx, cycle)) != 0; }
 
   // a page is surely cached while no fill could have evicted it
   bool sure(const Cached &c) const { return c.epoch == epoch; }
@@ -130,7 +146,7 @@ struct Model {
     }
   }
 
-  void invalidate(unsigned ctx_mask, bool page, uint64_t vpn) {
+  void invalidate(uint64_t now, unsigned ctx_mask, bool page, uint64_t vpn) {
     for (auto it = cache.begin(); it != cache.end();) {
       if (((ctx_mask >> it->first.first) & 1) && (!page || it->first.second == vpn)) {
         it = cache.erase(it);
@@ -142,6 +158,11 @@ struct Model {
       Slot &s = slot[i];
       if (((ctx_mask >> (i / kPorts)) & 1) && s.walking && (!page || s.want_vpn == vpn))
         s.overtaken = true;
+      // a result held from an earlier cycle goes; one that arrives in this
+      // cycle was in flight and still serves its access
+      if (((ctx_mask >> (i / kPorts)) & 1) && s.held && s.held_cycle < now &&
+          (!page || s.held_vpn == vpn))
+        s.held = false;
     }
   }
 };
@@ -223,7 +244,50 @@ class Bench {
     return errors_;
   }
 
-  int strays_ = 0, walks_ = 0, served_ = 0, hits_ = 0, misses_ = 0, nomaps_ = 0, overtaken_ = 0, reorders_ = 0;
+  // A held walk result never outlives the kill of its context or an
+  // invalidation of its page: the restarted access walks again and sees the
+  // table as changed before the invalidation.
+  int held_result_dropped() {
+    reset_cycles(3);
+    const int c = 0;
+    Key a(c, random_vpn()), b(c, random_vpn()), d(c, random_vpn());
+    table_[c][a.second] = Trans{true, 0x123, true, true};
+    table_[c][b.second] = Trans{false, 0, false, false};
+    table_[c][d.second] = Trans{false, 0, false, false};
+
+    // walk of a dead access, then a context switch
+    if (direct_lookup(a) != 0) fail("first lookup of page a hit");
+    wait_walk();
+    pulse(1u << c, 0, false, 0);
+    answer(a, false);
+    table_[c][a.second] = Trans{true, 0x456, true, false};
+    pulse(0, 1u << c, false, 0);
+    if (direct_lookup(a) != 0) fail("page a hit after the kill and the invalidation");
+    serve_walk(a);
+
+    // no mapping held, then the page is mapped and invalidated
+    if (direct_lookup(b) != 0) fail("first lookup of page b hit");
+    wait_walk();
+    answer(b, true);
+    table_[c][b.second] = Trans{true, 0x789, true, true};
+    pulse(0, 1u << c, true, b.second);
+    if (direct_lookup(b) != 0) fail("page b answered from the held result after its invalidation");
+    serve_walk(b);
+
+    // no mapping held for a dead access, then the page is mapped with no invalidation
+    if (direct_lookup(d) != 0) fail("first lookup of page d hit");
+    wait_walk();
+    pulse(1u << c, 0, false, 0);
+    answer(d, true);
+    table_[c][d.second] = Trans{true, 0x0ab, true, true};
+    if (direct_lookup(d) != 0) fail("page d answered from a walk of a dead access");
+    serve_walk(d);
+
+    if (ctx_->gotError()) fail("an assertion of the bound checker failed");
+    return errors_;
+  }
+
+  int kills_ = 0, strays_ = 0, walks_ = 0, served_ = 0, hits_ = 0, misses_ = 0, nomaps_ = 0, overtaken_ = 0, reorders_ = 0;
 
  private:
   struct Walk {
@@ -280,6 +344,7 @@ class Bench {
     top_->inval_valid = 0;
     top_->walk_rsp_valid = 0;
     top_->walk_req_ready = 0;
+    top_->kill = 0;
   }
 
   void reset_cycles(int n) {
@@ -359,6 +424,8 @@ class Bench {
       s.want_vpn = e.vpn;
       s.walking = false;
       s.overtaken = false;
+      // a miss in the kill cycle belongs to a dead access
+      s.drop = e.port == 0 && model_.killed_at(e.ctx, e.cycle);
     }
     if (!blocked_[e.ctx][e.port]) {
       blocked_[e.ctx][e.port] = true;
@@ -438,8 +505,10 @@ class Bench {
       top_->walk_rsp_nomap = !respond_value.present;
       Model::Slot &s = model_.slot[w.tag];
       if (!s.walking) fail("walk response for tag %d that the model has not sent", w.tag);
-      // the result is held for the slot's next lookup, this cycle's included
-      s.held = true;
+      // the result is held for the slot's next lookup, this cycle's included,
+      // unless a kill came while it was owed
+      s.held = !s.drop;
+      s.drop = false;
       s.held_vpn = w.vpn;
       s.held_cycle = now_;
       s.held_value = respond_value;
@@ -503,8 +572,19 @@ class Bench {
       top_->inval_ctx = mask;
       top_->inval_page = page;
       top_->inval_vpn = vpn;
-      model_.invalidate(mask, page, vpn);
+      model_.invalidate(now_, mask, page, vpn);
       if (getenv("TLB_TRACE")) std::printf("%llu inv m%x page%d %llx\n", (unsigned long long)now_, mask, page, (unsigned long long)vpn);
+    }
+
+    // trap cancel: the context's waiting access on the access port is dead
+    top_->kill = 0;
+    if (traffic && sc_.kill_pm && int(rng_() % 1000) < sc_.kill_pm) {
+      int c = rng_() % sc_.ctx_n;
+      top_->kill = 1u << c;
+      blocked_[c][0] = false;
+      has_retry_[c][0] = false;
+      ++kills_;
+      model_.kill(now_, c);
     }
 
     // the response fills unless it has no mapping or an invalidation met it in flight
@@ -547,6 +627,25 @@ class Bench {
       fail("ctx %d vpn %llx: wrong translation", k.first, (unsigned long long)k.second);
     clock();
     return hit;
+  }
+
+  void wait_walk() {
+    for (int i = 0; i < 20 && !top_->walk_req_valid; ++i) clock();
+    if (!top_->walk_req_valid) fail("no walk request");
+  }
+
+  // one idle cycle with a kill or an invalidation
+  void pulse(unsigned kill, unsigned inval_ctx, bool page, uint64_t vpn) {
+    idle_inputs();
+    top_->kill = kill;
+    top_->inval_valid = inval_ctx != 0;
+    top_->inval_ctx = inval_ctx;
+    top_->inval_page = page;
+    top_->inval_vpn = vpn;
+    top_->eval();
+    clock();
+    idle_inputs();
+    top_->eval();
   }
 
   // takes the walk request of a miss, answers it, and looks up again so the
@@ -696,7 +795,21 @@ int main(int argc, char **argv) {
   s.remap_pct = 50;
   list.push_back(s);
 
-  s = list[list.size() - 2];
+  s = Scenario();
+  s.name = "kills_and_invalidations";
+  s.pages = 4;
+  s.ctx_n = 2;
+  s.issue_pct = 90;
+  s.lat_min = 4;
+  s.lat_max = 30;
+  s.nomap_pct = 30;
+  s.inv_pct = 30;
+  s.remap_pct = 70;
+  s.kill_pm = 30;
+  s.cycles = 12000;
+  list.push_back(s);
+
+  s = list[list.size() - 3];
   s.stray_pct = 5;
   s.name = "reset_in_traffic";
   s.reset_pm = 4;
@@ -708,8 +821,8 @@ int main(int argc, char **argv) {
   for (const Scenario &sc : list) {
     Bench bench(sc, seed++);
     int errors = bench.run();
-    std::printf("%s %s: %d abandoned, %d walks, %d hits, %d served, %d misses, %d faults, %d overtaken, %d reordered\n",
-                errors ? "FAIL" : "PASS", sc.name.c_str(), bench.strays_, bench.walks_, bench.hits_, bench.served_,
+    std::printf("%s %s: %d kills, %d abandoned, %d walks, %d hits, %d served, %d misses, %d faults, %d overtaken, %d reordered\n",
+                errors ? "FAIL" : "PASS", sc.name.c_str(), bench.kills_, bench.strays_, bench.walks_, bench.hits_, bench.served_,
                 bench.misses_, bench.nomaps_, bench.overtaken_, bench.reorders_);
     errors ? ++failed : ++passed;
   }
@@ -718,6 +831,14 @@ int main(int argc, char **argv) {
     k.name = "recent_page_kept";
     Bench bench(k, seed++);
     int errors = bench.recent_page_kept(200);
+    std::printf("%s %s\n", errors ? "FAIL" : "PASS", k.name.c_str());
+    errors ? ++failed : ++passed;
+  }
+  {
+    Scenario k;
+    k.name = "held_result_dropped";
+    Bench bench(k, seed++);
+    int errors = bench.held_result_dropped();
     std::printf("%s %s\n", errors ? "FAIL" : "PASS", k.name.c_str());
     errors ? ++failed : ++passed;
   }
