@@ -23,11 +23,14 @@ module jv_lsu_csr (
     output wire [     `JV_VPN_W-1:0] inval_vpn,
     input  wire [     `JV_CTX_N-1:0] err_overflow,
     input  wire [     `JV_CTX_N-1:0] err_index,
-    input  wire                      err_store_valid,
-    input  wire [     `JV_CTX_W-1:0] err_store_ctx,
-    input  wire                      err_store_lookup,
-    input  wire [      `JV_VA_W-1:0] err_store_addr,
-    input  wire [     `JV_TAG_W-1:0] err_store_tag,
+    input  wire                      err_write_valid,
+    input  wire [     `JV_CTX_W-1:0] err_write_ctx,
+    input  wire [      `JV_PA_W-1:0] err_write_addr,
+    input  wire [     `JV_TAG_W-1:0] err_write_tag,
+    input  wire                      err_lookup_valid,
+    input  wire [     `JV_CTX_W-1:0] err_lookup_ctx,
+    input  wire [      `JV_VA_W-1:0] err_lookup_addr,
+    input  wire [     `JV_TAG_W-1:0] err_lookup_tag,
     input  wire [     `JV_CTX_N-1:0] err_store_proto,
     input  wire [     `JV_CTX_N-1:0] ev_load_op,
     input  wire [     `JV_CTX_N-1:0] ev_read_beat,
@@ -180,7 +183,8 @@ module jv_lsu_csr (
     integer lane;
     integer index;
     reg error_write;
-    reg store_error;
+    reg write_error;
+    reg lookup_error;
     reg restart;
 
     irq_enable_next = irq_enable_reg;
@@ -201,7 +205,8 @@ module jv_lsu_csr (
 
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       error_write = write_access && ctx_hit_reg[ctx] && offset_hit_reg[REG_ERROR];
-      store_error = err_store_valid && (err_store_ctx == ctx[CTX_W-1:0]);
+      write_error = err_write_valid && (err_write_ctx == ctx[CTX_W-1:0]);
+      lookup_error = err_lookup_valid && (err_lookup_ctx == ctx[CTX_W-1:0]);
 
       // an error raised in the clearing cycle survives
       error_next[ctx*ERROR_W+:ERROR_W] = error_reg[ctx*ERROR_W+:ERROR_W] &
@@ -211,9 +216,9 @@ module jv_lsu_csr (
       error_next[ctx*ERROR_W+`JV_LSU_ERROR_INDEX] = error_next[ctx*ERROR_W+`JV_LSU_ERROR_INDEX] ||
           err_index[ctx];
       error_next[ctx*ERROR_W+`JV_LSU_ERROR_WRITE] = error_next[ctx*ERROR_W+`JV_LSU_ERROR_WRITE] ||
-          (store_error && !err_store_lookup);
+          write_error;
       error_next[ctx*ERROR_W+`JV_LSU_ERROR_WRITE_LOOKUP] =
-          error_next[ctx*ERROR_W+`JV_LSU_ERROR_WRITE_LOOKUP] || (store_error && err_store_lookup);
+          error_next[ctx*ERROR_W+`JV_LSU_ERROR_WRITE_LOOKUP] || lookup_error;
       error_next[ctx*ERROR_W+`JV_LSU_ERROR_STORE_PROTO] =
           error_next[ctx*ERROR_W+`JV_LSU_ERROR_STORE_PROTO] || err_store_proto[ctx];
 
@@ -227,11 +232,17 @@ module jv_lsu_csr (
       info_virtual_next[ctx] = info_virtual_reg[ctx];
       info_tag_next[ctx*TAG_W+:TAG_W] = info_tag_reg[ctx*TAG_W+:TAG_W];
       info_addr_next[ctx*VA_W+:VA_W] = info_addr_reg[ctx*VA_W+:VA_W];
-      if (store_error && !info_valid_next[ctx]) begin
+      // both channels can report in one cycle; the write response is taken first
+      if (write_error && !info_valid_next[ctx]) begin
         info_valid_next[ctx] = 1'b1;
-        info_virtual_next[ctx] = err_store_lookup;
-        info_tag_next[ctx*TAG_W+:TAG_W] = err_store_tag;
-        info_addr_next[ctx*VA_W+:VA_W] = err_store_addr;
+        info_virtual_next[ctx] = 1'b0;
+        info_tag_next[ctx*TAG_W+:TAG_W] = err_write_tag;
+        info_addr_next[ctx*VA_W+:VA_W] = {{(VA_W - `JV_PA_W) {1'b0}}, err_write_addr};
+      end else if (lookup_error && !info_valid_next[ctx]) begin
+        info_valid_next[ctx] = 1'b1;
+        info_virtual_next[ctx] = 1'b1;
+        info_tag_next[ctx*TAG_W+:TAG_W] = err_lookup_tag;
+        info_addr_next[ctx*VA_W+:VA_W] = err_lookup_addr;
       end
 
       // counter events

@@ -18,9 +18,10 @@ module jv_lsu_csr_chk (
     input wire                      inval_page,
     input wire [     `JV_CTX_N-1:0] err_overflow,
     input wire [     `JV_CTX_N-1:0] err_index,
-    input wire                      err_store_valid,
-    input wire [     `JV_CTX_W-1:0] err_store_ctx,
-    input wire                      err_store_lookup,
+    input wire                      err_write_valid,
+    input wire [     `JV_CTX_W-1:0] err_write_ctx,
+    input wire                      err_lookup_valid,
+    input wire [     `JV_CTX_W-1:0] err_lookup_ctx,
     input wire [     `JV_CTX_N-1:0] err_store_proto,
     input wire [   `JV_CTX_N*5-1:0] error_reg,
     input wire [     `JV_CTX_N-1:0] irq_enable_reg,
@@ -60,8 +61,7 @@ module jv_lsu_csr_chk (
 
     irq_expect = 1'b0;
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
-      irq_expect = irq_expect ||
-          ((|error_reg[ctx*ERROR_W+:ERROR_W]) && irq_enable_reg[ctx]);
+      irq_expect = irq_expect || ((|error_reg[ctx*ERROR_W+:ERROR_W]) && irq_enable_reg[ctx]);
     end
   end
 
@@ -120,13 +120,10 @@ module jv_lsu_csr_chk (
       wire [ERROR_W-1:0] error = error_reg[c*ERROR_W+:ERROR_W];
       wire error_write = access && s_apb_pwrite &&
           (s_apb_paddr == CTX_BASE + c * CTX_STRIDE + ERROR_OFFSET);
-      wire store_error = err_store_valid && (err_store_ctx == c);
+      wire write_error = err_write_valid && (err_write_ctx == c);
+      wire lookup_error = err_lookup_valid && (err_lookup_ctx == c);
       wire [ERROR_W-1:0] raised = {
-        err_store_proto[c],
-        store_error && err_store_lookup,
-        store_error && !err_store_lookup,
-        err_index[c],
-        err_overflow[c]
+        err_store_proto[c], lookup_error, write_error, err_index[c], err_overflow[c]
       };
       reg [ERROR_W-1:0] floor_reg;
 
@@ -137,18 +134,15 @@ module jv_lsu_csr_chk (
       end
 
       a_error_floor :
-      assert property (@(posedge clk) disable iff (!rst_n) armed_reg |->
-          (floor_reg & ~error) == 0)
+      assert property (@(posedge clk) disable iff (!rst_n) armed_reg |-> (floor_reg & ~error) == 0)
       else $error("lsu ctx %0d: error bit lost", c);
 
       a_error_source :
-      assert property (@(posedge clk) disable iff (!rst_n) armed_reg |->
-          (error & ~floor_reg) == 0)
+      assert property (@(posedge clk) disable iff (!rst_n) armed_reg |-> (error & ~floor_reg) == 0)
       else $error("lsu ctx %0d: error bit set with no cause", c);
 
       a_info_with_error :
-      assert property (@(posedge clk) disable iff (!rst_n) (error[3:2] != 0) |->
-          info_valid_reg[c])
+      assert property (@(posedge clk) disable iff (!rst_n) (error[3:2] != 0) |-> info_valid_reg[c])
       else $error("lsu ctx %0d: store error bit without a first-failure record", c);
     end
   endgenerate
@@ -173,9 +167,10 @@ bind jv_lsu_csr jv_lsu_csr_chk u_jv_lsu_csr_chk (
     .inval_page      (inval_page),
     .err_overflow    (err_overflow),
     .err_index       (err_index),
-    .err_store_valid (err_store_valid),
-    .err_store_ctx   (err_store_ctx),
-    .err_store_lookup(err_store_lookup),
+    .err_write_valid (err_write_valid),
+    .err_write_ctx   (err_write_ctx),
+    .err_lookup_valid(err_lookup_valid),
+    .err_lookup_ctx  (err_lookup_ctx),
     .err_store_proto (err_store_proto),
     .error_reg       (error_reg),
     .irq_enable_reg  (irq_enable_reg),

@@ -122,7 +122,8 @@ class Bench {
   void quiet_events() {
     top_->err_overflow = 0;
     top_->err_index = 0;
-    top_->err_store_valid = 0;
+    top_->err_write_valid = 0;
+    top_->err_lookup_valid = 0;
     top_->err_store_proto = 0;
     top_->ev_load_op = top_->ev_read_beat = top_->ev_store_op = 0;
     top_->ev_write_beat = top_->ev_tlb_miss = top_->ev_hazard = 0;
@@ -205,11 +206,16 @@ class Bench {
     if (int(rng_() % 100) < error_pct) top_->err_index = rng_() & 0xf;
     if (int(rng_() % 100) < error_pct) top_->err_store_proto = rng_() & 0xf;
     if (int(rng_() % 100) < error_pct) {
-      top_->err_store_valid = 1;
-      top_->err_store_ctx = rng_() % kCtx;
-      top_->err_store_lookup = rng_() % 2;
-      top_->err_store_addr = ((uint64_t(rng_()) << 32) | rng_()) & 0xffffffffffffull;
-      top_->err_store_tag = rng_() & 0xff;
+      top_->err_write_valid = 1;
+      top_->err_write_ctx = rng_() % kCtx;
+      top_->err_write_addr = ((uint64_t(rng_()) << 32) | rng_()) & 0xffffffffffull;
+      top_->err_write_tag = rng_() & 0xff;
+    }
+    if (int(rng_() % 100) < error_pct) {
+      top_->err_lookup_valid = 1;
+      top_->err_lookup_ctx = rng_() % kCtx;
+      top_->err_lookup_addr = ((uint64_t(rng_()) << 32) | rng_()) & 0xffffffffffffull;
+      top_->err_lookup_tag = rng_() & 0xff;
     }
     top_->ev_load_op = rng_() & 0xf;
     top_->ev_read_beat = rng_() & 0xf;
@@ -267,13 +273,24 @@ class Bench {
       if ((top_->err_overflow >> c) & 1) model_.error[c] |= JV_LSU_ERROR_OVERFLOW;
       if ((top_->err_index >> c) & 1) model_.error[c] |= JV_LSU_ERROR_INDEX;
       if ((top_->err_store_proto >> c) & 1) model_.error[c] |= 0x10;
-      if (top_->err_store_valid && int(top_->err_store_ctx) == c) {
-        model_.error[c] |= top_->err_store_lookup ? JV_LSU_ERROR_WRITE_LOOKUP : JV_LSU_ERROR_WRITE;
+      // a write response and a lookup failure of one context in one cycle:
+      // the write response is the first failure
+      if (top_->err_write_valid && int(top_->err_write_ctx) == c) {
+        model_.error[c] |= JV_LSU_ERROR_WRITE;
         if (!model_.info_valid[c]) {
           model_.info_valid[c] = true;
-          model_.info_virtual[c] = top_->err_store_lookup;
-          model_.info_tag[c] = top_->err_store_tag;
-          model_.info_addr[c] = top_->err_store_addr;
+          model_.info_virtual[c] = false;
+          model_.info_tag[c] = top_->err_write_tag;
+          model_.info_addr[c] = top_->err_write_addr;
+        }
+      }
+      if (top_->err_lookup_valid && int(top_->err_lookup_ctx) == c) {
+        model_.error[c] |= JV_LSU_ERROR_WRITE_LOOKUP;
+        if (!model_.info_valid[c]) {
+          model_.info_valid[c] = true;
+          model_.info_virtual[c] = true;
+          model_.info_tag[c] = top_->err_lookup_tag;
+          model_.info_addr[c] = top_->err_lookup_addr;
         }
       }
       unsigned ev[kCounters] = {top_->ev_load_op,   top_->ev_store_op, top_->ev_read_beat,
