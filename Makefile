@@ -5,7 +5,7 @@ export TMPDIR := /tmp
 
 RTL_F     := rtl/jv.f
 LSU_F     := rtl/jv_lsu.f
-LSU_UNITS := jv_lsu_req jv_lsu_tlb jv_lsu_load jv_lsu_csr
+LSU_UNITS := jv_lsu_req jv_lsu_tlb jv_lsu_load jv_lsu_csr jv_lsu_store
 SIM_F     := dv/sim.f
 TOP       := jv_top
 BUILD     := build

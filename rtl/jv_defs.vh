@@ -51,7 +51,7 @@
 `define JV_LOAD_ROWS 32
 `endif
 `ifndef JV_STORE_PEND_N
-`define JV_STORE_PEND_N 16
+`define JV_STORE_PEND_N 20
 `endif
 `ifndef JV_STORE_ROWS
 `define JV_STORE_ROWS 32

@@ -5,3 +5,5 @@ rtl/jv_lsu_req.v
 rtl/jv_lsu_tlb.v
 rtl/jv_lsu_load.v
 rtl/jv_lsu_csr.v
+rtl/jv_lsu_store_write.v
+rtl/jv_lsu_store.v
