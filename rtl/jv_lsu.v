@@ -184,11 +184,14 @@ module jv_lsu (
   // errors, events and status
   wire [`JV_CTX_N-1:0] err_overflow;
   wire [`JV_CTX_N-1:0] err_index;
-  wire err_store_valid;
-  wire [`JV_CTX_W-1:0] err_store_ctx;
-  wire err_store_lookup;
-  wire [`JV_VA_W-1:0] err_store_addr;
-  wire [`JV_TAG_W-1:0] err_store_tag;
+  wire err_write_valid;
+  wire [`JV_CTX_W-1:0] err_write_ctx;
+  wire [`JV_PA_W-1:0] err_write_addr;
+  wire [`JV_TAG_W-1:0] err_write_tag;
+  wire err_lookup_valid;
+  wire [`JV_CTX_W-1:0] err_lookup_ctx;
+  wire [`JV_VA_W-1:0] err_lookup_addr;
+  wire [`JV_TAG_W-1:0] err_lookup_tag;
   wire [`JV_CTX_N-1:0] err_store_proto;
   wire [`JV_CTX_N-1:0] ev_load_op;
   wire [`JV_CTX_N-1:0] ev_read_beat;
@@ -413,8 +416,6 @@ module jv_lsu (
       .hazard_hi(hazard_hi),
       .hazard_wait(hazard_wait),
       .range_freed(range_freed),
-      .retire_valid(retire_valid),
-      .retire_store(retire_store),
       .m_axis_check_tvalid(m_axis_check_tvalid),
       .m_axis_check_tready(m_axis_check_tready),
       .m_axis_check_tdata(m_axis_check_tdata),
@@ -424,6 +425,8 @@ module jv_lsu (
       .s_axis_store_tdata(s_axis_store_tdata),
       .s_axis_store_tid(s_axis_store_tid),
       .s_axis_store_tlast(s_axis_store_tlast),
+      .retire_valid(retire_valid),
+      .retire_store(retire_store),
       .tlb_w_valid(tlb_w_valid),
       .tlb_w_ctx(tlb_w_ctx),
       .tlb_w_vpn(tlb_w_vpn),
@@ -453,11 +456,14 @@ module jv_lsu (
       .m_axi_bready(m_axi_bready),
       .m_axi_bid(m_axi_bid),
       .m_axi_bresp(m_axi_bresp),
-      .err_store_valid(err_store_valid),
-      .err_store_ctx(err_store_ctx),
-      .err_store_lookup(err_store_lookup),
-      .err_store_addr(err_store_addr),
-      .err_store_tag(err_store_tag),
+      .err_write_valid(err_write_valid),
+      .err_write_ctx(err_write_ctx),
+      .err_write_addr(err_write_addr),
+      .err_write_tag(err_write_tag),
+      .err_lookup_valid(err_lookup_valid),
+      .err_lookup_ctx(err_lookup_ctx),
+      .err_lookup_addr(err_lookup_addr),
+      .err_lookup_tag(err_lookup_tag),
       .err_store_proto(err_store_proto),
       .ev_store_op(ev_store_op),
       .ev_write_beat(ev_write_beat),
@@ -484,11 +490,14 @@ module jv_lsu (
       .inval_vpn(inval_vpn),
       .err_overflow(err_overflow),
       .err_index(err_index),
-      .err_store_valid(err_store_valid),
-      .err_store_ctx(err_store_ctx),
-      .err_store_lookup(err_store_lookup),
-      .err_store_addr(err_store_addr),
-      .err_store_tag(err_store_tag),
+      .err_write_valid(err_write_valid),
+      .err_write_ctx(err_write_ctx),
+      .err_write_addr(err_write_addr),
+      .err_write_tag(err_write_tag),
+      .err_lookup_valid(err_lookup_valid),
+      .err_lookup_ctx(err_lookup_ctx),
+      .err_lookup_addr(err_lookup_addr),
+      .err_lookup_tag(err_lookup_tag),
       .err_store_proto(err_store_proto),
       .ev_load_op(ev_load_op),
       .ev_read_beat(ev_read_beat),
