@@ -6,4 +6,6 @@ rtl/jv_lsu_tlb.v
 rtl/jv_lsu_load.v
 rtl/jv_lsu_csr.v
 rtl/jv_lsu_agen.v
+rtl/jv_lsu_store_write.v
+rtl/jv_lsu_store.v
 rtl/jv_lsu.v
