@@ -238,7 +238,7 @@ The load-store unit and the cluster were reviewed the same way before their desi
 Load-store specification
 ------------------------
 
-The specification of the load-store unit and the cluster (the load-store document, the load-store unit interfaces and the load-store sections of the interface document) was reviewed against the requirements and its plan by a reviewer who had no part in either, before any RTL of the unit was written. The cases were worked through the stated rules and budgets by hand. The rows continue those of the plan review. The fix of L8 is in the specification and in the RTL of access generation. The other fixes are proposed and are not yet in the specification, and the tests named are planned with the cluster testbench.
+The specification of the load-store unit and the cluster (the load-store document, the load-store unit interfaces and the load-store sections of the interface document) was reviewed against the requirements and its plan by a reviewer who had no part in either, before any RTL of the unit was written. The cases were worked through the stated rules and budgets by hand. The rows continue those of the plan review. The fix of L8 is in the specification and in the RTL of access generation, and the fixes of L7 and L10 in the specification, in the RTL of the TLB and of the load unit and in their unit tests. The other fixes are proposed and are not yet in the specification, and the cluster tests named are planned with the cluster testbench.
 
 .. list-table:: Review of the load-store specification
    :header-rows: 1
@@ -272,8 +272,8 @@ The specification of the load-store unit and the cluster (the load-store documen
    * - L10
      - The isolation target cannot be met while context 0 floods faulting indexed loads. Every faulting, killed or discarded load op is still answered with two beats, and context 0 always has a complete beat, so the round-robin load stream gives it one beat in four. Contexts 1 to 3, which fill the stream when context 0 is idle, then get 0.75 beats per cycle, 75% of their figure against the target of 90%.
      - medium
-     - Beats of dead load ops go behind the complete beats of other contexts, with one dead beat at least every sixteen cycles so that they cannot starve. A flood then takes about 7% of the stream. The cost is that a context's first loads after its own trap wait behind its dead beats. Without this change the target must be restated as the round-robin share of the stream.
-     - Cluster test ``target_lsu_isolation`` with context 0 flooding LDX.W whose first element has no mapping and a handler that acknowledges at once.
+     - Beats of dead load ops go behind the complete beats of other contexts, with one dead beat at least every sixteen cycles so that they cannot starve. A flood then takes about 7% of the stream. The cost is that a context's first loads after its own trap wait behind its dead beats. Without this change the target must be restated as the round-robin share of the stream. Done in the specification and in ``jv_lsu_load``: live and dead beats keep separate round-robin turns, and a dead beat goes next after 15 live picks in a row that passed it.
+     - Unit test of ``jv_lsu_load``: every dead beat sent with the stream always ready is checked against the complete live beats of other contexts by the budgets, and a complete dead beat must leave within 16 cycles (``dead_flood``, ``dead_mix``, ``faults_and_errors``, and ``dead_floor``, in which live ops that need no read fill the stream and 160 of context 0's 800 dead beats go by the floor). Cluster test ``target_lsu_isolation`` with context 0 flooding LDX.W whose first element has no mapping and a handler that acknowledges at once.
    * - L11
      - One store error is reported per cycle, and a second one waits a cycle. A burst of failing write responses of context 1 arrives one per cycle while the write-port lookups of contexts 2 and 3 fail in consecutive cycles, so two lookup errors wait for one slot. One is lost, and a context whose only failure it was gets no error bit, no STORE_ERROR record and no interrupt for a store that was not written.
      - medium

@@ -79,7 +79,7 @@ Software invalidates entries through TLB_INVAL, for whole contexts or for one pa
 Loads
 -----
 
-A load op reserves two rows of its context's 32 in the load RAM when its first access is picked, so one context can have 16 load ops in flight, which covers a read latency of 24 cycles at one beat per cycle. The read data of a context arrives in order and is collected in its own 512-bit assembly register. When the op's last read has returned, its two beats are written to the load RAM and offered on the load stream with their fault masks, in program order per context, round robin over the contexts that have a complete beat. The rows are freed when beat 1 is accepted.
+A load op reserves two rows of its context's 32 in the load RAM when its first access is picked, so one context can have 16 load ops in flight, which covers a read latency of 24 cycles at one beat per cycle. The read data of a context arrives in order and is collected in its own 512-bit assembly register. When the op's last read has returned, its two beats are written to the load RAM and offered on the load stream with their fault masks, in program order per context, round robin over the contexts that have a complete beat. Beats of dead load ops go behind the complete beats of live ops of other contexts, except that a dead beat that has waited through fifteen live beats goes next, so a context that floods the stream with dead ops after a trap takes at most one beat in sixteen while the others keep it full, and its dead beats are never starved. A context's own live loads after a trap wait behind its dead beats, because positions are kept. The rows are freed when beat 1 is accepted.
 
 Stores
 ------
@@ -158,7 +158,7 @@ Arbitration and isolation
    * - load RAM
      - 32 rows per context, reserved before the read, so RREADY never drops
    * - load stream
-     - beats offered round robin among contexts with a complete beat; the vector unit's landing RAM holds the beats of load ops not yet renamed
+     - beats offered round robin among contexts with a complete beat, dead ops' beats behind live ones with one in sixteen at least (see Loads); the vector unit's landing RAM holds the beats of load ops not yet renamed
    * - store checks
      - round robin among contexts with a check ready; the vector unit accepts every check
    * - store data

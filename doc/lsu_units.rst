@@ -336,7 +336,9 @@ Load ops
      - 1
      - the op is dead: its beats carry zero data and a zero mask
 
-``jv_lsu_load`` writes each read into its read-address queue at the end of P+2 and drives ``m_axi_ar*`` from the queue's output register, so an access that hits drives ``m_axi_arvalid`` in P+3 when the queue was empty. Reads of one context leave in the order written. Each read beat is placed in the context's 512-bit assembly register by its descriptor. A beat with RRESP SLVERR or DECERR marks every element it carries as faulting. When the op's last read has returned and its close has arrived, the op's mask keeps only the slots of its lowest faulting element, over translation and read faults, and the op's two rows are offered on ``m_axis_load`` in program order per context, with the beats of the contexts interleaved round robin. Both rows are freed when beat 1 is accepted.
+``jv_lsu_load`` writes each read into its read-address queue at the end of P+2 and drives ``m_axi_ar*`` from the queue's output register, so an access that hits drives ``m_axi_arvalid`` in P+3 when the queue was empty. Reads of one context leave in the order written. Each read beat is placed in the context's 512-bit assembly register by its descriptor. A beat with RRESP SLVERR or DECERR marks every element it carries as faulting. When the op's last read has returned and its close has arrived, the op's mask keeps only the slots of its lowest faulting element, over translation and read faults, and the op's two rows are offered on ``m_axis_load`` in program order per context. Both rows are freed when beat 1 is accepted.
+
+Each context offers the next beat of its oldest complete op. A pick of the stream register (a cycle in which it is empty or its beat is accepted) takes a beat of a live op, round robin over the contexts that offer one, and a beat of a dead op (``ld_close_dead``), round robin over the contexts that offer one, only when no live beat is offered or when 15 picks in a row have taken a live beat while a dead beat was offered. The two classes keep their own round-robin turns. With the stream always ready, a dead beat therefore leaves at least once in every 16 cycles while one is offered, and a flood of dead ops takes at most one beat in 16 from contexts that keep the stream full.
 
 Store ops
 ---------

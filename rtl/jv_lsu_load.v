@@ -95,6 +95,10 @@ module jv_lsu_load (
   // reads of one context outstanding, counted modulo twice the descriptor depth
   localparam MARK_W = DESC_W + 1;
 
+  // a dead beat that has waited through this many live picks goes next
+  localparam DEAD_WAIT_W = 4;
+  localparam [DEAD_WAIT_W-1:0] DEAD_WAIT_MAX = 4'd15;
+
   // op records
   reg  [       CTX_N*OP_N-1:0] rec_closed_reg;
   reg  [       CTX_N*OP_N-1:0] rec_closed_next;
@@ -196,11 +200,18 @@ module jv_lsu_load (
   reg                          out_last_reg;
   reg  [           USER_W-1:0] out_user_reg;
   reg                          out_zero_reg;
-  reg  [            CTX_W-1:0] out_turn_reg;
+  reg  [            CTX_W-1:0] live_turn_reg;
+  reg  [            CTX_W-1:0] dead_turn_reg;
+  reg  [      DEAD_WAIT_W-1:0] dead_wait_reg;
   wire                         out_load;
   reg                          out_pick_valid;
   reg  [            CTX_W-1:0] out_pick_ctx;
+  reg                          out_pick_class_dead;
   reg  [            CTX_N-1:0] out_ready;
+  reg  [            CTX_N-1:0] live_ready;
+  reg  [            CTX_N-1:0] dead_ready;
+  reg  [            CTX_N-1:0] class_ready;
+  reg  [            CTX_W-1:0] class_turn;
   wire [            ROW_W-1:0] out_row;
   reg                          out_pick_last;
   reg  [           USER_W-1:0] out_pick_user;
@@ -592,7 +603,9 @@ module jv_lsu_load (
     end
   end
 
-  // load stream, one beat per cycle, round robin over contexts with a complete beat
+  // load stream, one beat per cycle, round robin over contexts with a complete
+  // beat; beats of dead ops go behind live ones, except the one that has waited
+  // through DEAD_WAIT_MAX live picks, so a trapping context cannot crowd out others
   assign out_accept = out_valid_reg && m_axis_load_tready;
   assign out_load   = !out_valid_reg || m_axis_load_tready;
 
@@ -603,11 +616,21 @@ module jv_lsu_load (
     reg [OP_W-1:0] op;
     reg [ROW_W-1:0] row;
 
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      row = {ctx[CTX_W-1:0], out_ptr_reg[ctx*OP_W+:OP_W]};
+      live_ready[ctx] = out_ready[ctx] && !rec_dead_reg[row];
+      dead_ready[ctx] = out_ready[ctx] && rec_dead_reg[row];
+    end
+
+    out_pick_class_dead = (|dead_ready) && (!(|live_ready) || (dead_wait_reg == DEAD_WAIT_MAX));
+    class_ready = out_pick_class_dead ? dead_ready : live_ready;
+    class_turn = out_pick_class_dead ? dead_turn_reg : live_turn_reg;
+
     out_pick_valid = 1'b0;
-    out_pick_ctx   = {CTX_W{1'b0}};
+    out_pick_ctx = {CTX_W{1'b0}};
     for (step = 0; step < 2 * CTX_N; step = step + 1) begin
       ctx = step & (CTX_N - 1);
-      if (!out_pick_valid && out_ready[ctx] && ((step >= CTX_N) || (ctx >= out_turn_reg))) begin
+      if (!out_pick_valid && class_ready[ctx] && ((step >= CTX_N) || (ctx >= class_turn))) begin
         out_pick_valid = 1'b1;
         out_pick_ctx   = ctx[CTX_W-1:0];
       end
@@ -642,11 +665,23 @@ module jv_lsu_load (
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
-      out_turn_reg  <= {CTX_W{1'b0}};
+      live_turn_reg <= {CTX_W{1'b0}};
+      dead_turn_reg <= {CTX_W{1'b0}};
+      dead_wait_reg <= {DEAD_WAIT_W{1'b0}};
     end else if (out_load) begin
       out_valid_reg <= out_pick_valid;
-      if (out_pick_valid) begin
-        out_turn_reg <= out_pick_ctx + 1'b1;
+      if (out_pick_valid && out_pick_class_dead) begin
+        dead_turn_reg <= out_pick_ctx + 1'b1;
+      end
+      if (out_pick_valid && !out_pick_class_dead) begin
+        live_turn_reg <= out_pick_ctx + 1'b1;
+      end
+
+      // live picks passing a waiting dead beat
+      if (out_pick_valid && !out_pick_class_dead && (|dead_ready)) begin
+        dead_wait_reg <= dead_wait_reg + 1'b1;
+      end else begin
+        dead_wait_reg <= {DEAD_WAIT_W{1'b0}};
       end
     end
   end

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -56,7 +57,15 @@ struct Scenario {
   int lat_min = 24, lat_max = 24;
   int ctx_n = kCtx;
   bool budget = false;  // check the last-read-beat to first-load-beat budget
+  bool flood = false;   // every op of context 0 is dead
+  bool fault_first = false;  // live ops fault at element 0, so they need no read
 };
+
+// Order of the load stream across contexts: a beat of a dead op is sent only
+// when no other context has a live beat that the budget says is complete, or
+// after fifteen live beats in a row; and a dead beat that the budget says is
+// complete goes within sixteen cycles. Checked only with the stream always ready.
+constexpr int kDeadFloor = 16;
 
 class Bench {
  public:
@@ -67,7 +76,7 @@ class Bench {
     vctx_->fatalOnError(false);
     top_ = std::make_unique<Vjv_lsu_load>(vctx_.get());
     for (int c = 0; c < sc.ctx_n; ++c)
-      for (int i = 0; i < sc.ops; ++i) ops_[c].push_back(make_op());
+      for (int i = 0; i < sc.ops; ++i) ops_[c].push_back(make_op(sc.flood && c == 0));
   }
 
   int run() {
@@ -89,6 +98,9 @@ class Bench {
   }
 
   size_t beats_ = 0;
+  size_t dead_beats_ = 0;
+  int max_live_run_ = 0;
+  size_t floor_beats_ = 0;
   uint64_t now_ = 0;
 
  private:
@@ -120,9 +132,9 @@ class Bench {
   int pick(int n) { return int(rng_() % unsigned(n)); }
 
   // an op and the accesses that access generation would make for it
-  Op make_op() {
+  Op make_op(bool dead) {
     Op op;
-    if (pick(100) < sc_.dead_pct) {
+    if (dead || pick(100) < sc_.dead_pct) {
       op.dead = true;
       Access a;
       a.close = true;
@@ -185,7 +197,7 @@ class Bench {
     static const int strides[] = {2, 4, 8, 12, 32, 64, 100, -4, -32, 0, 6};
     int stride = strides[pick(11)] * (size ? 2 : 1);
     uint64_t base = ((uint64_t(rng_()) << 12) & 0xffffff000ull) + 0x80000 + uint64_t(pick(64)) * bytes;
-    int fault_at = pick(100) < sc_.fault_pct ? pick(n) : n;
+    int fault_at = sc_.fault_first ? 0 : pick(100) < sc_.fault_pct ? pick(n) : n;
     for (int e = 0; e < n; ++e) {
       uint64_t pa = base + uint64_t(int64_t(e) * stride);
       for (int k = 0; k < bytes; ++k) op.data[e * bytes + k] = mem_byte(pa + k);
@@ -296,6 +308,7 @@ class Bench {
         read_op_[it->ctx].push_back(it->op);
       }
       if (a.close) {
+        close_at_[it->ctx][it->op] = now_;
         top_->ld_close_valid = 1;
         top_->ld_close_ctx = it->ctx;
         top_->ld_close_fault = a.close_fault;
@@ -326,6 +339,7 @@ class Bench {
         size_t op = read_op_[c].front();
         read_op_[c].pop_front();
         last_read_[c][op] = now_;
+        ++reads_back_[c][op];
       }
       if (++r.beat > r.len) reads_[c].pop_front();
     }
@@ -333,7 +347,24 @@ class Bench {
     top_->m_axi_arready = pick(100) < sc_.arready_pct;
     top_->m_axis_load_tready = pick(100) < sc_.ready_pct;
     top_->eval();
-    if (top_->m_axis_load_tvalid && top_->m_axis_load_tready) check_beat();
+    bool order = sc_.ready_pct == 100;
+    if (order) check_dead_floor();
+    bool accepted = top_->m_axis_load_tvalid && top_->m_axis_load_tready;
+    bool dead_beat = false;
+    if (accepted) {
+      int c = top_->m_axis_load_tid;
+      dead_beat = next_beat_op_[c] < ops_[c].size() && ops_[c][next_beat_op_[c]].dead;
+      if (order && dead_beat) check_dead_order(c);
+      check_beat();
+    }
+    int live_run_before = live_run_;
+    live_run_ = accepted && !dead_beat ? live_run_ + 1 : 0;
+    if (live_run_ > max_live_run_) max_live_run_ = live_run_;
+    if (dead_beat) {
+      ++dead_beats_;
+      if (live_run_before >= kDeadFloor - 1) ++floor_beats_;
+      dead_since_ = kNone;
+    }
     if (top_->m_axi_arvalid && top_->m_axi_arready) {
       int c = top_->m_axi_arid;
       if (errors_of_[c].empty()) {
@@ -346,6 +377,46 @@ class Bench {
       }
     }
     tick();
+  }
+
+  // cycle from which the head beat of a context is surely offered, by the budgets
+  uint64_t head_ready_at(int c) const {
+    if (next_beat_op_[c] >= ops_[c].size()) return kNone;
+    if (beat_[c] == 1) return 0;
+    size_t op = next_beat_op_[c];
+    auto cl = close_at_[c].find(op);
+    if (cl == close_at_[c].end()) return kNone;
+    uint64_t at = cl->second;
+    int reads = 0;
+    for (const Access &a : ops_[c][op].access) reads += a.read;
+    if (reads) {
+      auto back = reads_back_[c].find(op);
+      if (back == reads_back_[c].end() || back->second < reads) return kNone;
+      at = std::max(at, last_read_[c].at(op));
+    }
+    return at + 3;
+  }
+
+  void check_dead_order(int c) {
+    if (live_run_ >= kDeadFloor - 1) return;
+    for (int d = 0; d < kCtx; ++d) {
+      if (d == c || next_beat_op_[d] >= ops_[d].size() || ops_[d][next_beat_op_[d]].dead) continue;
+      if (head_ready_at(d) <= now_)
+        fail("dead beat of context %d sent ahead of a complete live beat of context %d", c, d);
+    }
+  }
+
+  void check_dead_floor() {
+    if (dead_since_ == kNone) {
+      for (int c = 0; c < kCtx; ++c)
+        if (next_beat_op_[c] < ops_[c].size() && ops_[c][next_beat_op_[c]].dead &&
+            head_ready_at(c) <= now_)
+          dead_since_ = now_;
+    }
+    if (dead_since_ != kNone && now_ - dead_since_ > uint64_t(kDeadFloor)) {
+      fail("a complete dead beat has waited %d cycles", int(now_ - dead_since_));
+      dead_since_ = kNone;
+    }
   }
 
   void check_beat() {
@@ -415,6 +486,11 @@ class Bench {
   std::deque<bool> errors_of_[kCtx];
   std::deque<size_t> read_op_[kCtx];
   std::map<size_t, uint64_t> last_read_[kCtx];
+  std::map<size_t, uint64_t> close_at_[kCtx];
+  std::map<size_t, int> reads_back_[kCtx];
+  static constexpr uint64_t kNone = ~uint64_t(0);
+  uint64_t dead_since_ = kNone;
+  int live_run_ = 0;
 
  public:
   uint64_t worst_wait_ = 0;
@@ -459,13 +535,38 @@ int main(int argc, char **argv) {
   s.lat_max = 60;
   list.push_back(s);
 
+  s = Scenario();
+  s.name = "dead_flood";
+  s.flood = true;
+  s.unit_pct = 100;
+  s.ops = 400;
+  list.push_back(s);
+
+  // live beats that need no read fill the stream, so dead beats go by the floor only
+  s = Scenario();
+  s.name = "dead_floor";
+  s.flood = true;
+  s.unit_pct = 0;
+  s.fault_first = true;
+  s.ops = 400;
+  list.push_back(s);
+
+  s = Scenario();
+  s.name = "dead_mix";
+  s.dead_pct = 40;
+  s.fault_pct = 20;
+  s.lat_min = 2;
+  s.lat_max = 40;
+  list.push_back(s);
+
   int passed = 0, failed = 0;
   uint32_t seed = 11;
   for (const Scenario &sc : list) {
     Bench bench(sc, seed++);
     int errors = bench.run();
-    std::printf("%s %s: %zu beats in %llu cycles", errors ? "FAIL" : "PASS", sc.name.c_str(),
-                bench.beats_, (unsigned long long)bench.now_);
+    std::printf("%s %s: %zu beats (%zu dead) in %llu cycles", errors ? "FAIL" : "PASS",
+                sc.name.c_str(), bench.beats_, bench.dead_beats_, (unsigned long long)bench.now_);
+    std::printf(", %zu dead after %d live in a row", bench.floor_beats_, kDeadFloor - 1);
     if (sc.budget) std::printf(", last read beat to first load beat at most %llu cycles",
                                (unsigned long long)bench.worst_wait_);
     std::printf("\n");
