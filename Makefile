@@ -12,6 +12,9 @@ BUILD     := build
 VERILATOR ?= verilator
 NPROC     := $(shell nproc)
 
+# files of the vector unit's list that the load-store unit uses, for builds of jv_lsu alone
+LSU_SHARED := rtl/jv_ram_1r1w.v
+
 .PHONY: all lint test elab reduced format synth mutants clean lint-lsu elab-lsu
 
 all: lint test elab
@@ -23,8 +26,8 @@ lint:
 # load-store units one by one, until their top exists
 lint-lsu:
 	for unit in $(LSU_UNITS); do \
-	  $(VERILATOR) --lint-only -Wall -Irtl rtl/jv_lint.vlt -f $(LSU_F) dv/models/fakeregfile_64x64.v --top-module $$unit || exit 1; \
-	  slang -q -Irtl -f $(LSU_F) dv/models/fakeregfile_64x64.v --top $$unit || exit 1; \
+	  $(VERILATOR) --lint-only -Wall -Irtl rtl/jv_lint.vlt -f $(LSU_F) $(LSU_SHARED) dv/models/fakeregfile_64x64.v --top-module $$unit || exit 1; \
+	  slang -q -Irtl -f $(LSU_F) $(LSU_SHARED) dv/models/fakeregfile_64x64.v --top $$unit || exit 1; \
 	done
 
 elab-lsu:

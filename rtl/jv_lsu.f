@@ -1,5 +1,4 @@
 +incdir+rtl
-rtl/jv_ram_1r1w.v
 rtl/jv_ram_1r1w_mask.v
 rtl/jv_lsu_req.v
 rtl/jv_lsu_tlb.v

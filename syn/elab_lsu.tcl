@@ -1,6 +1,6 @@
 # elaboration checks of one load-store unit, named by TOP: no latch, no
 # combinational loop, no undriven or multiply driven net
-yosys read_slang -Irtl -f rtl/jv_lsu.f dv/models/fakeregfile_64x64.v --top $::env(TOP)
+yosys read_slang -Irtl -f rtl/jv_lsu.f rtl/jv_ram_1r1w.v dv/models/fakeregfile_64x64.v --top $::env(TOP)
 yosys hierarchy -check -top $::env(TOP)
 yosys proc
 yosys flatten

@@ -16,7 +16,8 @@ if [ ! -f rtl/jv_lsu.v ]; then
 fi
 
 rtl=(rtl/jv_lsu*.v rtl/jv_ram_1r1w.v)
-[ -f rtl/jv_lsu.f ] && rtl=(-f rtl/jv_lsu.f)
+# jv_lsu.f leaves out the files that the vector unit's list has
+[ -f rtl/jv_lsu.f ] && rtl=(-f rtl/jv_lsu.f rtl/jv_ram_1r1w.v)
 model=()
 for f in dv/model/jv_lsu_model.cpp dv/models/lsu_env.cpp; do model+=("$f"); done
 mkdir -p "$out/logs"
