@@ -7,68 +7,6 @@
 /* contexts, four unless the block is built at a reduced size */
 #ifndef JV_CTX_N
 #define JV_CTX_N 4u
-/* load-store unit, from JV_LSU_BASE */
-#define JV_LSU_BASE 0x1000u
-#define JV_LSU_REG(offset) (JV_LSU_BASE + (offset))
-#define JV_LSU_REG_ID 0x000u
-#define JV_LSU_REG_STATUS 0x004u
-#define JV_LSU_REG_IRQ_ENABLE 0x008u
-#define JV_LSU_REG_TLB_INVAL 0x00Cu
-#define JV_LSU_REG_TLB_INVAL_VPN_LO 0x010u
-#define JV_LSU_REG_TLB_INVAL_VPN_HI 0x014u
-
-/* load-store context blocks */
-#define JV_LSU_CTX_BASE 0x100u
-#define JV_LSU_CTX_STRIDE 0x040u
-#define JV_LSU_CTX_REG(c, reg) (JV_LSU_BASE + JV_LSU_CTX_BASE + JV_LSU_CTX_STRIDE * (unsigned)(c) + (reg))
-
-/* offsets within a load-store context block */
-#define JV_LSU_REG_ERROR 0x00u
-#define JV_LSU_REG_STORE_ERROR_INFO 0x04u
-#define JV_LSU_REG_STORE_ERROR_ADDR_LO 0x08u
-#define JV_LSU_REG_STORE_ERROR_ADDR_HI 0x0Cu
-#define JV_LSU_REG_LOAD_OPS 0x10u
-#define JV_LSU_REG_STORE_OPS 0x14u
-#define JV_LSU_REG_READ_BEATS 0x18u
-#define JV_LSU_REG_WRITE_BEATS 0x1Cu
-#define JV_LSU_REG_TLB_MISSES 0x20u
-#define JV_LSU_REG_HAZARD_CYCLES 0x24u
-#define JV_LSU_CTX_REG_LAST JV_LSU_REG_HAZARD_CYCLES
-
-/* load-store reset values */
-#define JV_LSU_ID_RESET 0x4A4C0100u
-#define JV_LSU_STATUS_RESET JV_LSU_STATUS_IDLE_MASK
-#define JV_LSU_IRQ_ENABLE_RESET JV_LSU_IRQ_ENABLE_MASK
-#define JV_LSU_ERROR_RESET 0x00000000u
-
-/* LSU_STATUS */
-#define JV_LSU_STATUS_IDLE_SHIFT 0u
-#define JV_LSU_STATUS_IDLE_MASK (((1u << JV_CTX_N) - 1u) << JV_LSU_STATUS_IDLE_SHIFT)
-
-/* IRQ_ENABLE */
-#define JV_LSU_IRQ_ENABLE_MASK ((1u << JV_CTX_N) - 1u)
-
-/* TLB_INVAL and its page number */
-#define JV_LSU_TLB_INVAL_CTX_SHIFT 0u
-#define JV_LSU_TLB_INVAL_CTX_MASK ((1u << JV_CTX_N) - 1u)
-#define JV_LSU_TLB_INVAL_PAGE 0x00000100u
-#define JV_LSU_TLB_INVAL_VPN_HI_MASK 0x0000000Fu
-
-/* load-store ERROR */
-#define JV_LSU_ERROR_OVERFLOW 0x01u
-#define JV_LSU_ERROR_INDEX 0x02u
-#define JV_LSU_ERROR_WRITE 0x04u
-#define JV_LSU_ERROR_WRITE_LOOKUP 0x08u
-#define JV_LSU_ERROR_STORE_PROTO 0x10u
-#define JV_LSU_ERROR_MASK 0x0000001Fu
-
-/* STORE_ERROR_INFO and its address */
-#define JV_LSU_STORE_ERROR_TAG_SHIFT 0u
-#define JV_LSU_STORE_ERROR_TAG_MASK 0x000000FFu
-#define JV_LSU_STORE_ERROR_VIRTUAL 0x00000100u
-#define JV_LSU_STORE_ERROR_VALID 0x80000000u
-#define JV_LSU_STORE_ERROR_ADDR_HI_MASK 0x0000FFFFu
-
 #endif
 
 /* block registers */
