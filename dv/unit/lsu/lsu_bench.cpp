@@ -140,7 +140,14 @@ void Bench::reset(int cycles) {
       if (!out_.afull[ctx]) fail("afull low in reset");
     }
     if (out_.check_valid || out_.load_valid || out_.axi.arvalid || out_.axi.awvalid || out_.axi.wvalid || out_.walk.req_valid)
-      fail("valid output high in reset");
+    {
+      char text[160];
+      std::snprintf(text, sizeof(text),
+                    "valid output high in reset (reset cycle %d): check %d load %d arvalid %d awvalid %d wvalid %d walk %d", n,
+                    out_.check_valid, out_.load_valid, out_.axi.arvalid, out_.axi.awvalid, out_.axi.wvalid,
+                    out_.walk.req_valid);
+      fail(text);
+    }
     if (out_.index_ready || out_.store_ready || out_.axi.rready || out_.axi.bready) fail("ready high in reset");
     if (out_.apb.pready) fail("PREADY high in reset");
     if (out_.irq) fail("irq high in reset");
@@ -183,6 +190,7 @@ void Bench::clear_after_reset() {
   apb_.clear();
   apb_probe_ = false;
   writes_.clear();
+  check_cycle_.clear();
   stray_index_.clear();
   stray_active_ = false;
   for (int ctx = 0; ctx < kCtx; ++ctx) {
@@ -246,6 +254,16 @@ void Bench::run() {
            program_[ctx].size(), load_pos_[ctx].size(), check_pos_[ctx].size(), index_pos_[ctx].size(),
            writes_.owed_count(ctx));
     }
+
+    // a page walked again and again points at a lookup that never takes its walk's answer
+    std::map<std::pair<int, uint64_t>, int64_t> walks;
+    for (const auto& walk : walk_log) ++walks[walk];
+    const auto most = std::max_element(walks.begin(), walks.end(),
+                                       [](const auto& a, const auto& b) { return a.second < b.second; });
+    if (most != walks.end())
+      note("most walked: ctx %d port %d page %#llx, %lld walks of %zu", most->first.first / kLookupPorts,
+           most->first.first % kLookupPorts, (unsigned long long)most->first.second, (long long)most->second,
+           walk_log.size());
     return;
   }
   for (int n = 0; n < 8; ++n) step();
@@ -599,6 +617,7 @@ void Bench::observe() {
     if (!out_.store_ready) fail("store stream not ready in the first cycle after reset");
     if (apb_probe_ && !out_.apb.pready) fail("APB access not completed in the first cycle after reset");
   }
+  if (!out_.index_ready) fail("index stream TREADY low outside reset");
   if (!out_.axi.rready) fail("RREADY low");
   if (!out_.axi.bready) fail("BREADY low");
 
@@ -619,6 +638,7 @@ void Bench::observe() {
     ++packet.sent;
     if (packet.beats.empty()) {
       const int ctx = index_beat_ctx_;
+      index_packet_log.emplace_back(ctx, cycle_);
       if (index_pos_[ctx].empty() || index_pos_[ctx].front() != packet.op) {
         fail("index packet bookkeeping");
       } else {
@@ -698,7 +718,10 @@ void Bench::observe_check() {
   if (op->dead() && out_.check_mask != 0) note("ctx %d check mask %#x of a store not taken", ctx, out_.check_mask);
   if (op->live()) {
     check_fault_mask(*op, out_.check_mask, "store check");
-    if (op->plan.first_fault < 0) ++pending_stores_[ctx];
+    if (op->plan.first_fault < 0) {
+      ++pending_stores_[ctx];
+      check_cycle_[static_cast<uint64_t>(ctx) * 256 + (op->serial & 0xFF)] = cycle_;
+    }
   }
 }
 
@@ -783,7 +806,12 @@ void Bench::observe_read_request(int ctx, uint64_t block, int beats) {
 
 void Bench::observe_write_response(const jv::env::WriteTxn& txn, bool error) {
   writes_.on_response(txn, error);
-  if (txn.last_of_store) --pending_stores_[txn.id];
+  if (!txn.last_of_store) return;
+  --pending_stores_[txn.id];
+  const auto found = check_cycle_.find(static_cast<uint64_t>(txn.id) * 256 + (txn.owner & 0xFF));
+  if (found == check_cycle_.end()) return;
+  store_lifetimes.push_back(cycle_ - found->second);
+  check_cycle_.erase(found);
 }
 
 void Bench::observe_walk_request(int ctx, int port, uint64_t vpn) {

@@ -234,6 +234,8 @@ class Bench : public jv::env::BenchBase {
   std::vector<int> load_beat_ctx;
   std::vector<std::pair<int, uint64_t>> walk_log;  // (context and port, VPN) of each walk request
   std::vector<int> ar_elements;                    // elements served by each matched read
+  std::vector<std::pair<int, int64_t>> index_packet_log;  // context and last-beat cycle of each packet
+  std::vector<int64_t> store_lifetimes;            // check to last write response of each written store
 
  private:
   Cfg cfg_;
@@ -281,6 +283,7 @@ class Bench : public jv::env::BenchBase {
   // memory
   jv::env::WriteCheck writes_;
   int pending_stores_[kCtx] = {};
+  std::map<uint64_t, int64_t> check_cycle_;       // context and tag of a clean live store, and its check cycle
 
   // register expectations since the last reset
   uint32_t load_ops_[kCtx] = {};
