@@ -592,6 +592,396 @@ Outcome protocol_errors(uint64_t seed) {
   return finish(bench);
 }
 
+// protocol-model counterexamples
+
+// counterexample 1: an ST and an LD of the same block picked in consecutive cycles; the load must
+// find the store's range and wait for its write
+Outcome hazard_back_to_back(uint64_t seed) {
+  Cfg cfg = base_cfg("hazard back to back", seed);
+  cfg.p_write = 1.0;
+  cfg.memory.write_latency_min = 30;
+  cfg.memory.write_latency_max = 60;
+  cfg.ctx_on[2] = cfg.ctx_on[3] = false;
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+  constexpr int kRounds = 32;
+  for (int round = 0; round < kRounds; ++round) {
+    const int64_t start = 400 + 400 * round;
+    const uint64_t page = (kDataVpn + round % kDataPages) * kPage;
+    const uint64_t base = page + 0x80 * (1 + round % 24) + (round % 2 ? 2 * (round % 16) : 0);
+    // a load of the page first, so that both ops hit in the TLB
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, page + 0xF80), start - 300));
+    MemOp st = round % 4 == 3 ? strided_op(Kind::kStore, true, base, 4) : unit_op(Kind::kStore, base);
+    random_data(rng, &st);
+    bench.script(0).push_back(memory_op(st, start));
+    MemOp ld;
+    switch (round % 4) {
+      case 0: ld = unit_op(Kind::kLoad, base); break;
+      case 1: ld = unit_op(Kind::kLoad, base + 32); break;
+      case 2: ld = strided_op(Kind::kLoad, false, base + 16, 2); break;
+      default: ld = unit_op(Kind::kLoad, base); break;
+    }
+    bench.script(0).push_back(memory_op(ld, start + 1));
+  }
+  // context 1 competes for the pick in the second half
+  for (int n = 0; n < 200; ++n)
+    bench.script(1).push_back(memory_op(unit_op(Kind::kLoad, (kDataVpn + n % 4) * kPage + 64 * (n % 64)),
+                                        n == 0 ? 400 + 400 * kRounds / 2 : -1));
+  bench.run();
+  const uint32_t hazard = bench.apb_read(context_reg(0, 0x24));
+  char text[120];
+  std::snprintf(text, sizeof(text), "HAZARD_CYCLES of context 0 %u, at least one per round (%d) expected", hazard,
+                kRounds);
+  Outcome outcome = finish(bench, hazard >= static_cast<uint32_t>(kRounds) && bench.stats().loads_checked >= 2 * kRounds, text);
+  outcome.note += std::string("\n  ") + text;
+  return outcome;
+}
+
+// counterexample 2: the cancel of a trap meets the check of a squashed ST; a pending entry left
+// behind would stop the context's stores after sixteen rounds
+Outcome trap_in_store_check_cycle(uint64_t seed) {
+  Cfg cfg = base_cfg("trap in store check cycle", seed);
+  cfg.p_write = 1.0;
+  cfg.pause_in_trap = true;
+  cfg.ctx_on[2] = cfg.ctx_on[3] = false;
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+  for (int page = 0; page < 4; ++page)
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, (kDataVpn + page) * kPage)));
+  constexpr int kRounds = 42;
+  for (int round = 0; round < kRounds; ++round) {
+    const int64_t start = 400 + 300 * round;
+    const uint64_t base = (kDataVpn + round % 4) * kPage + 0x40 * (1 + round % 60);
+    ScriptOp held = held_op();
+    held.after_previous = true;
+    held.at = start - 10;
+    bench.script(0).push_back(held);
+    MemOp st = unit_op(Kind::kStore, base);
+    random_data(rng, &st);
+    bench.script(0).push_back(memory_op(st, start));
+    // trap_valid rises from the ST's write cycle to three cycles after its check (pick + 3)
+    const int64_t rise = start + round % 7;
+    bench.hooks.push_back([rise](Bench& b) {
+      if (b.cycle() == rise) b.release_held(0, true);
+    });
+    // after the trap, stores and a load of the same block
+    for (int n = 0; n < 2; ++n) {
+      MemOp again = unit_op(Kind::kStore, base);
+      random_data(rng, &again);
+      ScriptOp sop = memory_op(again);
+      sop.after_previous = n == 0;
+      bench.script(0).push_back(sop);
+    }
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, base)));
+  }
+  Mix mix;
+  mix.p_other_trap = 0.0;
+  random_script(bench, 1, 150, mix);
+  bench.run();
+  return finish(bench, bench.stats().traps >= kRounds && bench.stats().stores_retired >= 2 * kRounds,
+                "too few traps or retired stores");
+}
+
+// counterexample 3: a faulting ST, the core acknowledges in the first cycle of the trap record
+// and writes an op in the next cycle, which is live
+Outcome trap_ack_early_then_op(uint64_t seed) {
+  Cfg cfg = base_cfg("trap ack early", seed);
+  cfg.p_write = 1.0;
+  cfg.trap_window_max = 0;
+  cfg.ctx_on[2] = cfg.ctx_on[3] = false;
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+  constexpr int kRounds = 24;
+  for (int round = 0; round < kRounds; ++round) {
+    const uint64_t page = (kDataVpn + round % kDataPages) * kPage;
+    MemOp faulting = unit_op(Kind::kStore, kHoleVpn * kPage + 0x40 * (round % 60));
+    random_data(rng, &faulting);
+    ScriptOp first = memory_op(faulting);
+    first.after_previous = true;
+    bench.script(0).push_back(first);
+
+    std::vector<uint32_t> index(32);
+    for (auto& value : index) value = static_cast<uint32_t>(rng.below(2 * static_cast<int>(kPage))) & ~3u;
+    MemOp st = round % 3 == 1 ? indexed_op(Kind::kStore, true, page, index) : unit_op(Kind::kStore, page + 0x40 * rng.below(60));
+    random_data(rng, &st);
+    MemOp ldx = indexed_op(Kind::kLoad, round % 2 == 0, page, index);
+    // the op written in the cycle after the acknowledge, then the others behind it
+    ScriptOp next = memory_op(round % 2 == 0 ? ldx : st);
+    next.after_previous = true;
+    bench.script(0).push_back(next);
+    bench.script(0).push_back(memory_op(round % 2 == 0 ? st : ldx));
+    bench.script(0).push_back(memory_op(st.mode == Mode::kUnit ? unit_op(Kind::kLoad, st.base) : ldx));
+  }
+  Mix mix;
+  mix.p_other_trap = 0.0;
+  random_script(bench, 1, 100, mix);
+  bench.run();
+  return finish(bench, bench.stats().traps >= kRounds && bench.stats().loads_checked >= 2 * kRounds,
+                "too few traps or checked loads");
+}
+
+// design-review rows L6 to L11
+
+// L6: retired stores whose write-port lookup finds no mapping; each frees its rows, range and
+// entry, and a load of the same physical bytes behind it completes
+Outcome write_lookup_fault(uint64_t seed) {
+  Cfg cfg = base_cfg("L6", seed);
+  cfg.ctx_on[2] = cfg.ctx_on[3] = false;
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+  constexpr int kRounds = 21;
+  for (int round = 0; round < kRounds; ++round) {
+    const int64_t start = 400 + 800 * static_cast<int64_t>(round);
+    const uint64_t vpn = 0x5000 + 16 * static_cast<uint64_t>(round);
+    const uint64_t alias = vpn + 8;
+    auto& table = bench.model().table(0);
+    for (uint64_t page = 0; page < 2; ++page) {
+      table.map(vpn + page, private_ppn(0, vpn + page), true, true);
+      table.map(alias + page, private_ppn(0, vpn + page), true, true);
+    }
+    MemOp st;
+    uint64_t lost = vpn + 1;
+    uint64_t load_at = (alias + 1) * kPage;
+    if (round % 3 == 0) {
+      st = unit_op(Kind::kStore, vpn * kPage + 0x100);
+      lost = vpn;
+      load_at = alias * kPage + 0x100;
+    } else if (round % 3 == 1) {
+      // elements 16 and up lie on the page that is lost, so the first accesses are written
+      st = strided_op(Kind::kStore, false, vpn * kPage + 0x800, 128);
+    } else {
+      std::vector<uint32_t> index(32);
+      for (int e = 0; e < 16; ++e) index[e] = static_cast<uint32_t>(0x800 + 0x100 * e);
+      st = indexed_op(Kind::kStore, true, vpn * kPage, index);
+    }
+    random_data(rng, &st);
+    ScriptOp held = held_op();
+    held.after_previous = true;
+    held.at = start - 20;
+    bench.script(0).push_back(held);
+    bench.script(0).push_back(memory_op(st, start));
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, load_at)));
+    bench.hooks.push_back([start, lost](Bench& b) {
+      if (b.cycle() == start + 300) {
+        b.model().table(0).unmap(lost);
+        b.apb_start(true, kRegTlbInval, 0x1);
+      }
+      if (b.cycle() == start + 360) b.release_held(0, false);
+    });
+  }
+  Mix mix;
+  mix.p_other_trap = 0.0;
+  random_script(bench, 1, 120, mix);
+  bench.run();
+  const uint32_t error = bench.apb_read(context_reg(0, kRegError));
+  char text[120];
+  std::snprintf(text, sizeof(text), "%d stores with a failed write lookup, ERROR of context 0 %#x", kRounds, error);
+  Outcome outcome = finish(bench, (error & kErrorWriteLookup) != 0 && bench.stats().loads_checked >= kRounds, text);
+  outcome.note += std::string("\n  ") + text;
+  return outcome;
+}
+
+// L7: a walk of a load that dies at a trap answers after the kill; the handler remaps the page
+// (and invalidates) or maps a page that had none, and the restarted load must use the new tables
+Outcome inval_after_dead_walk(uint64_t seed) {
+  Cfg cfg = base_cfg("L7", seed);
+  cfg.walker.latency_min = 60;
+  cfg.walker.latency_max = 60;
+  cfg.pause_in_trap = true;
+  cfg.ctx_on[1] = cfg.ctx_on[2] = cfg.ctx_on[3] = false;
+  Bench bench(cfg);
+  standard_space(bench);
+  constexpr int kRounds = 12;
+  for (int round = 0; round < kRounds; ++round) {
+    const int64_t start = 400 + 600 * static_cast<int64_t>(round);
+    const uint64_t vpn = 0xB000 + 4 * static_cast<uint64_t>(round);
+    const bool remap = round % 2 == 0;
+    if (remap) bench.model().table(0).map(vpn, 0x61000 + 2 * static_cast<uint64_t>(round), true, true);
+    ScriptOp held = held_op();
+    held.after_previous = true;
+    held.at = start - 10;
+    bench.script(0).push_back(held);
+    bench.script(0).push_back(memory_op(unit_op(Kind::kLoad, vpn * kPage + 0x40), start));
+    ScriptOp again = memory_op(unit_op(Kind::kLoad, vpn * kPage + 0x40), start + 300);
+    again.after_previous = true;
+    bench.script(0).push_back(again);
+    auto trapped = std::make_shared<bool>(false);
+    bench.hooks.push_back([start, vpn, round, remap, trapped](Bench& b) {
+      if (!*trapped && b.cycle() > start && b.cycle() < start + 40 && b.walk_in_flight(0, vpn)) {
+        *trapped = true;
+        b.release_held(0, true);
+      }
+      if (b.cycle() == start + 150) {
+        b.model().table(0).map(vpn, 0x61001 + 2 * static_cast<uint64_t>(round), true, true);
+        if (remap) b.apb_start(true, kRegTlbInval, 0x1);
+      }
+    });
+  }
+  bench.run();
+  int walks = 0;
+  int rounds_ok = 0;
+  for (int round = 0; round < kRounds; ++round) {
+    int count = 0;
+    for (const auto& walk : bench.walk_log) count += walk.first == 0 && walk.second == 0xB000 + 4 * static_cast<uint64_t>(round);
+    walks += count;
+    rounds_ok += count == 2;
+  }
+  char text[140];
+  std::snprintf(text, sizeof(text), "access-port walks of the remapped pages %d (%d expected, two per round), rounds right %d of %d",
+                walks, 2 * kRounds, rounds_ok, kRounds);
+  Outcome outcome = finish(bench, rounds_ok == kRounds && bench.stats().traps >= kRounds, text);
+  outcome.note += std::string("\n  ") + text;
+  return outcome;
+}
+
+// L8: index packets sent while their op waits in the request queue behind a long strided load
+Outcome index_packet_early(uint64_t seed) {
+  Cfg cfg = base_cfg("L8", seed);
+  cfg.walker.latency_min = 30;
+  cfg.walker.latency_max = 30;
+  cfg.p_write = 1.0;
+  cfg.p_index_start = 1.0;
+  cfg.p_index_beat = 1.0;
+  cfg.ctx_on[0] = cfg.ctx_on[1] = cfg.ctx_on[3] = false;
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+  constexpr int kRounds = 8;
+  std::vector<int64_t> starts;
+  for (int round = 0; round < kRounds; ++round) {
+    const int64_t start = 400 + 1500 * static_cast<int64_t>(round);
+    // the first op after reset is written at once, whatever its cycle
+    starts.push_back(round == 0 ? 0 : start);
+    const uint64_t first = 0xC000 + 32 * static_cast<uint64_t>(round);
+    for (int page = 0; page < 16; ++page) bench.model().table(2).map(first + page, private_ppn(2, first + page), true, true);
+    std::vector<uint32_t> index(32);
+    for (auto& value : index) value = static_cast<uint32_t>(rng.below(2 * static_cast<int>(kPage))) & ~3u;
+    // sixteen elements on sixteen pages that all miss
+    ScriptOp lds = memory_op(strided_op(Kind::kLoad, true, first * kPage + 0x20, static_cast<int32_t>(kPage)), start);
+    lds.after_previous = true;
+    bench.script(2).push_back(lds);
+    bench.script(2).push_back(memory_op(unit_op(Kind::kLoad, (kDataVpn + 3) * kPage + 0x40 * round)));
+    bench.script(2).push_back(memory_op(indexed_op(Kind::kLoad, true, kDataVpn * kPage, index)));
+    MemOp stx = indexed_op(Kind::kStore, round % 2 == 0, (kDataVpn + 4) * kPage, index);
+    random_data(rng, &stx);
+    bench.script(2).push_back(memory_op(stx));
+    bench.script(2).push_back(memory_op(indexed_op(Kind::kLoad, false, (kDataVpn + 4) * kPage, index)));
+    if (round % 2 == 1) {
+      // a vector-unit op that traps with the LDX behind the strided load; its packet may be void
+      ScriptOp trapping = held_op();
+      bench.script(2).push_back(trapping);
+      bench.script(2).push_back(memory_op(indexed_op(Kind::kLoad, true, kDataVpn * kPage, index)));
+      bench.script(2).push_back(memory_op(indexed_op(Kind::kLoad, false, kDataVpn * kPage, index)));
+      bench.hooks.push_back([start](Bench& b) {
+        if (b.cycle() == start + 40) b.release_held(2, true);
+      });
+    }
+  }
+  bench.run();
+
+  // every round's first LDX packet completes before the strided load ahead of it has delivered
+  int early = 0;
+  std::string late;
+  for (int round = 0; round < kRounds; ++round) {
+    int64_t first_beat = -1;
+    for (size_t n = 0; n < bench.load_beat_cycles.size(); ++n) {
+      if (bench.load_beat_ctx[n] == 2 && bench.load_beat_cycles[n] >= starts[round]) {
+        first_beat = bench.load_beat_cycles[n];
+        break;
+      }
+    }
+    bool found = false;
+    int64_t first_packet = -1;
+    for (const auto& packet : bench.index_packet_log) {
+      if (packet.first != 2 || packet.second < starts[round]) continue;
+      found |= packet.second < first_beat;
+      if (first_packet < 0) first_packet = packet.second;
+    }
+    early += found;
+    if (!found)
+      late += " " + std::to_string(round) + " (start " + std::to_string(starts[round]) + ", first beat " +
+              std::to_string(first_beat) + ", first packet " + std::to_string(first_packet) + ")";
+  }
+  const uint32_t error = bench.apb_read(context_reg(2, kRegError));
+  char text[240];
+  std::snprintf(text, sizeof(text), "rounds with a packet ahead of its op %d of %d (not:%s), ERROR of context 2 %#x",
+                early, kRounds, late.c_str(), error);
+  Outcome outcome = finish(bench, early == kRounds && (error & kErrorIndex) == 0, text);
+  outcome.note += std::string("\n  ") + text;
+  return outcome;
+}
+
+// L11: failed write lookups of two contexts while write error responses of a third arrive every cycle
+Outcome store_error_burst(uint64_t seed) {
+  Cfg cfg = base_cfg("L11", seed);
+  cfg.memory.fixed_latency = true;
+  cfg.memory.p_arready = 1.0;
+  cfg.memory.p_awready = 1.0;
+  cfg.memory.p_wready = 1.0;
+  cfg.p_write = 1.0;
+  cfg.p_store_issue = 1.0;
+  cfg.p_store_beat = 1.0;
+  cfg.retire_delay_max = 0;
+  cfg.walker.latency_min = 10;
+  cfg.walker.latency_max = 10;
+  cfg.walker.p_ready = 1.0;
+  cfg.ctx_on[0] = false;
+  Bench bench(cfg);
+  standard_space(bench);
+  Rng& rng = bench.rng();
+
+  // context 1: twelve STS.W of stride 64, every block answering with an error
+  for (int ctx = 1; ctx < kCtx; ++ctx) {
+    ScriptOp held = held_op();
+    held.at = 40;
+    bench.script(ctx).push_back(held);
+  }
+  for (int n = 0; n < 12; ++n) {
+    const uint64_t vpn = kDataVpn + 5 + n / 4;
+    const uint64_t base = vpn * kPage + 0x400 * (n % 4);
+    for (int e = 0; e < 16; ++e) bench.poison_write(private_ppn(1, vpn) * kPage + 0x400 * (n % 4) + 64 * e);
+    MemOp sts = strided_op(Kind::kStore, true, base, 64);
+    random_data(rng, &sts);
+    bench.script(1).push_back(memory_op(sts));
+  }
+
+  // contexts 2 and 3: one store each, whose page loses its mapping before the store retires
+  const uint64_t lost = 0xD000;
+  for (int ctx = 2; ctx < kCtx; ++ctx) {
+    bench.model().table(ctx).map(lost, private_ppn(ctx, lost), true, true);
+    MemOp st = unit_op(Kind::kStore, lost * kPage + 0x40);
+    random_data(rng, &st);
+    bench.script(ctx).push_back(memory_op(st));
+  }
+  const int64_t release = 300;
+  const int64_t offset = 30 + static_cast<int64_t>(seed % 8) * 6 + rng.below(6);
+  bench.hooks.push_back([lost, release, offset](Bench& b) {
+    if (b.cycle() == release - 100) {
+      b.model().table(2).unmap(lost);
+      b.model().table(3).unmap(lost);
+      b.apb_start(true, kRegTlbInval, 0xC);
+    }
+    if (b.cycle() == release) b.release_held(1, false);
+    if (b.cycle() == release + offset) b.release_held(2, false);
+    if (b.cycle() == release + offset + 1) b.release_held(3, false);
+  });
+  bench.run();
+  uint32_t error[kCtx];
+  for (int ctx = 0; ctx < kCtx; ++ctx) error[ctx] = bench.apb_read(context_reg(ctx, kRegError));
+  char text[160];
+  std::snprintf(text, sizeof(text), "ERROR %#x %#x %#x (write error, lookup, lookup expected), write errors %lld",
+                error[1], error[2], error[3], (long long)bench.stats().write_errors);
+  const bool pass = (error[1] & kErrorWrite) != 0 && (error[2] & kErrorWriteLookup) != 0 &&
+                    (error[3] & kErrorWriteLookup) != 0 && bench.stats().write_errors >= 150;
+  Outcome outcome = finish(bench, pass, text);
+  outcome.note += std::string("\n  ") + text;
+  return outcome;
+}
+
 // targets, with the fixed 24-cycle memory
 
 double rate_over(const std::vector<int64_t>& cycles, size_t first, size_t last) {
@@ -650,9 +1040,21 @@ Outcome store_rate(uint64_t seed) {
   }
   bench.run();
   const double rate = rate_over(bench.memory().w_beat_cycles, 2 * kWarmOps, 2 * (kWarmOps + kMeasuredOps) - 1);
-  char text[128];
-  std::snprintf(text, sizeof(text), "unit-stride store stream %.3f W beats per cycle, target 0.9, peak pending stores %lld",
-                rate, (long long)bench.stats().max_pending_stores);
+
+  // a pending entry lives from the pick, three cycles before the check, to the last write response
+  const auto& lifetimes = bench.store_lifetimes;
+  int64_t longest = 0;
+  double mean = 0.0;
+  for (int64_t lifetime : lifetimes) {
+    longest = std::max(longest, lifetime + 3);
+    mean += static_cast<double>(lifetime + 3);
+  }
+  if (!lifetimes.empty()) mean /= static_cast<double>(lifetimes.size());
+  char text[240];
+  std::snprintf(text, sizeof(text),
+                "unit-stride store stream %.3f W beats per cycle, target 0.9; pending-entry lifetime mean %.1f, "
+                "longest %lld cycles over %zu stores; peak pending stores %lld",
+                rate, mean, (long long)longest, lifetimes.size(), (long long)bench.stats().max_pending_stores);
   Outcome outcome = finish(bench, rate >= 0.9, text);
   outcome.note += std::string("\n  ") + text;
   return outcome;
@@ -762,12 +1164,13 @@ Outcome fair_share(uint64_t seed) {
 }
 
 // contexts 1 to 3 keep 90% of their load-beat rate while context 0 floods
-double streaming_rate(uint64_t seed, int flood) {
+double streaming_rate(uint64_t seed, int flood, int* errors) {
   Cfg cfg = target_cfg("isolation", seed);
   for (bool& on : cfg.ctx_on) on = true;
   cfg.walker.latency_min = 40;
   cfg.walker.latency_max = 40;
   cfg.p_reset = 0.0;
+  if (flood == 3) cfg.trap_window_max = 0;
   Bench bench(cfg);
   standard_space(bench);
   for (int ctx = 1; ctx < kCtx; ++ctx) {
@@ -776,7 +1179,13 @@ double streaming_rate(uint64_t seed, int flood) {
   }
   Rng rng(seed + 7);
   for (int n = 0; flood != 0 && n < 400; ++n) {
-    if (flood == 1) {
+    if (flood == 3) {
+      // LDX.W whose element 0 has no mapping; every op traps and the handler acknowledges at once
+      std::vector<uint32_t> index(32);
+      index[0] = static_cast<uint32_t>((0x20000 - kDataVpn) * kPage + 64 * (n % 64));
+      for (int i = 1; i < 16; ++i) index[i] = static_cast<uint32_t>(64 * i + 4 * (n % 16));
+      bench.script(0).push_back(memory_op(indexed_op(Kind::kLoad, true, kDataVpn * kPage, index)));
+    } else if (flood == 1) {
       // indexed loads whose elements all miss the TLB or fault
       std::vector<uint32_t> index(32);
       for (int i = 0; i < 32; ++i) index[i] = static_cast<uint32_t>((n * 32 + i) * kPage);
@@ -802,23 +1211,29 @@ double streaming_rate(uint64_t seed, int flood) {
     last = std::max(last, bench.load_beat_cycles[n]);
     ++beats;
   }
-  if (bench.errors() != 0 || beats == 0) return -1.0;
+  if (errors) *errors += bench.errors();
+  if (beats == 0) return -1.0;
   return static_cast<double>(beats) / static_cast<double>(last - first + 1);
 }
 
 Outcome isolation(uint64_t seed) {
-  const double alone = streaming_rate(seed, 0);
-  const double indexed = streaming_rate(seed, 1);
-  const double strided = streaming_rate(seed, 2);
+  int errors = 0;
+  const double alone = streaming_rate(seed, 0, &errors);
+  const double indexed = streaming_rate(seed, 1, &errors);
+  const double strided = streaming_rate(seed, 2, &errors);
+  const double trapping = streaming_rate(seed, 3, &errors);
   Outcome outcome;
-  char text[200];
+  char text[320];
   std::snprintf(text, sizeof(text),
                 "contexts 1 to 3: %.3f beats per cycle alone, %.3f (ratio %.3f) under indexed loads that miss or fault, "
-                "%.3f (ratio %.3f) under strided stores, target 0.9",
-                alone, indexed, alone > 0 ? indexed / alone : 0.0, strided, alone > 0 ? strided / alone : 0.0);
-  outcome.pass = alone > 0 && indexed >= 0.9 * alone && strided >= 0.9 * alone;
+                "%.3f (ratio %.3f) under strided stores, %.3f (ratio %.3f) under LDX.W that trap at element 0 with "
+                "an acknowledge at once, target 0.9",
+                alone, indexed, alone > 0 ? indexed / alone : 0.0, strided, alone > 0 ? strided / alone : 0.0, trapping,
+                alone > 0 ? trapping / alone : 0.0);
+  outcome.pass = errors == 0 && alone > 0 && indexed >= 0.9 * alone && strided >= 0.9 * alone && trapping >= 0.9 * alone;
   outcome.note = std::string("  ") + text;
-  if (alone < 0 || indexed < 0 || strided < 0) outcome.note += "\n  a run with a negative rate failed its own checks";
+  if (errors != 0) outcome.note += "\n  " + std::to_string(errors) + " errors in the four runs' own checks";
+  if (alone < 0 || indexed < 0 || strided < 0 || trapping < 0) outcome.note += "\n  a run delivered no beat";
   return outcome;
 }
 
@@ -856,6 +1271,13 @@ jv::env::TestRegistry registry() {
   tests["target_lsu_strided"] = strided_rate;
   tests["target_lsu_share"] = fair_share;
   tests["target_lsu_isolation"] = isolation;
+  tests["lsu_hazard_store_load_back_to_back"] = hazard_back_to_back;
+  tests["lsu_trap_in_store_check_cycle"] = trap_in_store_check_cycle;
+  tests["lsu_trap_ack_early_then_op"] = trap_ack_early_then_op;
+  tests["lsu_write_lookup_fault"] = write_lookup_fault;
+  tests["lsu_inval_after_dead_walk"] = inval_after_dead_walk;
+  tests["lsu_index_packet_early"] = index_packet_early;
+  tests["lsu_store_error_burst"] = store_error_burst;
   return tests;
 }
 
