@@ -476,6 +476,79 @@ Outcome lsu_faulting_sts_then_st(uint64_t seed) {
                 "faulting STS traps and later stores retired");
 }
 
+// protocol-model counterexample 1: an ST and an LD of the same block written back to back, so
+// that access generation picks them in consecutive cycles
+Outcome lsu_hazard_store_load_back_to_back(uint64_t seed) {
+  Cfg cfg;
+  cfg.seed = seed;
+  cfg.p_write = 1.0;
+  cfg.memory.write_latency_min = 30;
+  cfg.memory.write_latency_max = 60;
+  Bench bench(cfg);
+  standard_space(bench, seed);
+  tb::Rng rng(tb::mix_hash(seed, 0xB2B));
+  constexpr int kRounds = 24;
+  for (int ctx = 0; ctx < 2; ++ctx) {
+    Writer writer(bench, ctx);
+    writer.fill_registers();
+    for (int n = 0; n < kRounds; ++n) {
+      const uint64_t base = kData + kPage * (n % 4) + 64 * rng.below(62) + (n % 2 ? 2 * rng.below(16) : 0);
+      ClusterOp st = op_st(rng.below(kDataRegs), base);
+      st.after_previous = true;
+      bench.push(ctx, st);
+      const unsigned reg = rng.below(kDataRegs);
+      bench.push(ctx, n % 3 == 2 ? op_lds(false, reg, base + 16, 2) : op_ld(reg, base + 32 * (n % 2)));
+    }
+    writer.dump();
+  }
+  bench.run();
+  uint32_t hazard[2];
+  for (int ctx = 0; ctx < 2; ++ctx) hazard[ctx] = bench.apb_read(JV_LSU_CTX_REG(ctx, JV_LSU_REG_HAZARD_CYCLES));
+  Outcome outcome = finish(bench, hazard[0] >= kRounds && hazard[1] >= kRounds, "HAZARD_CYCLES below one per round");
+  char text[120];
+  std::snprintf(text, sizeof(text), "\n  HAZARD_CYCLES %u and %u, at least %d each expected", hazard[0], hazard[1], kRounds);
+  outcome.note += text;
+  return outcome;
+}
+
+// protocol-model counterexample 3: a faulting ST, an acknowledge in the first cycle of the trap
+// record, and an LDX or ST written in the next cycle, which is live
+Outcome lsu_trap_ack_early_then_op(uint64_t seed) {
+  Cfg cfg;
+  cfg.seed = seed;
+  cfg.p_write = 1.0;
+  cfg.ack_delay_max = 0;
+  Bench bench(cfg);
+  standard_space(bench, seed);
+  tb::Rng rng(tb::mix_hash(seed, 0xACE));
+  constexpr int kRounds = 16;
+  for (int ctx = 0; ctx < 2; ++ctx) {
+    Writer writer(bench, ctx);
+    writer.fill_registers();
+    for (int n = 0; n < kRounds; ++n) {
+      uint32_t index[32];
+      for (auto& value : index) value = static_cast<uint32_t>(4 * rng.below(512) + kPage * rng.below(2));
+      // the index register is loaded before the trap, so the LDX needs nothing written after it
+      writer.set_index(24, index, true);
+      ClusterOp faulting = op_st(rng.below(kDataRegs), kHoleVpn * kPage + 64 * rng.below(60));
+      faulting.after_previous = true;
+      bench.push(ctx, faulting);
+      const uint64_t page = kData + kPage * (n % 4);
+      const uint64_t base = page + 64 * rng.below(60);
+      ClusterOp ldx = op_ldx(true, rng.below(kDataRegs), 24, page, index);
+      ClusterOp st = op_st(rng.below(kDataRegs), base);
+      ClusterOp next = n % 2 == 0 ? ldx : st;
+      next.after_previous = true;
+      bench.push(ctx, next);
+      bench.push(ctx, n % 2 == 0 ? st : ldx);
+      bench.push(ctx, op_ld(rng.below(kDataRegs), base));
+    }
+    writer.dump();
+  }
+  bench.run();
+  return finish(bench, bench.stats().memory_traps >= 2 * kRounds, "a memory trap per round");
+}
+
 // L3: a write-port walk of a retired STS and an access-port walk of a younger load of one context,
 // answered youngest first, on swapped physical pages
 Outcome lsu_walk_reorder(uint64_t seed) {
@@ -861,8 +934,15 @@ void isolation_run(uint64_t seed, int flood, double rates[kCtx], int* errors, st
   } else if (flood == 2) {
     writer.fill_registers();
     for (int n = 0; n < 3000; ++n) bench.push(0, op_sts(n % 2 == 0, n % kDataRegs, kData + 64 * (n % 16), 256));
+  } else if (flood == 3) {
+    // element 0 on the hole, the others on mapped data pages
+    uint32_t mapped[32] = {};
+    mapped[0] = static_cast<uint32_t>(kHoleVpn * kPage - kData);
+    for (int i = 1; i < 16; ++i) mapped[i] = static_cast<uint32_t>(64 * i);
+    writer.set_index(24, mapped);
+    for (int n = 0; n < 3000; ++n) bench.push(0, op_ldx(true, n % kDataRegs, 24, kData, mapped));
   }
-  bench.core(0).cfg.ack_delay_max = 2;
+  bench.core(0).cfg.ack_delay_max = flood == 3 ? 0 : 2;
 
   // context 0 keeps flooding until contexts 1 to 3 are done
   bench.hooks.push_back([](Bench& b) {
@@ -884,20 +964,25 @@ Outcome target_lsu_isolation(uint64_t seed) {
   double idle[kCtx] = {};
   double faulting[kCtx] = {};
   double stores[kCtx] = {};
+  double trapping[kCtx] = {};
   int errors = 0;
   std::string note;
   isolation_run(seed, 0, idle, &errors, &note);
   isolation_run(seed, 1, faulting, &errors, &note);
   isolation_run(seed, 2, stores, &errors, &note);
+  isolation_run(seed, 3, trapping, &errors, &note);
   bool pass = errors == 0;
   for (int ctx = 1; ctx < kCtx; ++ctx) {
-    char line[200];
+    char line[240];
     std::snprintf(line, sizeof(line),
-                  "  ctx %d: %.4f beats per cycle alone, %.1f%% of it beside faulting LDX, %.1f%% beside STS (bound 90%%)\n",
+                  "  ctx %d: %.4f beats per cycle alone, %.1f%% of it beside faulting LDX, %.1f%% beside STS, %.1f%% "
+                  "beside LDX.W trapping at element 0 with an acknowledge at once (bound 90%%)\n",
                   ctx, idle[ctx], idle[ctx] > 0 ? 100.0 * faulting[ctx] / idle[ctx] : 0.0,
-                  idle[ctx] > 0 ? 100.0 * stores[ctx] / idle[ctx] : 0.0);
+                  idle[ctx] > 0 ? 100.0 * stores[ctx] / idle[ctx] : 0.0,
+                  idle[ctx] > 0 ? 100.0 * trapping[ctx] / idle[ctx] : 0.0);
     note += line;
-    pass &= idle[ctx] > 0 && faulting[ctx] >= 0.9 * idle[ctx] && stores[ctx] >= 0.9 * idle[ctx];
+    pass &= idle[ctx] > 0 && faulting[ctx] >= 0.9 * idle[ctx] && stores[ctx] >= 0.9 * idle[ctx] &&
+            trapping[ctx] >= 0.9 * idle[ctx];
   }
   Outcome outcome;
   outcome.pass = pass;
@@ -930,6 +1015,8 @@ jv::env::TestRegistry registry() {
       {"target_lsu_strided", target_lsu_strided},
       {"target_lsu_share", target_lsu_share},
       {"target_lsu_isolation", target_lsu_isolation},
+      {"lsu_hazard_store_load_back_to_back", lsu_hazard_store_load_back_to_back},
+      {"lsu_trap_ack_early_then_op", lsu_trap_ack_early_then_op},
   };
 }
 
