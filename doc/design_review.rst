@@ -198,7 +198,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The row gives the outcomes and points to Pipeline and budgets.
      - Top-level tests ``convert_buffer_flood`` and ``load_write_starvation``.
 
-The load-store unit and the cluster were reviewed the same way before their design started, by a reviewer who had no part in their plan and who received the requirements, that plan and the vector unit's interface and architecture. The fixes are in the load-store document and the interface document. The cluster tests named below are planned with the cluster testbench and do not exist yet. Rows L1 and L5 also have tests of the vector unit's side at ``jv_top``, which run in ``make test``.
+The load-store unit and the cluster were reviewed the same way before their design started, by a reviewer who had no part in their plan and who received the requirements, that plan and the vector unit's interface and architecture. The fixes are in the load-store document and the interface document. The tests named below exist in the unit testbench of ``jv_lsu`` and, where the row says so, in the cluster testbench. The unit tests have run against ``jv_lsu`` and every one of them still fails, at least on the reset rule that outputs are quiet from the first reset cycle, so the column says what else each run found (test plan, section Load-store unit testbench). The cluster tests have not yet run against ``jv_lsu``. Rows L1 and L5 also have tests of the vector unit's side at ``jv_top``, which run in ``make test``.
 
 .. list-table:: Review of the load-store unit and cluster plan
    :header-rows: 1
@@ -213,32 +213,32 @@ The load-store unit and the cluster were reviewed the same way before their desi
      - An STS whose element 3 has no mapping becomes oldest at once and, under the former ST rule, sends its data before its check has arrived. It then traps and is cancelled, so the next retired ST receives its beats and every later store of the context writes another store's data. A younger ST issued behind a store whose check is still outstanding leaks its data the same way.
      - high
      - A store reads its register and sends its data only after its own check has arrived with no fault bit, and it issues behind an older store only when that store has sent its data. Every store that sends data therefore retires.
-     - At ``jv_top``: ``lsu_store_late_check`` (a store and a younger one wait for a check up to 140 cycles late), ``lsu_store_behind_store`` (a store behind an older store whose check is outstanding, clean or faulting) and ``lsu_store_fault``, with the stream checker's ``a_store_clean`` and ``a_store_after_clean`` (no store packet of a context without a clean check of its own live store). Cluster test ``lsu_faulting_sts_then_st`` (a faulting STS followed by STs, walks of random latency, memory image checked against the model) planned.
+     - At ``jv_top``: ``lsu_store_late_check`` (a store and a younger one wait for a check up to 140 cycles late), ``lsu_store_behind_store`` (a store behind an older store whose check is outstanding, clean or faulting) and ``lsu_store_fault``, with the stream checker's ``a_store_clean`` and ``a_store_after_clean`` (no store packet of a context without a clean check of its own live store). Unit and cluster test ``lsu_faulting_sts_then_st`` (a faulting STS followed by STs, walks of random latency, memory image checked against the model). The unit runs do not drain, because a lookup of a page with no mapping walks again and again.
    * - L2
      - One context streams aligned STs at a write latency of 24 cycles. A pending entry then lives about 30 cycles from check to write response, so eight entries give 0.53 W beats per cycle, short of the 0.9 target.
      - high
      - Sixteen pending stores per context. Data rows are freed at the W handshake and the range is kept until the write response.
-     - Cluster test ``target_lsu_store_stream``, which reports W beats per cycle and the peak of pending entries. Planned.
+     - Unit and cluster test ``target_lsu_store_stream``, which reports W beats per cycle and the peak of pending entries. The unit run gives 1.000 W beats per cycle with a peak of 20 stores checked and not yet written, more than the sixteen that the specification allows.
    * - L3
      - A write-port walk for a retired STS (page A) and an access-port walk for a younger LD (page B) of the same context are outstanding. The walker answers B first, and a response that names only the context gives B's page and permissions to A, so the store writes the wrong page, possibly a read-only one.
      - high
      - Every walk carries a tag of context and lookup port that its response returns, and responses may come in any order.
-     - The walker model reorders responses in every cluster test, and the directed test ``lsu_walk_reorder`` answers two outstanding walks of one context in reverse order. Planned.
+     - The walker model reorders responses in every cluster test, and the directed test ``lsu_walk_reorder`` of both testbenches answers two outstanding walks of one context in reverse order. The unit run finds nothing beyond the reset rule.
    * - L4
      - A unit-stride ST at virtual address 0x0FE0 crosses into a page that maps below the first one in physical memory. A single range from the first translation misses the second part, so a younger LD of that page reads memory before the store writes and returns stale data.
      - high
      - A unit-stride store keeps one physical range per page part, and a strided or indexed store the hull of its elements' physical bytes.
-     - Cluster test ``lsu_page_cross_store_load`` (page-crossing stores onto non-adjacent physical pages, followed by loads of each part). Planned.
+     - Unit and cluster test ``lsu_page_cross_store_load`` (page-crossing stores onto non-adjacent physical pages, followed by loads of each part). The unit runs find nothing beyond the reset rule.
    * - L5
      - An LDX.H packet has sent two of its four beats when its context traps. Rollback drops the other two, and the next void beat and the following packet fill the gap, so every later LDX and STX of the context uses another op's indices, or the unit waits forever for TLAST.
      - high
      - A packet starts only when its context's index credit covers all of it and, once started, is completed even through rollback. The load-store unit takes packets by position and raises the index-protocol error when TLAST or void does not match.
-     - At ``jv_top``: ``lsu_index_trap`` (an LDX.H packet that starts in its context's trap cycle is completed after the flush, and an LDX.H held back by short credit is squashed and sent void) and ``lsu_index_credit``, with the stream checker's ``a_packet_length``, ``a_void_packet``, ``a_packet_credit``, ``a_credit_held`` and ``a_packet_completes``. Cluster test ``lsu_trap_mid_index_packet`` planned.
+     - At ``jv_top``: ``lsu_index_trap`` (an LDX.H packet that starts in its context's trap cycle is completed after the flush, and an LDX.H held back by short credit is squashed and sent void) and ``lsu_index_credit``, with the stream checker's ``a_packet_length``, ``a_void_packet``, ``a_packet_credit``, ``a_credit_held`` and ``a_packet_completes``. Unit and cluster test ``lsu_trap_mid_index_packet``. The unit runs fail on the repeated walks of a page with no mapping (seed 1) and on the order and strobes of store writes (seed 2).
 
 Load-store specification
 ------------------------
 
-The specification of the load-store unit and the cluster (the load-store document, the load-store unit interfaces and the load-store sections of the interface document) was reviewed against the requirements and its plan by a reviewer who had no part in either, before any RTL of the unit was written. The cases were worked through the stated rules and budgets by hand. The rows continue those of the plan review. The fix of L8 is in the specification and in the RTL of access generation, and the fixes of L7 and L10 in the specification, in the RTL of the TLB and of the load unit and in their unit tests. The other fixes are proposed and are not yet in the specification, and the cluster tests named are planned with the cluster testbench.
+The specification of the load-store unit and the cluster (the load-store document, the load-store unit interfaces and the load-store sections of the interface document) was reviewed against the requirements and its plan by a reviewer who had no part in either, before any RTL of the unit was written. The cases were worked through the stated rules and budgets by hand. The rows continue those of the plan review. The fix of L8 is in the specification and in the RTL of access generation, and the fixes of L7 and L10 in the specification, in the RTL of the TLB and of the load unit and in their unit tests. The other fixes are proposed and are not yet in the specification. The unit tests named have run against ``jv_lsu`` with the store unit and fail at least on the reset rule, as above, and the cluster tests have not yet run.
 
 .. list-table:: Review of the load-store specification
    :header-rows: 1
@@ -253,32 +253,32 @@ The specification of the load-store unit and the cluster (the load-store documen
      - A retired ST whose page has lost its mapping fails its write-port lookup, so it sends no AW, no W beat and receives no write response. Its data rows are freed only at a W handshake and its range and pending entry only at its last write response, so all three stay allocated for good. A younger LD of the same bytes waits on the range forever and its context hangs, and sixteen such stores leave the context without a pending entry.
      - high
      - An access whose write-port lookup fails frees the data and index rows it would have read, as its W handshake would, and counts as answered. The range and the pending entry are released when every access of the store has received its write response or failed its lookup.
-     - Cluster test ``lsu_write_lookup_fault``: a retired ST and a retired STS whose pages the walker model unmaps before the write, then an LD of the same bytes and seventeen more stores. Checker assertion that every pending entry is released a bounded number of cycles after its last access is resolved.
+     - Unit test ``lsu_write_lookup_fault``: 21 retired stores (ST, STS.H whose later accesses fail, STX.W) whose page is unmapped and invalidated before the write, each followed by an LD of the same physical bytes through another page. The unit runs find every lookup error and release the ranges, and count in STORE_OPS the stores that had no write at all, which the interface document's definition leaves out (seed 2). Seed 1 does not drain on the repeated walks of another context. Checker assertion on pending-entry release not written.
    * - L7
      - An LD waits for a walk when an older op of its context traps, so the LD is dead and never looks up again. The response is cached and also held for the context and lookup port. The handler remaps the page and writes TLB_INVAL for the context, which clears the entry but not the held result, and the restarted LD of the same page is answered from the held result with the old physical page. Across a context switch this is another address space's page.
      - high
      - A held walk result is dropped at the kill of its context and by every invalidation that matches its context and page. A waiting access that then misses sends a new walk. Done in the specification and in ``jv_lsu_tlb``, which takes ``kill``: the kill drops the access port's held result and marks an access-port walk still owed so that its response is cached but not held, and an invalidation drops a result held from an earlier cycle.
-     - Unit test of ``jv_lsu_tlb``: directed ``held_result_dropped`` (this case, a held no-mapping result followed by a page invalidation, and a no-mapping result of a killed walk) and random ``kills_and_invalidations``, against the bench's model of the rules. Cluster test ``lsu_inval_after_dead_walk``: a walk in flight for an LD killed by an older trap, the walker model's mapping changed and TLB_INVAL written before the acknowledge, and the restarted LD checked against the model's new mapping.
+     - Unit test of ``jv_lsu_tlb``: directed ``held_result_dropped`` (this case, a held no-mapping result followed by a page invalidation, and a no-mapping result of a killed walk) and random ``kills_and_invalidations``, against the bench's model of the rules. Unit test ``lsu_inval_after_dead_walk``: a walk in flight for an LD killed by an older trap, then the handler either remaps the page and writes TLB_INVAL or maps a page that had no mapping, and the restarted LD is checked against the model with two walks per round. The unit run fails in every round of the second kind: the restarted LD faults from the killed walk's no-mapping result without a walk.
    * - L8
      - An LDS.W of context 2 with sixteen TLB misses keeps access generation busy for hundreds of cycles, with an LD at the queue head and an LDX.W behind it. The vector unit sends the LDX.W packet as soon as vb is ready, while access generation sees only its current op and the queue head, so the beats count as having no indexed op waiting. They are dropped with the index-protocol error, and the LDX.W later waits forever for a packet that has already been sent. A void packet of a discarded LDX arrives early in the same way.
      - high
      - ``jv_lsu_req`` pulses ``index_wr`` with the op's size and mark for every indexed op that it stores, and access generation keeps these in order per context and every beat that credit admits. The first beat of a packet takes the oldest op written whose packet has not started, which gives the packet's length, so length, void and a real packet for an op not taken are checked as the beats arrive. A beat is a protocol error for want of an op only when every indexed op written has its packet. Done in the specification and in ``jv_lsu_agen``.
-     - Cluster test ``lsu_index_packet_early`` (an LDX and a discarded LDX behind an op that waits for walks). Checker assertion that no index-protocol error is raised in legal traffic.
+     - Unit test ``lsu_index_packet_early`` (LDX and STX packets sent while an LDS.W with sixteen misses is ahead of them, and LDX ops squashed behind a trap). The unit runs raise no index-protocol error. Checker assertion not written.
    * - L9
      - The store stream cannot reach 0.9 W beats per cycle. A pending entry is taken at the first pick P and kept until the write response. With the check in P+3 and registered on arrival as load beats are, the vector unit's store read in P+4 and P+5, commit in P+6, the retire pulse in P+7, the write pick in P+8, AW in P+11 and the response 24 cycles after AW, an entry lives at least 36 cycles, so sixteen entries give at most 0.89 beats per cycle (0.86 with the latency counted from the last W beat).
      - medium
      - Twenty pending stores per context, which covers a lifetime of 44 cycles at 0.9 beats per cycle. The budget table states the store round trip from pick to write response.
-     - Cluster test ``target_lsu_store_stream``, which also reports the pending-entry lifetime and the peak of pending stores.
+     - Unit test ``target_lsu_store_stream``, which also reports the pending-entry lifetime (check to last write response plus the three cycles from pick to check) and the peak of pending stores: 1.000 W beats per cycle, lifetime 38.1 cycles on average and 54 at most, peak 20. The cluster test reports the peak only.
    * - L10
      - The isolation target cannot be met while context 0 floods faulting indexed loads. Every faulting, killed or discarded load op is still answered with two beats, and context 0 always has a complete beat, so the round-robin load stream gives it one beat in four. Contexts 1 to 3, which fill the stream when context 0 is idle, then get 0.75 beats per cycle, 75% of their figure against the target of 90%.
      - medium
      - Beats of dead load ops go behind the complete beats of other contexts, with one dead beat at least every sixteen cycles so that they cannot starve. A flood then takes about 7% of the stream. The cost is that a context's first loads after its own trap wait behind its dead beats. Without this change the target must be restated as the round-robin share of the stream. Done in the specification and in ``jv_lsu_load``: live and dead beats keep separate round-robin turns, and a dead beat goes next after 15 live picks in a row that passed it.
-     - Unit test of ``jv_lsu_load``: every dead beat sent with the stream always ready is checked against the complete live beats of other contexts by the budgets, and a complete dead beat must leave within 16 cycles (``dead_flood``, ``dead_mix``, ``faults_and_errors``, and ``dead_floor``, in which live ops that need no read fill the stream and 160 of context 0's 800 dead beats go by the floor). Cluster test ``target_lsu_isolation`` with context 0 flooding LDX.W whose first element has no mapping and a handler that acknowledges at once.
+     - Unit test of ``jv_lsu_load``: every dead beat sent with the stream always ready is checked against the complete live beats of other contexts by the budgets, and a complete dead beat must leave within 16 cycles (``dead_flood``, ``dead_mix``, ``faults_and_errors``, and ``dead_floor``, in which live ops that need no read fill the stream and 160 of context 0's 800 dead beats go by the floor). Unit and cluster test ``target_lsu_isolation`` with context 0 flooding LDX.W whose first element has no mapping and a handler that acknowledges at once. The unit run gives contexts 1 to 3 a ratio of 0.912 under this flood, and the run fails its own checks on the reset rule and on more than sixteen pending stores in the store flood.
    * - L11
      - One store error is reported per cycle, and a second one waits a cycle. A burst of failing write responses of context 1 arrives one per cycle while the write-port lookups of contexts 2 and 3 fail in consecutive cycles, so two lookup errors wait for one slot. One is lost, and a context whose only failure it was gets no error bit, no STORE_ERROR record and no interrupt for a store that was not written.
      - medium
      - ``err_store_*`` becomes two report channels, one for write responses and one for write-port lookups, both taken by ``jv_lsu_csr`` in the same cycle. Within one context the write response is recorded first.
-     - Cluster test ``lsu_store_error_burst`` with DECERR responses of one context and lookup faults of two others in consecutive cycles; every error bit and record is checked against the model.
+     - Unit test ``lsu_store_error_burst`` with 192 error responses of context 1 and the failed lookups of contexts 2 and 3 released one cycle apart inside the burst; every error bit and record is checked against the model. The unit runs set every bit and record and fail on STORE_OPS as in L6.
 
 Arbitration changes for trap latency
 ------------------------------------

@@ -366,18 +366,18 @@ The three invariants of the specification are checked in every top-level test, a
 Load-store unit testbench
 -------------------------
 
-``jv_lsu`` has a unit testbench of its own in ``dv/unit/lsu``, run by ``dv/unit/lsu/run.sh``. A C++ Verilator harness plays the four cores, the vector unit's side of the four streams, an AXI4 memory and the page-table walker (models shared with the cluster testbench in ``dv/models/lsu_env.h``), and the load-store part of the reference model (``dv/model/jv_lsu_model.h``) predicts every check, load beat, read, write and memory byte. The tests and seeds are in ``dv/unit/lsu/tests.txt`` and the suite's known failures in ``dv/unit/lsu/known_failures.txt``. The RTL of ``jv_lsu`` does not exist yet, so the suite has been compiled against the port list of the interface document but has not run against the unit. Until ``rtl/jv_lsu.v`` exists, ``run.sh`` fails with every test counted as failed, and the suite is not part of ``dv/run_all.sh``.
+``jv_lsu`` has a unit testbench of its own in ``dv/unit/lsu``, run by ``dv/unit/lsu/run.sh``. A C++ Verilator harness plays the four cores, the vector unit's side of the four streams, an AXI4 memory and the page-table walker (models shared with the cluster testbench in ``dv/models/lsu_env.h``), and the load-store part of the reference model (``dv/model/jv_lsu_model.h``) predicts every check, load beat, read, write and memory byte. The tests and seeds are in ``dv/unit/lsu/tests.txt`` and the suite's known failures in ``dv/unit/lsu/known_failures.txt``. The suite has run against ``jv_lsu`` with its access generation and store unit (``JOBS=2 dv/unit/lsu/run.sh``), and every test fails. The results are under Results against jv_lsu below, and each failure is on the known-failures list. The suite is not part of ``dv/run_all.sh``.
 
 The reference model keeps a page table per context and one physical memory image. It plans each op when it is written: the element addresses with 48-bit wrap, the translation, permission, alignment and read-error faults of every element, the lowest faulting element and its slots, and the accesses in issue order (one burst per page part of a unit-stride op, one single-beat access per 32-byte block of up to four elements otherwise). A store takes effect on the image at its retire, translated again with the tables in force then, element by element so that the higher element wins on a shared byte, and without the blocks that answer writes with an error. A load is predicted at its retire from the image and the older stores of its context that are still owed. The model's self-test, ``jv_lsu_model_test``, runs in the model suite (``dv/arith/run.sh``).
 
 The models of the environment:
 
 - Each core writes its script on the request port, keeps the issue contract against ``req_afull`` and the limit of 31 load ops owed, and marks an op dropped, illegal or, while ``trap_valid`` is high, discarded.
-- The vector unit keeps each context's ops in program order. A load retires when both beats have arrived and a store when its check has arrived clean and its data has been sent. A faulting op, an illegal op or a trapping vector-unit op raises ``trap_valid`` until a random acknowledge, and every op of the context written before that has not retired is squashed. Store data is sent only after a clean check, when every older op of the context is a store that has sent its data, and the store retires one to four cycles later. Index packets start only on credit for the whole packet and are always completed, and squashed or dead ops get void packets. Load beats are taken with random TREADY and checks at once.
+- The vector unit keeps each context's ops in program order. A load retires when both beats have arrived and a store when its check has arrived clean and its data has been sent. A faulting op, an illegal op or a trapping vector-unit op raises ``trap_valid`` until a random acknowledge, and every op of the context written before that has not retired is squashed. The acknowledge may come in the first cycle of the trap record, and an op written in the next cycle is live. Store data is sent only after a clean check, when every older op of the context is a store that has sent its data, and the store retires one to four cycles later. Index packets start only on credit for the whole packet and are always completed, and squashed or dead ops get void packets. A packet is sent as soon as its op has been written and the credit allows, so it often arrives while its op waits behind other ops of its context. Load beats are taken with random TREADY and checks at once.
 - The memory accepts addresses with random ready, answers after a random or a fixed 24-cycle latency, in order per ID and in any order and interleaved across IDs, and answers the 32-byte blocks marked bad with SLVERR or DECERR. A read returns memory as it was at the address handshake, and a write takes effect at its response.
 - The walker answers after a random latency in any order, from the context's table as it was at the request, or youngest first where a test asks for it.
 
-Every test checks, at every transfer: the load beats and checks of every op at its position with the model's fault mask (exactly the lowest faulting element's slots), zero beats and masks of dead ops, the load data of every retired load byte by byte, every read against the accesses of the context's loads in program order (no read of a dead op, none past a translation or alignment fault), every write against the accesses of the retired stores of its ID in order, strobes and data included, no write before its store's retire, the AXI4 attributes, bursts of at most three beats inside 4 KiB, W after its address, RREADY and BREADY high, index credit never above four, one walk per context and port and only for a page that an op of the context looks up on that port (none past an alignment or translation fault), at most 16 stores of a context checked and not yet written, and the reset rules (outputs quiet and ``req_afull`` high during reset, every port ready and an APB access completing in the first cycle after it). After the drain it compares every memory byte with the model and reads every error bit, the store-error record, the counters, the idle bits, ``irq`` and an unmapped address. The bound checker ``dv/checkers/jv_lsu_port_chk.sv`` adds the valid and payload stability of every handshake, the same burst, credit and walk rules, WLAST against AWLEN, and that a context writes only after it has retired a store.
+Every test checks, at every transfer: the load beats and checks of every op at its position with the model's fault mask (exactly the lowest faulting element's slots), zero beats and masks of dead ops, the load data of every retired load byte by byte, every read against the accesses of the context's loads in program order (no read of a dead op, none past a translation or alignment fault), every write against the accesses of the retired stores of its ID in order, strobes and data included, no write before its store's retire, the AXI4 attributes, bursts of at most three beats inside 4 KiB, W after its address, RREADY, BREADY and the index stream's TREADY high outside reset, index credit never above four, one walk per context and port and only for a page that an op of the context looks up on that port (none past an alignment or translation fault), at most 16 stores of a context checked and not yet written, and the reset rules (outputs quiet and ``req_afull`` high during reset, every port ready and an APB access completing in the first cycle after it). After the drain it compares every memory byte with the model and reads every error bit, the store-error record, the counters, the idle bits, ``irq`` and an unmapped address. The bound checker ``dv/checkers/jv_lsu_port_chk.sv`` adds the valid and payload stability of every handshake, the same burst, credit and walk rules, WLAST against AWLEN, and that a context writes only after it has retired a store.
 
 .. list-table::
    :header-rows: 1
@@ -421,8 +421,8 @@ Every test checks, at every transfer: the load beats and checks of every op at i
      - L1
    * - ``target_lsu_store_stream``
      - 1
-     - 1,000 aligned STs of one context at the fixed latency, W beats per cycle at least 0.9, peak of pending stores reported
-     - L2
+     - 1,000 aligned STs of one context at the fixed latency, W beats per cycle at least 0.9, with the pending-entry lifetime (check to last write response, plus the three cycles from pick to check) and the peak of pending stores reported
+     - L2, L9
    * - ``lsu_walk_reorder``
      - 1
      - the write-port walk of a retired STS whose entry was invalidated and the access-port walk of a younger load, answered youngest first, onto swapped physical pages
@@ -461,12 +461,104 @@ Every test checks, at every transfer: the load beats and checks of every op at i
      -
    * - ``target_lsu_isolation``
      - 1
-     - contexts 1 to 3 streaming LDs keep 90% of their beat rate while context 0 floods indexed loads that miss or fault, and while it floods strided stores
-     -
+     - contexts 1 to 3 streaming LDs keep 90% of their beat rate while context 0 floods indexed loads that miss or fault, while it floods strided stores, and while it floods LDX.W whose element 0 has no mapping, each of which traps, with the acknowledge in the first cycle of the trap record
+     - L10
+   * - ``lsu_hazard_store_load_back_to_back``
+     - 1, 2
+     - 32 rounds of an ST and an LD, LDS or unit-stride LD of an overlapping block written in consecutive cycles with both pages in the TLB, write latency 30 to 60 cycles, a second context competing for the pick in half of them; every load against the model and HAZARD_CYCLES at least one per round
+     - model 1
+   * - ``lsu_trap_in_store_check_cycle``
+     - 1, 2
+     - 42 rounds of an ST behind a vector-unit op that traps from zero to six cycles after the ST is written, so that the cancel meets the ST's check in some rounds, each followed by two stores and a load of the same block; more than sixteen rounds, so a pending entry left behind stops the context
+     - model 2
+   * - ``lsu_trap_ack_early_then_op``
+     - 1, 2
+     - 24 rounds of an ST to a page with no mapping, the acknowledge in the first cycle of the trap record and an LDX (.W or .H) or ST written in the next cycle, then the other and a load of the stored bytes; every op after the acknowledge must be live
+     - model 3
+   * - ``lsu_write_lookup_fault``
+     - 1, 2
+     - 21 retired stores (ST, STS.H whose accesses on the second page fail, STX.W) whose page is unmapped and invalidated between check and retire, each followed by an LD of the same physical bytes through another page; the lookup error bit and record, the memory image, and the drain with more failing stores than pending entries
+     - L6
+   * - ``lsu_inval_after_dead_walk``
+     - 1
+     - 12 rounds of an LD whose walk is in flight when an older op traps; the handler remaps the page and invalidates the context, or maps a page that had no mapping, and the restarted LD is checked against the model with exactly two walks of the page per round
+     - L7
+   * - ``lsu_index_packet_early``
+     - 1, 2
+     - 8 rounds of an LDS.W with sixteen TLB misses followed by an LD, an LDX.W, an STX and an LDX.H whose packets arrive while the LDS.W is current, and in odd rounds a trap that squashes two more LDX ops; no index-protocol error, and every round's first packet ahead of the LDS.W's first beat
+     - L8
+   * - ``lsu_store_error_burst``
+     - 1 to 3
+     - 192 single-beat writes of context 1 that answer with errors at the fixed latency, while one store of each of contexts 2 and 3, whose page was unmapped and invalidated, is released one cycle apart inside the burst (offset by the seed); every error bit, STORE_ERROR record and counter against the model
+     - L11
+
+The review column names the design-review row or the counterexample of the pipeline protocol model (Protocol models below) that a test covers.
 
 The targets are measured here at the unit, with the stream models above in place of the vector unit. The cluster tests of the same names, which the load-store document names for its targets, are described in Cluster testbench below.
 
-Bytes that two contexts write while both stores are in flight are ordered freely, so the model cannot predict them. The random tests keep every writable page private to its context and share only read-only pages, so the order between contexts is not exercised on written bytes. The reads of a squashed load are accepted wherever some assignment of the reads to the context's loads keeps program order, and the data of squashed and dead loads is not checked.
+Bytes that two contexts write while both stores are in flight are ordered freely, so the model cannot predict them. The random tests keep every writable page private to its context and share only read-only pages, so the order between contexts is not exercised on written bytes. The reads of a squashed load are accepted wherever some assignment of the reads to the context's loads keeps program order, and the data of squashed and dead loads is not checked. The store-error record expected for a write-lookup failure is taken at the store's retire, because the lookup itself is not seen at the ports, so a write error response of an older store of the same context that arrives between that retire and the failed lookup would be expected second although it is reported first. No test mixes the two kinds of failure in one context.
+
+Results against jv_lsu
+----------------------
+
+``JOBS=2 dv/unit/lsu/run.sh`` on this branch, with ``jv_lsu`` built from its access generation, TLB, load, store and register units, ran all 51 tests and seeds: none passed, and every failure is on ``dv/unit/lsu/known_failures.txt``. The failures fall into the cases below. Each test's line on the list names the cases it meets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 24 26
+
+   * - case
+     - stimulus
+     - expected
+     - seen
+   * - outputs in reset
+     - every test, first reset cycle, registers at random values
+     - TVALID of every stream and every AXI4 valid low while ``rst_n`` is low (interface document, section Reset)
+     - WVALID high in every test, and the check's TVALID or AWVALID in some, before the first clock edge; the port checker's ``a_reset_quiet`` fires too
+   * - page with no mapping
+     - random mixes, fault tests and the random traffic beside the directed tests, for example a unit-stride LD whose second page has no mapping (``lsu_faults_unit``, page 0x4079 of context 3) or an ST to the hole page (``lsu_trap_ack_early_then_op`` seed 2)
+     - the walk answers no mapping, the element faults and the op is answered at its position
+     - the same page is walked about every 21 cycles, over 9,000 times, and the op's beats or check never come, so the run does not drain; the LDX.W flood of ``target_lsu_isolation``, whose element 0 has no mapping, traps as expected
+   * - store writes
+     - random mixes with strided and indexed stores (``lsu_random_mix`` seed 3, context 1, cycle 1902)
+     - the writes of the model's accesses in program order, for example block 0x11500000 with WSTRB 0xcc00 first
+     - block 0x11500060 with WSTRB 0xc000 first, and later writes shifted against the model's
+   * - pending stores
+     - ``target_lsu_store_stream``, and the strided-store flood of ``target_lsu_isolation``
+     - at most 16 stores of a context checked and not yet written (load-store document, section Positions, credits and reservations)
+     - 20, as review row L9 proposes; 1.000 W beats per cycle, pending-entry lifetime 38.1 cycles on average and 54 at most
+   * - STORE_OPS
+     - ``lsu_write_lookup_fault`` seed 2 and ``lsu_store_error_burst``: stores whose every write lookup failed
+     - not counted, because the store had no write response (interface document, section Load-store registers)
+     - counted (21 against 14, and 1 against 0 in contexts 2 and 3)
+   * - held walk result
+     - ``lsu_inval_after_dead_walk``: an LD whose walk of a page with no mapping is in flight at the kill, the page mapped by the handler, the LD restarted
+     - a new walk and a clean load (load-store document, section Translation; review row L7)
+     - the restarted LD faults at element 0 without a walk, in all six rounds of that kind; the six rounds with a remap and TLB_INVAL pass
+
+Apart from the reset case, ``lsu_hazard_store_load_back_to_back`` (HAZARD_CYCLES 1,459 and 1,336 over 32 rounds), ``lsu_index_packet_early`` (every round's packet ahead of its op, no index-protocol error), ``lsu_walk_reorder``, ``lsu_page_cross_store_load``, ``lsu_shared_block``, ``lsu_write_errors``, ``lsu_invalidate_walk``, ``lsu_protocol_errors``, ``target_lsu_load_stream`` (0.969 beats per cycle), ``target_lsu_strided`` and ``target_lsu_share`` found nothing. ``target_lsu_isolation`` gives contexts 1 to 3 ratios of 0.936, 1.000 and 0.912 of their 0.966 beats per cycle under the three floods, against 0.9. ``lsu_store_error_burst`` finds every error bit and STORE_ERROR record of the three contexts.
+
+Protocol models
+---------------
+
+The Murphi models of the load-store protocol (``dv/murphi``, run by ``make model`` outside CI) are described in the document Protocol models of the load-store unit. Each counterexample that the pipeline model found is a directed test of the unit testbench, and the first and third are also tests of the cluster testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - #
+     - counterexample
+     - test
+   * - 1
+     - an ST and an LD of the same block picked in consecutive cycles, the store's range written too late for the load's compare
+     - ``lsu_hazard_store_load_back_to_back`` (unit and cluster)
+   * - 2
+     - the cancel of a trap in the cycle a squashed ST sends its check, leaving its pending entry behind
+     - ``lsu_trap_in_store_check_cycle`` (unit)
+   * - 3
+     - an acknowledge in the first cycle of the trap record and an LDX written in the next cycle, killed by a cancel of every op held two cycles after the rise of ``trap_valid``
+     - ``lsu_trap_ack_early_then_op`` (unit and cluster)
 
 Coverage
 --------
@@ -721,12 +813,20 @@ After the drain, every memory byte is compared with the model's image, and the r
      -
    * - ``target_lsu_isolation``
      - 1
-     - the beats per cycle of contexts 1 to 3 streaming 600 LDs each, alone and while context 0 floods LDX.W ops whose elements all lie on unmapped pages, and while it floods STS ops; each must keep 90%
-     -
+     - the beats per cycle of contexts 1 to 3 streaming 600 LDs each, alone and while context 0 floods LDX.W ops whose elements all lie on unmapped pages, while it floods STS ops, and while it floods LDX.W whose element 0 has no mapping with a core that acknowledges in the first cycle of the trap record; each must keep 90%
+     - L10
+   * - ``lsu_hazard_store_load_back_to_back``
+     - 1
+     - 24 rounds per context of an ST written right after the older ops have retired and an LD or LDS of an overlapping block written in the next cycle, write latency 30 to 60 cycles; every load against the model and HAZARD_CYCLES at least one per round
+     - model 1
+   * - ``lsu_trap_ack_early_then_op``
+     - 1, 2
+     - 16 rounds per context of an ST to the hole, an acknowledge in the first cycle of the trap record and an LDX.W (index register loaded before the trap) or ST written right after, then the other and a load of the stored bytes
+     - model 3
 
 The load stream is counted at ``jv_top``'s ``s_axis_load`` port through the bound monitor, and the W beats at the AXI4 port. The memory runs at a fixed 24-cycle latency with every ready high and the walker at 10 cycles for the targets.
 
-``jv_lsu`` does not exist yet, so the suite has not run against the design. Until ``rtl/jv_cluster.v`` and ``rtl/jv_lsu.v`` both exist, ``run.sh`` prints ``jv_cluster not built`` and counts every test as failed. The harness has been compiled with ``rtl/jv_cluster.v``, the whole vector unit and a port-only stub of ``jv_lsu`` kept outside the repository. In that build ``cluster_vector_ops`` checks 588 retires and 30 illegal-op traps of the vector unit against the model with no mismatch and fails on the load-store registers that the stub does not have, and every other test runs without a crash until a 15-second limit, because the stub answers no memory op. In the same build the vector unit's APB checker (``a_enable_select`` in ``jv_csr_chk``) fires at every access of the load-store window, because ``jv_top`` sees PENABLE high with its PSEL low. Every cluster test reads LSU_ID in the first cycle after reset, so every one will fail on it until the window decode or the checker changes. The suite is not part of ``dv/run_all.sh``.
+The suite has not yet run against ``jv_lsu``, whose RTL now exists. The second counterexample of the protocol model (a cancel in the cycle of a squashed store's check) needs the trap placed to the cycle against the store's check, which the cluster's vector unit does not allow, so it is tested at the unit only. Rows L6, L7, L8 and L11 have directed tests at the unit only so far. Before ``jv_lsu`` existed, the harness was compiled with ``rtl/jv_cluster.v``, the whole vector unit and a port-only stub of ``jv_lsu`` kept outside the repository. In that build ``cluster_vector_ops`` checks 588 retires and 30 illegal-op traps of the vector unit against the model with no mismatch and fails on the load-store registers that the stub does not have, and every other test runs without a crash until a 15-second limit, because the stub answers no memory op. In the same build the vector unit's APB checker (``a_enable_select`` in ``jv_csr_chk``) fires at every access of the load-store window, because ``jv_top`` sees PENABLE high with its PSEL low. Every cluster test reads LSU_ID in the first cycle after reset, so every one will fail on it until the window decode or the checker changes. The suite is not part of ``dv/run_all.sh``.
 
-What the cluster tests do not check: HAZARD_CYCLES and the vector unit's counters other than TRAP_COUNT, and the data of squashed or dead loads. Written pages are private to their context, so the free order between contexts is not exercised on written bytes. The trap and retire ports are checked from the third reset cycle, as the vector unit's testbench does, because the interface document's "from the second reset cycle" can be read as either the second cycle or the second edge.
+What the cluster tests do not check: HAZARD_CYCLES outside ``lsu_hazard_store_load_back_to_back``, the pending-entry lifetime, and the vector unit's counters other than TRAP_COUNT, and the data of squashed or dead loads. Written pages are private to their context, so the free order between contexts is not exercised on written bytes. The trap and retire ports are checked from the third reset cycle, as the vector unit's testbench does, because the interface document's "from the second reset cycle" can be read as either the second cycle or the second edge.
 
