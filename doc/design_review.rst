@@ -198,7 +198,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The row gives the outcomes and points to Pipeline and budgets.
      - Top-level tests ``convert_buffer_flood`` and ``load_write_starvation``.
 
-The load-store unit and the cluster were reviewed the same way before their design started, by a reviewer who had no part in their plan and who received the requirements, that plan and the vector unit's interface and architecture. The fixes are in the load-store document and the interface document. The tests named below exist in the unit testbench of ``jv_lsu`` and, where the row says so, in the cluster testbench. The unit tests have run against ``jv_lsu`` and every one of them still fails, at least on the reset rule that outputs are quiet from the first reset cycle, so the column says what else each run found (test plan, section Load-store unit testbench). The cluster tests have not yet run against ``jv_lsu``. Rows L1 and L5 also have tests of the vector unit's side at ``jv_top``, which run in ``make test``.
+The load-store unit and the cluster were reviewed the same way before their design started, by a reviewer who had no part in their plan and who received the requirements, that plan and the vector unit's interface and architecture. The fixes are in the load-store document and the interface document. The tests named below exist in the unit testbench of ``jv_lsu`` and, where the row says so, in the cluster testbench. The unit tests have run against ``jv_lsu`` and every one of them still fails, at least on the reset rule that outputs are quiet from the first reset cycle, so the column says what else each run found (test plan, section Load-store unit testbench). The cluster tests have not yet run against ``jv_lsu``, apart from three first runs described in the test plan. Rows L1 and L5 also have tests of the vector unit's side at ``jv_top``, which run in ``make test``.
 
 .. list-table:: Review of the load-store unit and cluster plan
    :header-rows: 1
