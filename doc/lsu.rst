@@ -72,14 +72,14 @@ Translation
 
 The TLB holds 32 entries, tagged with context and virtual page number, fully associative and replaced by pseudo-LRU. Access generation and the store writes have one lookup port each. A miss sends a walk request on the walk port, tagged with the context and the lookup port, unless a walk with that tag is outstanding, so at most one walk per context and port is in flight. The walker answers each request once, in any order, and the tag of a response says which access it serves. Hits of every context continue while walks are outstanding.
 
-A response with a mapping fills an entry, and its permissions are cached with it. A response with no mapping is not cached, and the element faults. Every response also serves the access that waits for it, which looks up again within two cycles, so an access makes progress even when its result was not cached.
+A response with a mapping fills an entry, and its permissions are cached with it. A response with no mapping is not cached, and the element faults. Every response also serves the access that waits for it, which looks up again within two cycles, so an access makes progress even when its result was not cached. A result kept for a waiting access is dropped when that access dies at a trap of its context and when an invalidation of its context and page takes effect after the response, so an access restarted after a trap never uses a translation older than the last invalidation.
 
 Software invalidates entries through TLB_INVAL, for whole contexts or for one page of them. A lookup from the second cycle after the APB write completes misses the invalidated entries. A walk of a context that is in flight when an invalidation of that context takes effect still serves its access but is not cached, so a mapping that was changed before the invalidation never enters the TLB through a walk that read the old tables. Software must drain a context's stores before it changes a mapping that they use, because stores are translated again when they write (see Stores).
 
 Loads
 -----
 
-A load op reserves two rows of its context's 32 in the load RAM when its first access is picked, so one context can have 16 load ops in flight, which covers a read latency of 24 cycles at one beat per cycle. The read data of a context arrives in order and is collected in its own 512-bit assembly register. When the op's last read has returned, its two beats are written to the load RAM and offered on the load stream with their fault masks, in program order per context, round robin over the contexts that have a complete beat. The rows are freed when beat 1 is accepted.
+A load op reserves two rows of its context's 32 in the load RAM when its first access is picked, so one context can have 16 load ops in flight, which covers a read latency of 24 cycles at one beat per cycle. The read data of a context arrives in order and is collected in its own 512-bit assembly register. When the op's last read has returned, its two beats are written to the load RAM and offered on the load stream with their fault masks, in program order per context, round robin over the contexts that have a complete beat. Beats of dead load ops go behind the complete beats of live ops of other contexts, except that a dead beat that has waited through fifteen live beats goes next, so a context that floods the stream with dead ops after a trap takes at most one beat in sixteen while the others keep it full, and its dead beats are never starved. A context's own live loads after a trap wait behind its dead beats, because positions are kept. The rows are freed when beat 1 is accepted.
 
 Stores
 ------
@@ -100,7 +100,7 @@ Nothing else is ordered. Ops of different contexts are not ordered with respect 
 Positions, credits and reservations
 -----------------------------------
 
-The streams between the two blocks carry no op number. Each is matched to the ops by position, so everything that one block owes the other for an op is owed whatever became of the op (interface document, section Load-store streams). The unit answers every memory op at its position: two load beats for a load op, one check for a store op, and it consumes one index packet for every indexed op. An op that the vector unit dropped, discarded or found illegal is dead from the start, and an indexed op whose packet is void is dead from its packet. It is answered without any access, its beats carry zero data and no fault bit, its check has no bit set, and it never writes.
+The streams between the two blocks carry no op number. Each is matched to the ops by position, so everything that one block owes the other for an op is owed whatever became of the op (interface document, section Load-store streams). The unit answers every memory op at its position: two load beats for a load op, one check for a store op, and it consumes one index packet for every indexed op. An index packet may arrive while its op still waits in the request queue behind other ops of its context. The unit keeps it in the context's index rows, which the vector unit's credit keeps from overflowing, and counts the indexed ops written, so such a packet is never taken for a protocol error. An op that the vector unit dropped, discarded or found illegal is dead from the start, and an indexed op whose packet is void is dead from its packet. It is answered without any access, its beats carry zero data and no fault bit, its check has no bit set, and it never writes.
 
 .. list-table::
    :header-rows: 1
@@ -140,7 +140,7 @@ A context that lacks any of these waits, and round robin gives its turn to the o
 Traps
 -----
 
-A load or store that is squashed in the vector unit stays in the load-store unit until it is answered. When ``trap_valid`` of a context rises, every op of that context written before that cycle becomes dead two cycles later, wherever it is in the load-store unit, except a store that has received its retire pulse, which is still written. An op written from the rise on is not affected by this trap: the vector unit discards the ops written up to its acknowledge, and an op written after an acknowledge in the first cycle of the trap record is live. A dead load picks no new access and is answered at its position, and the data and mask of its beats are not specified. A dead store never writes, still sends its check if that is owed, and frees its rows, ranges and pending entry. A load waiting on a dead store's range stops waiting. A walk in flight for a dead access completes and is cached as usual. An index packet that the vector unit has started is completed and is taken by its dead op. The vector unit sends void packets for indexed ops that it squashes before their packets start, so an op that the load-store unit took as live can receive a void packet, and it is then dead too.
+A load or store that is squashed in the vector unit stays in the load-store unit until it is answered. When ``trap_valid`` of a context rises, every op of that context written before that cycle becomes dead two cycles later, wherever it is in the load-store unit, except a store that has received its retire pulse, which is still written. An op written from the rise on is not affected by this trap: the vector unit discards the ops written up to its acknowledge, and an op written after an acknowledge in the first cycle of the trap record is live. A dead load picks no new access and is answered at its position, and the data and mask of its beats are not specified. A dead store never writes, still sends its check if that is owed, and frees its rows, ranges and pending entry. A load waiting on a dead store's range stops waiting. A walk in flight for a dead access completes and is cached as usual, and no later access is answered from its result without a lookup in the TLB. An index packet that the vector unit has started is completed and is taken by its dead op. The vector unit sends void packets for indexed ops that it squashes before their packets start, so an op that the load-store unit took as live can receive a void packet, and it is then dead too.
 
 Arbitration and isolation
 -------------------------
@@ -158,7 +158,7 @@ Arbitration and isolation
    * - load RAM
      - 32 rows per context, reserved before the read, so RREADY never drops
    * - load stream
-     - beats offered round robin among contexts with a complete beat; the vector unit's landing RAM holds the beats of load ops not yet renamed
+     - beats offered round robin among contexts with a complete beat, dead ops' beats behind live ones with one in sixteen at least (see Loads); the vector unit's landing RAM holds the beats of load ops not yet renamed
    * - store checks
      - round robin among contexts with a check ready; the vector unit accepts every check
    * - store data
@@ -189,7 +189,7 @@ Errors
      - write-error bit; the first failing write's AWADDR and the store's tag in STORE_ERROR; interrupt while enabled and not cleared
    * - write-port lookup with no mapping or no write permission
      - write-lookup error bit; the element's virtual address and the store's tag in STORE_ERROR; the element is not written; interrupt as above
-   * - index beat that breaks the packet rule, or of a context with no indexed op waiting
+   * - index beat that breaks the packet rule, or of a context with no indexed op written whose packet has not started
      - index-protocol error bit; a beat with no op waiting is dropped, any other is used by position
    * - store beat of a context with no live store waiting for data, or TLAST on the wrong beat
      - store-protocol error bit; a beat with no store waiting is dropped, any other is used by position
@@ -247,7 +247,7 @@ The requirements give no figures for this unit, so these are the specification's
      - 400 MHz at the ASAP7 slow corner
      - ``make synth``, ``make pnr``
 
-None of these tests exists yet. They are planned with the cluster testbench.
+These tests exist in the cluster testbench and, under the same names, in the unit testbench of ``jv_lsu``. The cluster tests have not yet run against ``jv_lsu``, and the unit tests that have run are listed with their results in the test plan.
 
 Protocol model
 --------------

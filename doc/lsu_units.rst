@@ -87,7 +87,7 @@ Trap cancel
    * - ``kill``
      - req
      - C
-     - to agen and store; high for one cycle, the cycle after the first cycle of a trap record of context c (a cycle in which ``trap_valid[c]`` is high and in the cycle before it was low or ``trap_ack[c]`` was high). Every op of context c that ``jv_lsu`` holds in the kill cycle, and was therefore written before it, is dead from the next cycle unless it is a store that has received its retire pulse. An op written in the kill cycle itself is not affected. The kill covers the ops in every stage of access generation and in the store unit, including a store whose close or check falls in the kill cycle, so its pending entry is dead and its range is never compared.
+     - high for one cycle, the cycle after the first cycle of a trap record of context c (a cycle in which ``trap_valid[c]`` is high and in the cycle before it was low or ``trap_ack[c]`` was high). Every op of context c that ``jv_lsu`` holds in the kill cycle, and was therefore written before it, is dead from the next cycle unless it is a store that has received its retire pulse. An op written in the kill cycle itself is not affected. ``jv_lsu_tlb`` takes ``kill`` too (section TLB lookups).
 
 A dead load is still answered with two beats, and a dead store with a check, at its position. A unit may finish the accesses of a dead load that are already in flight, but it picks no new access for it. ``jv_lsu_store`` frees a dead store's rows, ranges and pending entry as soon as its check has been sent and its data, which never comes, is no longer expected.
 
@@ -116,6 +116,18 @@ Requests
      - agen
      - C
      - combinational: the head is taken in this cycle, and the next entry is presented from the next cycle
+   * - ``index_wr``
+     - req
+     - C
+     - an indexed op (LDX or STX) was stored in the queue in the cycle before, whatever its mark
+   * - ``index_wr_word``
+     - req
+     - C
+     - with ``index_wr``: the op is .W, so its packet is two beats unless void (four for .H)
+   * - ``index_wr_live``
+     - req
+     - C
+     - with ``index_wr``: the vector unit took the op, so its packet may be real
 
 A request written in cycle W is at the head in W+1 when the queue was empty. ``req_afull[c]`` is high when ``JV_LSU_REQ_AFULL_FREE`` or fewer entries are free and ``req_full[c]`` when none is, both decoded from the count register, and both are high during reset. A write that meets ``req_full[c]`` is not stored and pulses ``err_overflow[c]`` in the next cycle.
 
@@ -124,14 +136,30 @@ Access generation
 
 ``jv_lsu_agen`` keeps one current op per context and picks one access per cycle, round robin over the contexts whose current op can proceed. A context cannot proceed while it waits for a walk (until its ``tlb_a_walk_done``), for a store range (until its ``range_freed``), for its index packet, or for room (``ld_room``, ``rd_room``, ``st_room``, ``st_room_index``). A context whose current op is finished takes its next head with ``head_pop`` and may pick that op's first access in the same cycle.
 
+Each context keeps the ops that it has opened and not yet closed in a window of four, oldest first, with a cursor on the op that picks next. Ops are closed in order, so the access in the TLB stage always belongs to the oldest op of its window. An access carries its op's window slot, its first element and its address, and an access sent back restores the cursor from them.
+
 When an access in the TLB stage misses, must wait for a store range, or faults, the accesses of the same context picked after it are squashed, whichever op they belong to. After a miss or a wait the context resumes from the access that stopped, and after a fault the op is closed and the context goes on with its next op. Accesses of other contexts are not affected. An op is opened once, in the pick cycle of its first access, and an access picked again after a squash does not open its op again, so ``jv_lsu_agen`` keeps an op until its last access has left the TLB stage. A dead op is picked once, without a lookup, to open and close it in order.
 
 Unit-stride ops are one access per page part. Strided and indexed ops are one access per 32-byte block, covering the current element and every following element of the op, up to ``JV_ACCESS_ELEMS``, that lies in the same block. Alignment is checked per element in the pick cycle. A misaligned element ends the access before it, and the next access of the op carries only the fault.
 
+An access whose context meets a miss, a store range or a fault in the TLB stage in the access's own lookup cycle drives no lookup (``tlb_a_valid`` is low), so no walk is requested for an element beyond a fault. An access in flight whose op has become dead makes no read and sets no range, and if it is the op's last access it closes the op as dead.
+
+An STX sends its index rows on ``st_index`` before its first access. Each of its first two or four picks makes no access and sends one row in the next cycle, and the first of them opens the op. A dead STX sends no rows.
+
 Index buffer
 ------------
 
-``jv_lsu_agen`` takes ``s_axis_index`` (see the interface document, section Load-store streams) into ``JV_INDEX_ROWS`` rows per context. It frees the rows of an op at the op's close (``ld_close_valid`` or ``st_close_valid``), when no access of the op can be squashed and picked again, and returns each row with a pulse of ``index_credit[c]`` from the next cycle, one row per cycle and context. An STX has sent its rows on ``st_index`` by then. An indexed op, dead or not, is closed only after its packet has arrived. A void beat takes and returns a row like any other beat. ``s_axis_index_tready`` is high outside reset. A beat of a context that has no LDX or STX waiting for its packet pulses ``err_index[c]``, is dropped and returns its row at once. A void packet makes its op dead. A packet that is not void for an op that the vector unit did not take, or took as illegal, pulses ``err_index[c]`` and is taken by position.
+``jv_lsu_agen`` takes ``s_axis_index`` (see the interface document, section Load-store streams) into ``JV_INDEX_ROWS`` rows per context. A packet can arrive long before its op reaches access generation, because the vector unit sends it once the op's index register is read, so every beat that credit admits is kept, in a ring of rows per context. Access generation learns each indexed op from ``index_wr`` when the op is stored in the request queue and keeps its length and mark in order per context. The first beat of a packet takes the oldest of these: a beat with TUSER set is the whole packet, and otherwise the packet is two beats for a .W op and four for a .H op, whatever TLAST says.
+
+An indexed op takes its packet in the pick cycle of its first pick, once every beat of the packet has arrived, and an op whose packet is void is dead. It frees the rows of the packet at the op's close (``ld_close_valid`` or ``st_close_valid``), when no access of the op can be squashed and picked again, and returns each row with a pulse of ``index_credit[c]`` from the next cycle, one row per cycle and context. An STX has sent its rows on ``st_index`` by then. An indexed op, dead or not, is closed only after its packet has arrived. A void beat takes and returns a row like any other beat. ``s_axis_index_tready`` is high outside reset.
+
+These beats pulse ``err_index[c]`` in the next cycle:
+
+- a first beat of a context that has no indexed op stored whose packet has not started; the beat is dropped and its row is returned at once,
+- a later beat of a packet with TUSER set, or with TLAST that does not mark the packet's last beat, and
+- the first beat of a packet that is not void for an op that the vector unit did not take.
+
+Every beat but the first kind is used by its position.
 
 TLB lookups
 -----------
@@ -190,6 +218,8 @@ TLB lookups
 The write port has ``tlb_w_valid``, ``tlb_w_ctx``, ``tlb_w_vpn``, ``tlb_w_done``, ``tlb_w_hit``, ``tlb_w_map``, ``tlb_w_ppn``, ``tlb_w_read``, ``tlb_w_write`` and ``tlb_w_walk_done`` with the same meaning.
 
 The TLB holds ``JV_TLB_N`` entries, each valid, context, VPN, PPN, read and write, fully associative and replaced by pseudo-LRU. A miss requests a walk with tag {context, port} unless a walk with that tag is outstanding, so at most one walk per context and port is in flight. A response fills an entry in its cycle unless it has no mapping or an invalidation of its context hit it while it was in flight (from the cycle its request was valid to its response), and a fill whose context and VPN are already held updates that entry instead of a second one. Every response is also held per context and port, and the next lookup of that context and port is answered from it when the VPN matches, which serves the waiting access even when nothing was cached. That next lookup clears the held result.
+
+A held result is also dropped at the end of a cycle in which ``kill`` of its context is high, on the access port only, because a kill leaves retired stores live and their accesses on the write port still wait for their walks. It is dropped as well by an invalidation of its context and page in a later cycle than its response, while an invalidation up to and including the response cycle leaves it to serve the waiting access, as above. An access-port walk of a context that is requested or in flight in its kill cycle, or that a lookup in the kill cycle starts, is cached as usual but its result is not held, and a lookup in its response cycle does not take it and starts a new walk when it misses. An access restarted after a trap therefore never uses a translation older than the last invalidation of its page.
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +336,9 @@ Load ops
      - 1
      - the op is dead: its beats carry zero data and a zero mask
 
-``jv_lsu_load`` writes each read into its read-address queue at the end of P+2 and drives ``m_axi_ar*`` from the queue's output register, so an access that hits drives ``m_axi_arvalid`` in P+3 when the queue was empty. Reads of one context leave in the order written. Each read beat is placed in the context's 512-bit assembly register by its descriptor. A beat with RRESP SLVERR or DECERR marks every element it carries as faulting. When the op's last read has returned and its close has arrived, the op's mask keeps only the slots of its lowest faulting element, over translation and read faults, and the op's two rows are offered on ``m_axis_load`` in program order per context, with the beats of the contexts interleaved round robin. Both rows are freed when beat 1 is accepted.
+``jv_lsu_load`` writes each read into its read-address queue at the end of P+2 and drives ``m_axi_ar*`` from the queue's output register, so an access that hits drives ``m_axi_arvalid`` in P+3 when the queue was empty. Reads of one context leave in the order written. Each read beat is placed in the context's 512-bit assembly register by its descriptor. A beat with RRESP SLVERR or DECERR marks every element it carries as faulting. When the op's last read has returned and its close has arrived, the op's mask keeps only the slots of its lowest faulting element, over translation and read faults, and the op's two rows are offered on ``m_axis_load`` in program order per context. Both rows are freed when beat 1 is accepted.
+
+Each context offers the next beat of its oldest complete op. A pick of the stream register (a cycle in which it is empty or its beat is accepted) takes a beat of a live op, round robin over the contexts that offer one, and a beat of a dead op (``ld_close_dead``), round robin over the contexts that offer one, only when no live beat is offered or when 15 picks in a row have taken a live beat while a dead beat was offered. The two classes keep their own round-robin turns. With the stream always ready, a dead beat therefore leaves at least once in every 16 cycles while one is offered, and a flood of dead ops takes at most one beat in 16 from contexts that keep the stream full.
 
 Store ops
 ---------
@@ -330,7 +362,7 @@ Store ops
    * - ``st_open_valid``
      - agen
      - 1
-     - combinational, in the pick cycle of a store op's first access (or of a dead store): allocate its pending entry and reserve its rows
+     - combinational, in the pick cycle of a store op's first pick (its first access, the first row of an STX, or the pick of a dead store): allocate its pending entry and reserve its rows
    * - ``st_open_ctx``
      - agen
      - 2
@@ -384,7 +416,7 @@ Store ops
      - 40
      - last byte of the second range
 
-The store unit writes the ranges at the end of the close cycle, the lookup-result cycle of the store's last access, so a load access of the context picked in the next cycle finds them in its own TLB stage. A unit-stride store has one range per page part. A strided or indexed store has one range, the hull of its elements' physical bytes, and ``st_close_two`` low. A dead or faulting store has no range. The store unit sends the check in P+3 at the earliest, in program order per context, and the checks of the contexts interleave round robin.
+A unit-stride store has one range per page part. A strided or indexed store has one range, the hull of its elements' physical bytes, and ``st_close_two`` low. A dead or faulting store has no range. The store unit sends the check in P+3 at the earliest, in program order per context, and the checks of the contexts interleave round robin.
 
 Store data from ``s_axis_store`` fills the two data rows of the oldest store of its context that is live and has no data. A pulse of ``retire_store[c]`` with ``retire_valid[c]`` retires the oldest live store of context c that has not retired. A retired store whose data has arrived is written: in program order per context, round robin over contexts, the store unit picks one access per cycle (Q), looks it up on the write port in Q+1 and drives ``m_axi_awvalid`` and the first ``m_axi_wvalid`` in Q+3. Accesses are formed as in access generation, so a unit-stride store is one burst per page part and a strided or indexed store one single-beat write per block of up to four elements. A write-port miss squashes the context's later picks as in access generation. A lookup with no mapping or no write permission writes nothing for its elements and reports ``err_store_*``. Data rows are freed when the last W beat that reads them is accepted, and index rows at the AW handshake of the store's last access, because a write-port miss can squash an access and pick it again. The ranges and the pending entry are kept until the store's last write response.
 
