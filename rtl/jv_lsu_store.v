@@ -105,14 +105,14 @@ module jv_lsu_store (
   localparam [PAIR_W:0] PAIR_ALL = PAIR_N[PAIR_W:0];
   localparam [PAIR_W:0] PAIR_INDEX_MAX = PAIR_ALL - 5'd3;
 
-  function [PEND_W-1:0] next_ptr;
+  function automatic [PEND_W-1:0] next_ptr;
     input [PEND_W-1:0] ptr;
     begin
       next_ptr = (ptr == PEND_LAST) ? {PEND_W{1'b0}} : ptr + 1'b1;
     end
   endfunction
 
-  function [ENT_W-1:0] entry_at;
+  function automatic [ENT_W-1:0] entry_at;
     input [CTX_W-1:0] ctx;
     input [PEND_W-1:0] ptr;
     begin
@@ -121,7 +121,7 @@ module jv_lsu_store (
   endfunction
 
   // oldest set bit at or after start, wrapping; the top bit says found
-  function [PEND_W:0] find_from;
+  function automatic [PEND_W:0] find_from;
     input [PEND_N-1:0] mask;
     input [PEND_W-1:0] start;
     integer k;
@@ -275,9 +275,11 @@ module jv_lsu_store (
     reg [ENT_W-1:0] i;
     for (c = 0; c < CTX_N; c = c + 1) begin
       i = entry_at(c[CTX_W-1:0], cur_ptr[c*PEND_W+:PEND_W]);
+      // a passed entry is stepped over like a dead one, because a full ring
+      // brings the cursor back to the oldest entry, which may still wait for responses
       cur_valid[c] = ent_valid_reg[i];
-      cur_dead[c] = ent_dead_reg[i];
-      cur_ready[c] = ent_retired_reg[i] && ent_data_reg[i];
+      cur_dead[c] = ent_dead_reg[i] || ent_passed_reg[i];
+      cur_ready[c] = ent_retired_reg[i] && ent_data_reg[i] && !ent_passed_reg[i];
       cur_req[c*REQ_W+:REQ_W] = ent_req_reg[i*REQ_W+:REQ_W];
       cur_pair[c*PAIR_W+:PAIR_W] = ent_pair_reg[i*PAIR_W+:PAIR_W];
     end
@@ -533,10 +535,11 @@ module jv_lsu_store (
         row_ptr_next[c*PEND_W+:PEND_W] = next_ptr(row);
       end
 
-      // entries go back in order, after the last write response or the check of a dead store
+      // entries go back in order, after the last write response or the check of a dead store,
+      // and only once the write cursor has passed them
       i = entry_at(c[CTX_W-1:0], tail);
       tail_free = ent_valid_reg[i] && ent_freed_reg[i] && ent_checked_reg[i] &&
-          (ent_dead_reg[i] || complete[i]);
+          ent_passed_reg[i] && (ent_dead_reg[i] || complete[i]);
       if (tail_free) begin
         ent_valid_next[i] = 1'b0;
         tail_ptr_next[c*PEND_W+:PEND_W] = next_ptr(tail);
@@ -589,7 +592,7 @@ module jv_lsu_store (
       // a trap cancels every store of the context that has not retired
       if (kill[c]) begin
         for (e = 0; e < PEND_N; e = e + 1) begin
-          if (!ent_retired_reg[c*PEND_N+e]) ent_dead_next[c*PEND_N+e] = 1'b1;
+          if (!ent_retired_next[c*PEND_N+e]) ent_dead_next[c*PEND_N+e] = 1'b1;
         end
       end
     end

@@ -101,7 +101,7 @@ module jv_lsu_store_write (
 
   localparam [PEND_W-1:0] PEND_LAST = PEND_N - 1;
 
-  function [PEND_W-1:0] next_ptr;
+  function automatic [PEND_W-1:0] next_ptr;
     input [PEND_W-1:0] ptr;
     begin
       next_ptr = (ptr == PEND_LAST) ? {PEND_W{1'b0}} : ptr + 1'b1;
