@@ -772,7 +772,7 @@ module jv_lsu_store (
 
   assign st_room = room_reg & {CTX_N{rst_n}};
   assign st_room_index = room_index_reg & {CTX_N{rst_n}};
-  assign m_axis_check_tvalid = check_valid_reg;
+  assign m_axis_check_tvalid = check_valid_reg && rst_n;
   assign m_axis_check_tdata = check_data_reg;
   assign m_axis_check_tid = check_id_reg;
   assign err_store_proto = proto_reg;

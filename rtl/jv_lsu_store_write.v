@@ -475,7 +475,7 @@ module jv_lsu_store_write (
 
   // AW from the write queue
   wire [WQ_W-1:0] aw_slot = wq_aw_ptr_reg;
-  assign m_axi_awvalid = wq_busy_reg[aw_slot] && !wq_aw_done_reg[aw_slot];
+  assign m_axi_awvalid = wq_busy_reg[aw_slot] && !wq_aw_done_reg[aw_slot] && rst_n;
   assign m_axi_awid = wq_ctx_reg[aw_slot*CTX_W+:CTX_W];
   assign m_axi_awaddr = {wq_addr_reg[aw_slot*BADDR_W+:BADDR_W], {BLOCK_W{1'b0}}};
   assign m_axi_awlen = {{(`JV_AXI_LEN_W - 2) {1'b0}}, wq_len_reg[aw_slot*2+:2]};
@@ -487,7 +487,7 @@ module jv_lsu_store_write (
   wire aw_fire = m_axi_awvalid && m_axi_awready;
 
   // W from the beat queue
-  assign m_axi_wvalid = wf_count_reg != 0;
+  assign m_axi_wvalid = (wf_count_reg != 0) && rst_n;
   assign m_axi_wdata  = wf_data_reg[wf_head_reg*DATA_W+:DATA_W];
   assign m_axi_wstrb  = wf_strb_reg[wf_head_reg*STRB_W+:STRB_W];
   assign m_axi_wlast  = wf_last_reg[wf_head_reg];
