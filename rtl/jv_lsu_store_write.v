@@ -131,13 +131,14 @@ module jv_lsu_store_write (
   reg [CTX_N-1:0] pick_rr_next;
 
   // index window of an indexed store, sixteen indices per context
-  reg [CTX_N*VLEN-1:0] win_data_reg;
-  reg [CTX_N-1:0] win_valid_reg;
-  reg [CTX_N-1:0] win_valid_next;
+  reg [2*CTX_N*VLEN-1:0] win_data_reg;
+  reg [CTX_N-1:0] win_low_reg;
+  reg [CTX_N-1:0] win_low_next;
+  reg [CTX_N-1:0] win_high_reg;
+  reg [CTX_N-1:0] win_high_next;
   reg [CTX_N*PEND_W-1:0] win_entry_reg;
   reg [CTX_N*PEND_W-1:0] win_entry_next;
-  reg [CTX_N-1:0] win_half_reg;
-  reg [CTX_N-1:0] win_half_next;
+  reg fetch_half_reg;
   reg [CTX_N-1:0] fetch_pend_reg;
   reg [CTX_N-1:0] fetch_pend_next;
   reg fetch_reg;
@@ -280,11 +281,10 @@ module jv_lsu_store_write (
     reg half;
     for (c = 0; c < CTX_N; c = c + 1) begin
       indexed[c] = cur_req_reg[c*REQ_W+`JV_REQ_MODE_LSB+:`JV_MODE_W] == `JV_MODE_INDEXED;
-      half = (cur_req_reg[c*REQ_W+`JV_REQ_SIZE] == `JV_SIZE_HALF) &&
-          cur_elem_reg[c*ELEM_W+ELEM_W-1];
+      half = cur_req_reg[c*REQ_W+`JV_REQ_SIZE] == `JV_SIZE_HALF;
       win_ok[c] = !indexed[c] ||
-          (win_valid_reg[c] && (win_entry_reg[c*PEND_W+:PEND_W] == cur_ptr_reg[c*PEND_W+:PEND_W]) &&
-           (win_half_reg[c] == half));
+          ((win_entry_reg[c*PEND_W+:PEND_W] == cur_ptr_reg[c*PEND_W+:PEND_W]) && win_low_reg[c] &&
+           (win_high_reg[c] || !half));
       owed = {1'b0, bq_count_reg[c*(BQ_W+1)+:BQ_W+1]} +
           {{(BQ_W + 1) {1'b0}}, s1_valid_reg && (s1_ctx_reg == c[CTX_W-1:0])} +
           {{(BQ_W + 1) {1'b0}}, s2_valid_reg && (s2_ctx_reg == c[CTX_W-1:0])};
@@ -327,7 +327,7 @@ module jv_lsu_store_write (
   wire [ELEM_W-1:0] p_elem = cur_elem_reg[pick_ctx*ELEM_W+:ELEM_W];
   wire p_part = cur_part_reg[pick_ctx];
   wire [VA_W-1:0] p_va = cur_va_reg[pick_ctx*VA_W+:VA_W];
-  wire [VLEN-1:0] p_win = win_data_reg[pick_ctx*VLEN+:VLEN];
+  wire [2*VLEN-1:0] p_win = win_data_reg[pick_ctx*2*VLEN+:2*VLEN];
 
   // unit stride: one burst per page part
   wire [BLOCK_W-1:0] u_shift = p_base[BLOCK_W-1:0];
@@ -350,17 +350,14 @@ module jv_lsu_store_write (
     reg [ELEM_W:0] total;
     reg [ELEM_W:0] remain;
     reg [ELEM_W:0] limit;
-    reg [3:0] slot;
+    reg [ELEM_W-1:0] slot;
     reg same;
     reg [VA_W-1:0] va4;
     total  = p_size ? 6'd16 : 6'd32;
     remain = total - {1'b0, p_elem};
     limit  = (remain > 6'd4) ? 6'd4 : remain;
-    if (p_indexed && ({2'b0, p_elem[3:0]} > 6'd12)) begin
-      limit = (6'd16 - {2'b0, p_elem[3:0]} < limit) ? 6'd16 - {2'b0, p_elem[3:0]} : limit;
-    end
     for (k = 0; k < ELEMS; k = k + 1) begin
-      slot = p_elem[3:0] + k[3:0];
+      slot = p_elem + k[ELEM_W-1:0];
       if (p_indexed) begin
         e_va[k*VA_W+:VA_W] = p_base + {{(VA_W - INDEX_W) {1'b0}}, p_win[slot*INDEX_W+:INDEX_W]};
       end else begin
@@ -413,8 +410,9 @@ module jv_lsu_store_write (
     end
   end
 
-  wire fetch_half = (cur_req_reg[fetch_ctx*REQ_W+`JV_REQ_SIZE] == `JV_SIZE_HALF) &&
-      cur_elem_reg[fetch_ctx*ELEM_W+ELEM_W-1];
+  // the low sixteen indices come first, then the high ones of a 16-bit op
+  wire fetch_half = win_low_reg[fetch_ctx] &&
+      (win_entry_reg[fetch_ctx*PEND_W+:PEND_W] == cur_ptr_reg[fetch_ctx*PEND_W+:PEND_W]);
   wire [PAIR_W-1:0] fetch_pair = cur_pair_reg[fetch_ctx*PAIR_W+:PAIR_W] + 4'd1 + {3'd0, fetch_half};
 
   // W beat reads
@@ -531,9 +529,9 @@ module jv_lsu_store_write (
     cur_req_next = cur_req_reg;
     cur_pair_next = cur_pair_reg;
     wait_walk_next = wait_walk_reg & ~tlb_w_walk_done;
-    win_valid_next = win_valid_reg;
+    win_low_next = win_low_reg;
+    win_high_next = win_high_reg;
     win_entry_next = win_entry_reg;
-    win_half_next = win_half_reg;
     fetch_pend_next = fetch_pend_reg;
     pick_rr_next = pick_rr_reg;
 
@@ -553,7 +551,8 @@ module jv_lsu_store_write (
       if (skip[c]) begin
         cur_ptr_next[c*PEND_W+:PEND_W] = next_ptr(ptr);
         cur_loaded_next[c] = 1'b0;
-        win_valid_next[c] = 1'b0;
+        win_low_next[c] = 1'b0;
+        win_high_next[c] = 1'b0;
       end
 
       if (pick_valid && (pick_ctx == c[CTX_W-1:0])) begin
@@ -562,7 +561,8 @@ module jv_lsu_store_write (
           cur_ptr_next[c*PEND_W+:PEND_W] = next_ptr(ptr);
           cur_started_next[c] = 1'b0;
           cur_loaded_next[c] = 1'b0;
-          win_valid_next[c] = 1'b0;
+          win_low_next[c] = 1'b0;
+          win_high_next[c] = 1'b0;
         end else begin
           cur_started_next[c] = 1'b1;
           cur_loaded_next[c] = 1'b1;
@@ -589,13 +589,16 @@ module jv_lsu_store_write (
 
       if (fetch_valid && (fetch_ctx == c[CTX_W-1:0])) begin
         fetch_pend_next[c] = 1'b1;
-        win_valid_next[c] = 1'b0;
-        win_entry_next[c*PEND_W+:PEND_W] = ptr;
-        win_half_next[c] = fetch_half;
+        if (!fetch_half) begin
+          win_low_next[c] = 1'b0;
+          win_high_next[c] = 1'b0;
+          win_entry_next[c*PEND_W+:PEND_W] = ptr;
+        end
       end
       if (fetch_reg && (fetch_ctx_reg == c[CTX_W-1:0])) begin
         fetch_pend_next[c] = 1'b0;
-        win_valid_next[c]  = 1'b1;
+        if (fetch_half_reg) win_high_next[c] = 1'b1;
+        else win_low_next[c] = 1'b1;
       end
     end
 
@@ -611,7 +614,8 @@ module jv_lsu_store_write (
       cur_loaded_reg <= {CTX_N{1'b0}};
       wait_walk_reg <= {CTX_N{1'b0}};
       pick_rr_reg <= {CTX_N{1'b0}};
-      win_valid_reg <= {CTX_N{1'b0}};
+      win_low_reg <= {CTX_N{1'b0}};
+      win_high_reg <= {CTX_N{1'b0}};
       fetch_pend_reg <= {CTX_N{1'b0}};
       fetch_reg <= 1'b0;
       s1_valid_reg <= 1'b0;
@@ -641,7 +645,8 @@ module jv_lsu_store_write (
       cur_loaded_reg <= cur_loaded_next;
       wait_walk_reg <= wait_walk_next;
       pick_rr_reg <= pick_rr_next;
-      win_valid_reg <= win_valid_next;
+      win_low_reg <= win_low_next;
+      win_high_reg <= win_high_next;
       fetch_pend_reg <= fetch_pend_next;
       fetch_reg <= fetch_valid;
       s1_valid_reg <= s1_valid_next;
@@ -720,9 +725,9 @@ module jv_lsu_store_write (
     cur_req_reg <= cur_req_next;
     cur_pair_reg <= cur_pair_next;
     win_entry_reg <= win_entry_next;
-    win_half_reg <= win_half_next;
+    fetch_half_reg <= fetch_half;
     fetch_ctx_reg <= fetch_ctx;
-    if (fetch_reg) win_data_reg[fetch_ctx_reg*VLEN+:VLEN] <= ram_rd_data;
+    if (fetch_reg) win_data_reg[{fetch_ctx_reg, fetch_half_reg}*VLEN+:VLEN] <= ram_rd_data;
 
     s1_ctx_reg <= pick_ctx;
     s1_entry_reg <= cur_ptr_reg[pick_ctx*PEND_W+:PEND_W];
