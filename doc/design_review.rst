@@ -238,7 +238,7 @@ The load-store unit and the cluster were reviewed the same way before their desi
 Load-store specification
 ------------------------
 
-The specification of the load-store unit and the cluster (the load-store document, the load-store unit interfaces and the load-store sections of the interface document) was reviewed against the requirements and its plan by a reviewer who had no part in either, before any RTL of the unit was written. The cases were worked through the stated rules and budgets by hand. The rows continue those of the plan review. The fix of L8 is in the specification and in the RTL of access generation. The other fixes are proposed and are not yet in the specification, and the tests named are planned with the cluster testbench.
+The specification of the load-store unit and the cluster (the load-store document, the load-store unit interfaces and the load-store sections of the interface document) was reviewed against the requirements and its plan by a reviewer who had no part in either, before any RTL of the unit was written. The cases were worked through the stated rules and budgets by hand. The rows continue those of the plan review. The fix of L8 is in the specification and in the RTL of access generation, and the fixes of L6, L9 and L11 are in the specification and in the RTL of the store unit. The other fixes are proposed and are not yet in the specification. The tests named are planned with the cluster testbench unless the row says otherwise.
 
 .. list-table:: Review of the load-store specification
    :header-rows: 1
@@ -252,8 +252,8 @@ The specification of the load-store unit and the cluster (the load-store documen
    * - L6
      - A retired ST whose page has lost its mapping fails its write-port lookup, so it sends no AW, no W beat and receives no write response. Its data rows are freed only at a W handshake and its range and pending entry only at its last write response, so all three stay allocated for good. A younger LD of the same bytes waits on the range forever and its context hangs, and sixteen such stores leave the context without a pending entry.
      - high
-     - An access whose write-port lookup fails frees the data and index rows it would have read, as its W handshake would, and counts as answered. The range and the pending entry are released when every access of the store has received its write response or failed its lookup.
-     - Cluster test ``lsu_write_lookup_fault``: a retired ST and a retired STS whose pages the walker model unmaps before the write, then an LD of the same bytes and seventeen more stores. Checker assertion that every pending entry is released a bounded number of cycles after its last access is resolved.
+     - An access whose write-port lookup fails sends nothing and counts as answered. The store's rows are freed once its last access is answered and its last W beat accepted, and its range and pending entry when every access has received its write response or failed its lookup. Done in the specification and in ``jv_lsu_store``.
+     - Unit test ``write_errors_and_misses`` of the store unit (up to three pages per run lose their mapping before the write, and every store must drain with its lookup errors reported), with the bound checker's pending-count and row-count assertions. Cluster test ``lsu_write_lookup_fault``: a retired ST and a retired STS whose pages the walker model unmaps before the write, then an LD of the same bytes and seventeen more stores. Checker assertion that every pending entry is released a bounded number of cycles after its last access is resolved.
    * - L7
      - An LD waits for a walk when an older op of its context traps, so the LD is dead and never looks up again. The response is cached and also held for the context and lookup port. The handler remaps the page and writes TLB_INVAL for the context, which clears the entry but not the held result, and the restarted LD of the same page is answered from the held result with the old physical page. Across a context switch this is another address space's page.
      - high
@@ -267,8 +267,8 @@ The specification of the load-store unit and the cluster (the load-store documen
    * - L9
      - The store stream cannot reach 0.9 W beats per cycle. A pending entry is taken at the first pick P and kept until the write response. With the check in P+3 and registered on arrival as load beats are, the vector unit's store read in P+4 and P+5, commit in P+6, the retire pulse in P+7, the write pick in P+8, AW in P+11 and the response 24 cycles after AW, an entry lives at least 36 cycles, so sixteen entries give at most 0.89 beats per cycle (0.86 with the latency counted from the last W beat).
      - medium
-     - Twenty pending stores per context, which covers a lifetime of 44 cycles at 0.9 beats per cycle. The budget table states the store round trip from pick to write response.
-     - Cluster test ``target_lsu_store_stream``, which also reports the pending-entry lifetime and the peak of pending stores.
+     - Twenty pending stores per context (``JV_STORE_PEND_N``), which covers a lifetime of 44 cycles at 0.9 beats per cycle. The budget table of the unit interfaces states the store round trip, 40 cycles from pick to the entry offered again with the response 24 cycles after the last W beat. Done in the specification and in ``jv_lsu_store``.
+     - Cluster test ``target_lsu_store_stream``, which also reports the pending-entry lifetime and the peak of pending stores. The unit bench's ``target_lsu_store_stream`` measures 1.000 W beats per cycle with a peak of 20 pending stores but still bounds them at 16, so it stays on its known failures.
    * - L10
      - The isolation target cannot be met while context 0 floods faulting indexed loads. Every faulting, killed or discarded load op is still answered with two beats, and context 0 always has a complete beat, so the round-robin load stream gives it one beat in four. Contexts 1 to 3, which fill the stream when context 0 is idle, then get 0.75 beats per cycle, 75% of their figure against the target of 90%.
      - medium
@@ -277,8 +277,8 @@ The specification of the load-store unit and the cluster (the load-store documen
    * - L11
      - One store error is reported per cycle, and a second one waits a cycle. A burst of failing write responses of context 1 arrives one per cycle while the write-port lookups of contexts 2 and 3 fail in consecutive cycles, so two lookup errors wait for one slot. One is lost, and a context whose only failure it was gets no error bit, no STORE_ERROR record and no interrupt for a store that was not written.
      - medium
-     - ``err_store_*`` becomes two report channels, one for write responses and one for write-port lookups, both taken by ``jv_lsu_csr`` in the same cycle. Within one context the write response is recorded first.
-     - Cluster test ``lsu_store_error_burst`` with DECERR responses of one context and lookup faults of two others in consecutive cycles; every error bit and record is checked against the model.
+     - ``err_store_*`` becomes two report channels, ``err_write_*`` for write responses and ``err_lookup_*`` for write-port lookups, both taken by ``jv_lsu_csr`` in the same cycle. Within one context the write response is recorded first. Done in the specification, ``jv_lsu_store`` and ``jv_lsu_csr``.
+     - The register unit test drives both channels at random in the same cycles against its model. Cluster test ``lsu_store_error_burst`` with DECERR responses of one context and lookup faults of two others in consecutive cycles; every error bit and record is checked against the model.
 
 Arbitration changes for trap latency
 ------------------------------------

@@ -937,7 +937,9 @@ Requests that meet
    * - a write error response after the store has retired
      - no trap; ERROR bit 2 is set, STORE_ERROR records the first failure and ``irq`` rises while enabled; the other writes of the store and the later stores are made
    * - a write-port lookup of a retired store that no longer finds its mapping or write permission
-     - the elements of that access are not written; ERROR bit 3 is set and STORE_ERROR records the virtual address if it is the first failure
+     - the elements of that access are not written; ERROR bit 3 is set and STORE_ERROR records the virtual address if it is the first failure; the store's other accesses are made, and its range and pending entry are released when its last access is answered, so a load of the same bytes does not wait for good
+   * - a failing write response and a failed write-port lookup in one cycle
+     - both error bits are set; when both belong to one context and STORE_ERROR holds no failure, the write response is recorded
    * - two walks of one context, one per lookup port, answered in reverse order
      - each response is matched by its tag, so each access receives the page and permissions of its own VPN
    * - a store beat and the trap of its context in one cycle

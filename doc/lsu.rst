@@ -84,9 +84,9 @@ A load op reserves two rows of its context's 32 in the load RAM when its first a
 Stores
 ------
 
-A store op reserves a pending entry (16 per context) and rows of the store RAM (32 per context) when its first access is picked: two data rows, and for an STX also two or four rows for its indices. Access generation then translates every element as for a load, without touching memory, and the unit sends the store's check with its fault mask. The pending entry records the physical ranges that the store will write: one per page part for a unit-stride store, because the two pages need not be adjacent in physical memory, and the hull of its elements' physical bytes for a strided or indexed store.
+A store op reserves a pending entry (20 per context) and rows of the store RAM (32 per context) when its first access is picked: two data rows, and for an STX also two or four rows for its indices. Access generation then translates every element as for a load, without touching memory, and the unit sends the store's check with its fault mask. The pending entry records the physical ranges that the store will write: one per page part for a unit-stride store, because the two pages need not be adjacent in physical memory, and the hull of its elements' physical bytes for a strided or indexed store.
 
-The vector unit sends a store's data only after a clean check, and only when the store is its context's oldest op or follows a store that has sent its data, so every store that sends data retires. Store data of a context fills the oldest store of that context that is live and has no data yet. A retire pulse with ``retire_store`` marks the oldest live store of the context that has not retired. A retired store whose data has arrived is written: its element addresses are generated again, looked up on the write port and written, in program order per context and round robin over contexts. A write-port lookup that now finds no mapping or no write permission writes nothing for its elements and is reported as a store error. The data rows are freed at the W handshake that reads them, and the ranges and the pending entry are kept until the store's last write response.
+The vector unit sends a store's data only after a clean check, and only when the store is its context's oldest op or follows a store that has sent its data, so every store that sends data retires. Store data of a context fills the oldest store of that context that is live and has no data yet. A retire pulse with ``retire_store`` marks the oldest live store of the context that has not retired. A retired store whose data has arrived is written: its element addresses are generated again, looked up on the write port and written, in program order per context and round robin over contexts. A write-port lookup that now finds no mapping or no write permission writes nothing for its elements and is reported as a store error, and its access counts as answered. The store's rows are freed when its last W beat has been accepted, or when its last access has failed its lookup, and the ranges and the pending entry are kept until every access of the store has received its write response or failed its lookup.
 
 Ordering
 --------
@@ -123,13 +123,13 @@ The streams between the two blocks carry no op number. Each is matched to the op
      - two, at the first access of a load op
      - when beat 1 of the op is accepted
    * - pending stores
-     - 16 per context
+     - 20 per context
      - at the first access of a store op
-     - at the store's last write response, or when a dead store's check has been sent
+     - when every access of the store has its write response or has failed its lookup, or when a dead store's check has been sent
    * - store RAM rows
      - 32 per context
      - two, plus two or four for an STX, at the first access of a store op
-     - data rows at the W handshake, index rows at the AW handshake of the last access, all at once for a dead store
+     - all at once, after the store's last W handshake or the failed lookup of its last access, or for a dead store once its check is closed
    * - read-address queue
      - 4
      - at the pick of a load access

@@ -72,6 +72,20 @@ An access is one TLB lookup and at most one AXI transaction. It is picked by ``j
      - pick in Q
      - ``m_axi_awvalid`` in Q+3
      - 3
+   * - store write picked to its first write data valid
+     - pick in Q
+     - first ``m_axi_wvalid`` in Q+5
+     - 5
+   * - retire pulse of a store to its first write pick
+     - ``retire_store[c]`` in T
+     - pick in T+1
+     - 1
+   * - last write response of a store to its pending entry offered again
+     - ``m_axi_bvalid`` in B
+     - ``st_room[c]`` in B+2
+     - 2
+
+The pending entry of a unit-stride store lives from its pick P to B+2. With the check in P+3, the vector unit's store read in P+4 and P+5, commit in P+6 and the retire pulse in P+7, the write pick falls in P+8, the write address in P+11, the two W beats in P+13 and P+14, and the response 24 cycles after the last W beat in P+38, so an entry is offered again 40 cycles after its pick. ``JV_STORE_PEND_N`` is 20, so a context can keep 20 stores, 40 W beats, in flight over that lifetime, which covers 0.9 W beats per cycle up to a lifetime of 44 cycles. Sixteen entries would give at most 0.8 beats per cycle with this lifetime.
 
 Trap cancel
 -----------
@@ -414,7 +428,7 @@ Store ops
 
 The store unit writes the ranges at the end of the close cycle, the lookup-result cycle of the store's last access, so a load access of the context picked in the next cycle finds them in its own TLB stage. A unit-stride store has one range per page part. A strided or indexed store has one range, the hull of its elements' physical bytes, and ``st_close_two`` low. A dead or faulting store has no range. The store unit sends the check in P+3 at the earliest, in program order per context, and the checks of the contexts interleave round robin.
 
-Store data from ``s_axis_store`` fills the two data rows of the oldest store of its context that is live and has no data. A pulse of ``retire_store[c]`` with ``retire_valid[c]`` retires the oldest live store of context c that has not retired. A retired store whose data has arrived is written: in program order per context, round robin over contexts, the store unit picks one access per cycle (Q), looks it up on the write port in Q+1 and drives ``m_axi_awvalid`` and the first ``m_axi_wvalid`` in Q+3. Accesses are formed as in access generation, so a unit-stride store is one burst per page part and a strided or indexed store one single-beat write per block of up to four elements. A write-port miss squashes the context's later picks as in access generation. A lookup with no mapping or no write permission writes nothing for its elements and reports ``err_store_*``. Data rows are freed when the last W beat that reads them is accepted, and index rows at the AW handshake of the store's last access, because a write-port miss can squash an access and pick it again. The ranges and the pending entry are kept until the store's last write response.
+Store data from ``s_axis_store`` fills the two data rows of the oldest store of its context that is live and has no data. A pulse of ``retire_store[c]`` with ``retire_valid[c]`` retires the oldest live store of context c that has not retired. A retired store whose data has arrived is written: in program order per context, round robin over contexts, the store unit picks one access per cycle (Q), looks it up on the write port in Q+1, drives ``m_axi_awvalid`` in Q+3 and the first ``m_axi_wvalid`` in Q+5, after the store RAM read that forms the beat. Accesses are formed as in access generation, so a unit-stride store is one burst per page part and a strided or indexed store one single-beat write per block of up to four elements. A write-port miss squashes the context's later picks as in access generation. A lookup with no mapping or no write permission writes nothing for its elements, sends no AW or W beat, reports ``err_lookup_*`` and counts as an answered access. All rows of a store, data and index, are freed together once its last access is answered and its last W beat has been accepted, because a write-port miss can squash an access and pick it again. The ranges and the pending entry are kept until every access of the store has received its write response or failed its lookup, so a store whose pages have lost their mapping still releases them.
 
 Hazards
 -------
@@ -475,23 +489,35 @@ Registers, events and status
      - agen
      - C
      - an index beat broke the packet rule (interface document, section Load-store streams)
-   * - ``err_store_valid``
+   * - ``err_write_valid``
      - store
      - 1
-     - a store write failed: a write response with SLVERR or DECERR, or a write-port lookup with no mapping or no write permission
-   * - ``err_store_ctx``
+     - a write response with SLVERR or DECERR arrived
+   * - ``err_write_ctx``
+     - store
+     - 2
+     - its context (BID)
+   * - ``err_write_addr``
+     - store
+     - 40
+     - the AWADDR of the failing write
+   * - ``err_write_tag``
+     - store
+     - 8
+     - tag of the store
+   * - ``err_lookup_valid``
+     - store
+     - 1
+     - a write-port lookup found no mapping or no write permission
+   * - ``err_lookup_ctx``
      - store
      - 2
      - context
-   * - ``err_store_lookup``
-     - store
-     - 1
-     - the failure was a lookup, and ``err_store_addr`` is the element's virtual address
-   * - ``err_store_addr``
+   * - ``err_lookup_addr``
      - store
      - 48
-     - the transaction's AWADDR (zero-extended), or the virtual address
-   * - ``err_store_tag``
+     - virtual address of the first element of the access (the first byte of a unit-stride page part)
+   * - ``err_lookup_tag``
      - store
      - 8
      - tag of the store
@@ -540,4 +566,4 @@ Registers, events and status
      - C
      - no pending store
 
-Only one store error is reported per cycle. When two arrive together, the store unit reports the write response first and keeps the other for the next cycle.
+The two store-error channels are independent, so a write response and a lookup failure of the same cycle are both reported in that cycle, and ``jv_lsu_csr`` takes both. When they belong to one context and STORE_ERROR holds no failure, the write response is recorded as the first one.
