@@ -600,8 +600,6 @@ class Bench {
       uint64_t block = aw->addr + 32 * aw->beat;
       if (b.last != (aw->beat == aw->len)) fail("wlast on beat %d of %d", aw->beat, aw->len + 1);
       bool error = error_pa_pages_.count(block >> 12);
-      if (std::getenv("LSU_STORE_TRACE") && block == std::strtoull(std::getenv("LSU_STORE_TRACE"), nullptr, 16))
-        std::printf("    cycle %llu: beat to %llx strobes %08x\n", (unsigned long long)now_, (unsigned long long)block, b.strb);
       if (!error)
         for (int i = 0; i < 32; ++i)
           if ((b.strb >> i) & 1) mem_[block + i] = b.data[i];
