@@ -364,7 +364,7 @@ Load-store unit testbench
 
 ``jv_lsu`` has a unit testbench of its own in ``dv/unit/lsu``, run by ``dv/unit/lsu/run.sh``. A C++ Verilator harness plays the four cores, the vector unit's side of the four streams, an AXI4 memory and the page-table walker (models shared with the cluster testbench in ``dv/models/lsu_env.h``), and the load-store part of the reference model (``dv/model/jv_lsu_model.h``) predicts every check, load beat, read, write and memory byte. The tests and seeds are in ``dv/unit/lsu/tests.txt`` and the suite's known failures in ``dv/unit/lsu/known_failures.txt``. The suite runs against ``rtl/jv_lsu.v``. A run of ``dv/unit/lsu/run.sh`` with ``JOBS=2`` passed 34 of its 37 runs, and the three that fail are on the known-failures list. The suite is not part of ``dv/run_all.sh``.
 
-The store unit also has a small testbench of its own in ``dv/unit/lsu_store``, run by ``dv/unit/lsu_store/run.sh``. It drives ``jv_lsu_store`` alone, playing access generation (opens, index rows and closes with the ranges), the vector unit (checks, store data, retire pulses and the trap cancel), the TLB's write port (misses with walks, pages that lose their mapping) and an AXI4 memory with write errors, with ``dv/checkers/jv_lsu_store_chk.sv`` bound. An independent C++ model of the store rules predicts every check and the final memory image, and the bench also checks the hazard answer for stores that have not retired, the burst and W-before-AW rules, the error reports and that every row and pending entry is returned. Its five scenarios passed, and the unit-stride scenario measured 0.956 W beats per cycle at the unit alone.
+The store unit also has a small testbench of its own in ``dv/unit/lsu_store``, run by ``dv/unit/lsu_store/run.sh``. It drives ``jv_lsu_store`` alone, playing access generation (opens, index rows and closes with the ranges), the vector unit (checks, store data, retire pulses and the trap cancel), the TLB's write port (misses with walks, pages that lose their mapping) and an AXI4 memory with write errors, with ``dv/checkers/jv_lsu_store_chk.sv`` bound. An independent C++ model of the store rules predicts every check and the final memory image, and the bench also checks the hazard answer for stores that have not retired, the burst and W-before-AW rules, the error reports and that every row and pending entry is returned. Its six scenarios passed, one of them with the trap cancel in the close cycle of a live store (the second counterexample of the protocol model), and the unit-stride scenario measured 0.956 W beats per cycle at the unit alone.
 
 The reference model keeps a page table per context and one physical memory image. It plans each op when it is written: the element addresses with 48-bit wrap, the translation, permission, alignment and read-error faults of every element, the lowest faulting element and its slots, and the accesses in issue order (one burst per page part of a unit-stride op, one single-beat access per 32-byte block of up to four elements otherwise). A store takes effect on the image at its retire, translated again with the tables in force then, element by element so that the higher element wins on a shared byte, and without the blocks that answer writes with an error. A load is predicted at its retire from the image and the older stores of its context that are still owed. The model's self-test, ``jv_lsu_model_test``, runs in the model suite (``dv/arith/run.sh``).
 

@@ -58,6 +58,7 @@ struct Scenario {
   int lat_min = 24, lat_max = 24;
   bool aligned_unit = false;
   bool measure = false;
+  bool cancel_at_close = false;  // the trap cancel meets the close of a live store
 };
 
 struct Op {
@@ -402,6 +403,16 @@ class Bench {
       }
     }
 
+    // the cancel in the cycle a live store closes, so its range must never be used
+    if (sc_.cancel_at_close && top_->st_close_valid && pick(3) == 0) {
+      int c = top_->st_close_ctx;
+      if (!((kill_ >> c) & 1) && retires_[c].empty() && beats_[c].empty() && now_ >= last_retire_[c] + 3) {
+        kill_context(c);
+        top_->kill = kill_;
+        ++cancels_at_close_;
+      }
+    }
+
     // hazard probe: a live store that has not retired must be found
     probe_op_ = nullptr;
     top_->hazard_valid = pick(2);
@@ -708,6 +719,11 @@ class Bench {
   unsigned kill_ = 0;
   uint64_t last_retire_[kCtx] = {};
 
+ public:
+  int cancels_at_close_ = 0;
+
+ private:
+
   struct Close {
     int ctx;
     size_t op;
@@ -761,6 +777,12 @@ int main(int argc, char **argv) {
   list.push_back(s);
 
   s = Scenario();
+  s.name = "cancel_at_close";
+  s.drop_pct = 5;
+  s.cancel_at_close = true;
+  list.push_back(s);
+
+  s = Scenario();
   s.name = "write_errors_and_misses";
   s.lost_pages = 3;
   s.error_pages = 3;
@@ -791,6 +813,7 @@ int main(int argc, char **argv) {
                 errors ? "FAIL" : "PASS", sc.name.c_str(), bench.stores_written_,
                 (unsigned long long)bench.w_beats_, (unsigned long long)bench.now_, bench.lookup_errors_,
                 bench.write_errors_);
+    if (sc.cancel_at_close) std::printf(", %d cancels in a close cycle", bench.cancels_at_close_);
     if (sc.measure && bench.last_w_ > bench.first_w_)
       std::printf(", %.3f W beats per cycle from the first to the last",
                   double(bench.w_beats_) / double(bench.last_w_ - bench.first_w_ + 1));
