@@ -128,6 +128,8 @@ module jv_cluster (
   wire                        apb_lsu;
   wire                        top_psel;
   wire                        lsu_psel;
+  wire                        top_penable;
+  wire                        lsu_penable;
   wire [                31:0] top_prdata;
   wire                        top_pready;
   wire                        top_pslverr;
@@ -157,6 +159,10 @@ module jv_cluster (
   assign apb_lsu = s_apb_paddr[APB_ADDR_W];
   assign top_psel = s_apb_psel & ~apb_lsu;
   assign lsu_psel = s_apb_psel & apb_lsu;
+
+  // each block sees penable only with its own psel
+  assign top_penable = s_apb_penable & top_psel;
+  assign lsu_penable = s_apb_penable & lsu_psel;
   assign s_apb_prdata = apb_lsu ? lsu_prdata : top_prdata;
   assign s_apb_pready = apb_lsu ? lsu_pready : top_pready;
   assign s_apb_pslverr = apb_lsu ? lsu_pslverr : top_pslverr;
@@ -201,7 +207,7 @@ module jv_cluster (
       .s_axis_check_tdata (check_tdata),
       .s_axis_check_tid   (check_tid),
       .s_apb_psel         (top_psel),
-      .s_apb_penable      (s_apb_penable),
+      .s_apb_penable      (top_penable),
       .s_apb_pwrite       (s_apb_pwrite),
       .s_apb_paddr        (s_apb_paddr[APB_ADDR_W-1:0]),
       .s_apb_pwdata       (s_apb_pwdata),
@@ -295,7 +301,7 @@ module jv_cluster (
       .walk_rsp_write     (walk_rsp_write),
       .walk_rsp_nomap     (walk_rsp_nomap),
       .s_apb_psel         (lsu_psel),
-      .s_apb_penable      (s_apb_penable),
+      .s_apb_penable      (lsu_penable),
       .s_apb_pwrite       (s_apb_pwrite),
       .s_apb_paddr        (s_apb_paddr[APB_ADDR_W-1:0]),
       .s_apb_pwdata       (s_apb_pwdata),
