@@ -159,6 +159,8 @@ module jv_cluster (
   assign apb_lsu = s_apb_paddr[APB_ADDR_W];
   assign top_psel = s_apb_psel & ~apb_lsu;
   assign lsu_psel = s_apb_psel & apb_lsu;
+
+  // each block sees penable only with its own psel
   assign top_penable = s_apb_penable & top_psel;
   assign lsu_penable = s_apb_penable & lsu_psel;
   assign s_apb_prdata = apb_lsu ? lsu_prdata : top_prdata;
