@@ -74,7 +74,7 @@ class Bench {
     return errors_;
   }
 
-  int overflows_ = 0, kills_ = 0, writes_ = 0;
+  int overflows_ = 0, kills_ = 0, writes_ = 0, indexed_ = 0;
 
  private:
   template <typename... A>
@@ -117,6 +117,7 @@ class Bench {
       prev_ack_[c] = false;
       kill_due_[c] = false;
       overflow_due_[c] = false;
+      index_due_[c] = false;
       writes_since_afull_[c] = 0;
       trap_len_[c] = 0;
     }
@@ -140,6 +141,12 @@ class Bench {
       if (((top_->head_valid >> c) & 1) != (count != 0)) fail("ctx %d: head valid at %d", c, count);
       if (((kill >> c) & 1) != kill_due_[c]) fail("ctx %d: kill %d, expected %d", c, (kill >> c) & 1, kill_due_[c]);
       if (((top_->err_overflow >> c) & 1) != overflow_due_[c]) fail("ctx %d: overflow pulse", c);
+      if (((top_->index_wr >> c) & 1) != index_due_[c])
+        fail("ctx %d: index_wr %d, expected %d", c, (top_->index_wr >> c) & 1, index_due_[c]);
+      if (index_due_[c] && (((top_->index_wr_word >> c) & 1) != index_word_[c] ||
+                            ((top_->index_wr_live >> c) & 1) != index_live_[c]))
+        fail("ctx %d: index_wr word %d live %d, expected %d %d", c, (top_->index_wr_word >> c) & 1,
+             (top_->index_wr_live >> c) & 1, index_word_[c], index_live_[c]);
       if (count) {
         const VlWide<12> &w = top_->head_req;
         int base = c * kReqW;
@@ -174,6 +181,9 @@ class Bench {
         ++writes_;
         full_before_[c] = queue_[c].size() == size_t(kDepth);
         pending_[c] = decode(opc, tag, base, stride, mark);
+        // LDX and STX owe an index packet whatever their mark
+        pending_indexed_[c] = opc >= 8 && ((opc >> 2) & 1);
+        pending_word_[c] = opc & 1;
       }
 
       // trap records: valid held a few cycles, acknowledged at the end,
@@ -203,6 +213,10 @@ class Bench {
       if (overflow_due_[c]) ++overflows_;
       if ((pop >> c) & 1) queue_[c].pop_front();
       if (write && !full_before_[c]) queue_[c].push_back(pending_[c]);
+      index_due_[c] = write && !full_before_[c] && pending_indexed_[c];
+      index_word_[c] = pending_word_[c];
+      index_live_[c] = pending_[c].live;
+      if (index_due_[c]) ++indexed_;
       bool tv = (trap >> c) & 1;
       kill_due_[c] = tv && (!prev_trap_[c] || prev_ack_[c]);
       prev_trap_[c] = tv;
@@ -230,6 +244,8 @@ class Bench {
   std::deque<Req> queue_[kCtx];
   bool trap_[kCtx] = {}, prev_trap_[kCtx] = {}, prev_ack_[kCtx] = {};
   bool kill_due_[kCtx] = {}, overflow_due_[kCtx] = {}, full_before_[kCtx] = {};
+  bool index_due_[kCtx] = {}, index_word_[kCtx] = {}, index_live_[kCtx] = {};
+  bool pending_indexed_[kCtx] = {}, pending_word_[kCtx] = {};
   Req pending_[kCtx] = {};
   int writes_since_afull_[kCtx] = {};
   int trap_len_[kCtx] = {};
@@ -258,8 +274,8 @@ int main(int argc, char **argv) {
     Bench bench(seed++);
     int errors = bench.run(k.name, k.cycles, k.write_pct, k.pop_pct, k.trap_pm, k.break_contract,
                            k.reset_pm);
-    std::printf("%s %s: %d writes, %d overflows, %d kills\n", errors ? "FAIL" : "PASS", k.name,
-                bench.writes_, bench.overflows_, bench.kills_);
+    std::printf("%s %s: %d writes, %d indexed, %d overflows, %d kills\n", errors ? "FAIL" : "PASS",
+                k.name, bench.writes_, bench.indexed_, bench.overflows_, bench.kills_);
     errors ? ++failed : ++passed;
   }
   std::printf("%d passed, %d failed\n", passed, failed);
