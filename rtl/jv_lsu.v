@@ -304,6 +304,7 @@ module jv_lsu (
   jv_lsu_tlb u_tlb (
       .clk(clk),
       .rst_n(rst_n),
+      .kill(kill),
       .tlb_a_valid(tlb_a_valid),
       .tlb_a_ctx(tlb_a_ctx),
       .tlb_a_vpn(tlb_a_vpn),
