@@ -1,21 +1,24 @@
 `include "jv_defs.vh"
 
 module jv_lsu_req_chk (
-    input wire                                    clk,
-    input wire                                    rst_n,
-    input wire [                   `JV_CTX_N-1:0] req_wr_en,
-    input wire [         `JV_CTX_N*`JV_OPC_W-1:0] req_opcode,
-    input wire [        `JV_CTX_N*`JV_MARK_W-1:0] req_mark,
-    input wire [                   `JV_CTX_N-1:0] req_afull,
-    input wire [                   `JV_CTX_N-1:0] req_full,
-    input wire [                   `JV_CTX_N-1:0] trap_valid,
-    input wire [                   `JV_CTX_N-1:0] trap_ack,
-    input wire [                   `JV_CTX_N-1:0] kill,
-    input wire [                   `JV_CTX_N-1:0] head_valid,
-    input wire [         `JV_CTX_N*`JV_REQ_W-1:0] head_req,
-    input wire [                   `JV_CTX_N-1:0] head_pop,
-    input wire [                   `JV_CTX_N-1:0] err_overflow,
-    input wire [                   `JV_CTX_N-1:0] req_idle,
+    input wire                                   clk,
+    input wire                                   rst_n,
+    input wire [                  `JV_CTX_N-1:0] req_wr_en,
+    input wire [        `JV_CTX_N*`JV_OPC_W-1:0] req_opcode,
+    input wire [        `JV_CTX_N*`JV_TAG_W-1:0] req_tag,
+    input wire [         `JV_CTX_N*`JV_VA_W-1:0] req_base,
+    input wire [     `JV_CTX_N*`JV_STRIDE_W-1:0] req_stride,
+    input wire [       `JV_CTX_N*`JV_MARK_W-1:0] req_mark,
+    input wire [                  `JV_CTX_N-1:0] req_afull,
+    input wire [                  `JV_CTX_N-1:0] req_full,
+    input wire [                  `JV_CTX_N-1:0] trap_valid,
+    input wire [                  `JV_CTX_N-1:0] trap_ack,
+    input wire [                  `JV_CTX_N-1:0] kill,
+    input wire [                  `JV_CTX_N-1:0] head_valid,
+    input wire [        `JV_CTX_N*`JV_REQ_W-1:0] head_req,
+    input wire [                  `JV_CTX_N-1:0] head_pop,
+    input wire [                  `JV_CTX_N-1:0] err_overflow,
+    input wire [                  `JV_CTX_N-1:0] req_idle,
     input wire [`JV_CTX_N*`JV_LSU_REQ_CNT_W-1:0] count_reg,
     input wire [`JV_CTX_N*`JV_LSU_REQ_DEPTH-1:0] live_reg
 );
@@ -27,6 +30,9 @@ module jv_lsu_req_chk (
   localparam DEPTH = `JV_LSU_REQ_DEPTH;
   localparam [CNT_W-1:0] FULL_COUNT = `JV_LSU_REQ_DEPTH;
   localparam [CNT_W-1:0] AFULL_COUNT = `JV_LSU_REQ_DEPTH - `JV_LSU_REQ_AFULL_FREE;
+  localparam PTR_W = $clog2(DEPTH);
+  localparam BODY_LSB = `JV_REQ_TAG_LSB;
+  localparam BODY_W = REQ_W - BODY_LSB;
 
   genvar c;
   generate
@@ -116,9 +122,53 @@ module jv_lsu_req_chk (
           live_reg[c*DEPTH+:DEPTH] == 0)
       else $error("req ctx %0d: entry live after a kill", c);
 
+      // order twin: a model queue of tag, base and stride, written only when not full
+      reg [BODY_W-1:0] model_reg[0:DEPTH-1];
+      reg [PTR_W-1:0] model_wr_reg;
+      reg [PTR_W-1:0] model_rd_reg;
+      reg [CNT_W-1:0] model_count_reg;
+      wire model_store = write && (model_count_reg != FULL_COUNT);
+      wire model_pop = rst_n && head_pop[c] && (model_count_reg != 0);
+      wire [BODY_W-1:0] body_in = {
+        req_stride[c*`JV_STRIDE_W+:`JV_STRIDE_W],
+        req_base[c*`JV_VA_W+:`JV_VA_W],
+        req_tag[c*`JV_TAG_W+:`JV_TAG_W]
+      };
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          model_wr_reg <= {PTR_W{1'b0}};
+          model_rd_reg <= {PTR_W{1'b0}};
+          model_count_reg <= {CNT_W{1'b0}};
+        end else begin
+          if (model_store) begin
+            model_reg[model_wr_reg] <= body_in;
+            model_wr_reg <= model_wr_reg + 1'b1;
+          end
+          if (model_pop) begin
+            model_rd_reg <= model_rd_reg + 1'b1;
+          end
+          model_count_reg <= model_count_reg + {{(CNT_W - 1) {1'b0}}, model_store} -
+              {{(CNT_W - 1) {1'b0}}, model_pop};
+        end
+      end
+
+      a_model_count :
+      assert property (@(posedge clk) disable iff (!rst_n) count == model_count_reg &&
+          req_afull[c] == (model_count_reg >= FULL_COUNT - 3) &&
+          req_full[c] == (model_count_reg == FULL_COUNT))
+      else $error("req ctx %0d: count %0d, model %0d", c, count, model_count_reg);
+
+      a_order :
+      assert property (@(posedge clk) disable iff (!rst_n) head_valid[c] |->
+          head_req[c*REQ_W+BODY_LSB+:BODY_W] == model_reg[model_rd_reg])
+      else $error("req ctx %0d: head is not the oldest op written", c);
+
       a_live_mark :
       assert property (@(posedge clk) disable iff (!rst_n) armed_reg && dead_write_reg |->
-          $countones(live_reg[c*DEPTH+:DEPTH]) <= live_count_reg)
+          $countones(
+          live_reg[c*DEPTH+:DEPTH]
+      ) <= live_count_reg)
       else $error("req ctx %0d: an op that was not taken became live", c);
     end
   endgenerate
@@ -130,6 +180,9 @@ bind jv_lsu_req jv_lsu_req_chk u_jv_lsu_req_chk (
     .rst_n       (rst_n),
     .req_wr_en   (req_wr_en),
     .req_opcode  (req_opcode),
+    .req_tag     (req_tag),
+    .req_base    (req_base),
+    .req_stride  (req_stride),
     .req_mark    (req_mark),
     .req_afull   (req_afull),
     .req_full    (req_full),
