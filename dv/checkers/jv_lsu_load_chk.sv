@@ -13,6 +13,8 @@ module jv_lsu_load_chk (
     input wire [               1:0] rd_len,
     input wire                      ld_close_valid,
     input wire [     `JV_CTX_W-1:0] ld_close_ctx,
+    input wire [   `JV_CHECK_W-1:0] ld_close_fault,
+    input wire                      ld_close_dead,
     input wire                      m_axi_arvalid,
     input wire                      m_axi_arready,
     input wire [  `JV_AXI_ID_W-1:0] m_axi_arid,
@@ -39,6 +41,10 @@ module jv_lsu_load_chk (
   localparam CTX_W = `JV_CTX_W;
   localparam OP_N = `JV_LOAD_ROWS / 2;
   localparam BLOCK_W = `JV_BLOCK_W;
+  localparam CHECK_W = `JV_CHECK_W;
+  localparam USER_W = `JV_LANE_N;
+  localparam SLOT_W = $clog2(CHECK_W);
+  localparam OP_W = $clog2(OP_N);
 
   wire ar_taken = m_axi_arvalid && m_axi_arready;
   wire beat_taken = m_axis_load_tvalid && m_axis_load_tready;
@@ -126,8 +132,7 @@ module jv_lsu_load_chk (
           beat_one_reg <= 1'b0;
         end else begin
           unclosed_reg <= unclosed_reg + {4'd0, open} - {4'd0, close};
-          unanswered_reg <= unanswered_reg + {5'd0, open} -
-              {5'd0, beat && m_axis_load_tlast};
+          unanswered_reg <= unanswered_reg + {5'd0, open} - {5'd0, beat && m_axis_load_tlast};
           reads_reg <= reads_reg + {5'd0, read} -
               {5'd0, m_axi_rvalid && m_axi_rlast && (m_axi_rid == c)};
           if (beat) begin
@@ -174,6 +179,73 @@ module jv_lsu_load_chk (
           m_axis_load_tlast == beat_one_reg && unanswered_reg != 0)
       else $error("load ctx %0d: beat out of order", c);
 
+      // stream twin: every op closed is answered by the next pair of its context, a
+      // dead one with zeros and a faulty one with its lowest fault slot flagged, or a
+      // lower slot when a read of the op failed
+      reg [OP_N-1:0] closed_dead_reg;
+      reg [OP_N-1:0] closed_fault_reg;
+      reg [SLOT_W-1:0] closed_slot_reg[0:OP_N-1];
+      reg [OP_W-1:0] close_wr_reg;
+      reg [OP_W-1:0] close_rd_reg;
+      reg [OP_W:0] closed_count_reg;
+      reg [SLOT_W-1:0] close_slot;
+      wire [SLOT_W-1:0] head_slot = closed_slot_reg[close_rd_reg];
+      wire head_half = 32'(head_slot) >= USER_W;
+      wire [SLOT_W-1:0] head_lane = head_slot - (head_half ? SLOT_W'(USER_W) : {SLOT_W{1'b0}});
+      wire delivered = beat && m_axis_load_tlast;
+      wire [USER_W-1:0] at_or_below = {USER_W{1'b1}} >> (USER_W - 1 - 32'(head_lane));
+      reg first_flag_reg;
+
+      always @* begin : lowest_fault
+        integer slot;
+        close_slot = {SLOT_W{1'b0}};
+        for (slot = CHECK_W - 1; slot >= 0; slot = slot - 1) begin
+          if (ld_close_fault[slot]) close_slot = slot[SLOT_W-1:0];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          close_wr_reg <= {OP_W{1'b0}};
+          close_rd_reg <= {OP_W{1'b0}};
+          closed_count_reg <= {(OP_W + 1) {1'b0}};
+        end else begin
+          if (close) begin
+            closed_dead_reg[close_wr_reg] <= ld_close_dead;
+            closed_fault_reg[close_wr_reg] <= |ld_close_fault;
+            closed_slot_reg[close_wr_reg] <= close_slot;
+            close_wr_reg <= close_wr_reg + 1'b1;
+          end
+          if (delivered) begin
+            close_rd_reg <= close_rd_reg + 1'b1;
+          end
+          if (beat && !m_axis_load_tlast) begin
+            first_flag_reg <= |m_axis_load_tuser;
+          end
+          closed_count_reg <= closed_count_reg + {{OP_W{1'b0}}, close} - {{OP_W{1'b0}}, delivered};
+        end
+      end
+
+      a_read_address_rows :
+      assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && (m_axi_arid == c) |->
+          unanswered_reg != 0)
+      else $error("load ctx %0d: read address with no rows reserved", c);
+
+      a_beat_closed :
+      assert property (@(posedge clk) disable iff (!rst_n) beat |-> closed_count_reg != 0)
+      else $error("load ctx %0d: beat of an op not closed", c);
+
+      a_beat_dead :
+      assert property (@(posedge clk) disable iff (!rst_n) beat && closed_dead_reg[close_rd_reg] |->
+          m_axis_load_tdata == 0 && m_axis_load_tuser == 0)
+      else $error("load ctx %0d: dead op answered with data or faults", c);
+
+      a_beat_fault :
+      assert property (@(posedge clk) disable iff (!rst_n) beat && !closed_dead_reg[close_rd_reg] &&
+          closed_fault_reg[close_rd_reg] && (head_half == m_axis_load_tlast) |->
+          (|(m_axis_load_tuser & at_or_below)) || (m_axis_load_tlast && first_flag_reg))
+      else $error("load ctx %0d: beat does not carry its op's fault", c);
+
       a_op_event :
       assert property (@(posedge clk) disable iff (!rst_n) armed_reg |->
           ev_load_op[c] == op_event_reg)
@@ -196,6 +268,8 @@ bind jv_lsu_load jv_lsu_load_chk u_jv_lsu_load_chk (
     .rd_len            (rd_len),
     .ld_close_valid    (ld_close_valid),
     .ld_close_ctx      (ld_close_ctx),
+    .ld_close_fault    (ld_close_fault),
+    .ld_close_dead     (ld_close_dead),
     .m_axi_arvalid     (m_axi_arvalid),
     .m_axi_arready     (m_axi_arready),
     .m_axi_arid        (m_axi_arid),
