@@ -278,8 +278,8 @@ module jv_lsu_tlb_formal (
     for (k = 0; k < SLOT_N; k = k + 1) begin : g_slot
       localparam [TAG_W-1:0] TAG = k;
       wire [STATE_W-1:0] state = u_tlb.slot_state_reg[k*STATE_W+:STATE_W];
-      wire [  VPN_W-1:0] vpn = u_tlb.slot_vpn_reg[k*VPN_W+:VPN_W];
-      wire               presented = u_tlb.walk_valid_reg && u_tlb.walk_tag_reg == TAG;
+      wire [VPN_W-1:0] vpn = u_tlb.slot_vpn_reg[k*VPN_W+:VPN_W];
+      wire presented = u_tlb.walk_valid_reg && u_tlb.walk_tag_reg == TAG;
       wire [MAP_W-1:0] slot_map = {
         !u_tlb.slot_nomap_reg[k],
         u_tlb.slot_read_reg[k],
@@ -325,10 +325,7 @@ module jv_lsu_tlb_formal (
 
     for (e = 0; e < ENTRY_N; e = e + 1) begin : g_shadow
       wire [MAP_W-1:0] entry_map = {
-        1'b1,
-        u_tlb.entry_read_reg[e],
-        u_tlb.entry_write_reg[e],
-        u_tlb.entry_ppn_reg[e*PPN_W+:PPN_W]
+        1'b1, u_tlb.entry_read_reg[e], u_tlb.entry_write_reg[e], u_tlb.entry_ppn_reg[e*PPN_W+:PPN_W]
       };
 
       a_shadow :

@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")"
 out=../../build/formal
-proofs=(jv_issue jv_sched_queue jv_sched_shared_queue jv_vmem_load jv_rename jv_sched jv_csr jv_vmem_store jv_sched_fma_arb)
+proofs=(jv_issue jv_sched_queue jv_sched_shared_queue jv_vmem_load jv_rename jv_sched jv_csr jv_vmem_store jv_sched_fma_arb jv_lsu_req jv_lsu_tlb jv_lsu_load)
 known=known_failures.txt
 export TMPDIR=/tmp
 mkdir -p "$out"

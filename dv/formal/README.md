@@ -25,8 +25,11 @@ A task passes only on a PASS verdict. A BMC task is reported as "BMC at depth N"
 | `jv_sched_fma_arb/reference` | the arbiter's leads, allowances and oldest-entry waits follow the documented rules recomputed from its ports, the ready order of the waiting contexts is a strict total order, and the slot keeps within its read cycles, at any fixed weights | k-induction at depth 2, unbounded | `a_lead_rule`, `a_allow_rule`, `a_wait_rule` in `jv_sched_fma_arb_twin` |
 | `jv_sched_fma_arb/oldest_equal`, `oldest_4211` | a conflict-free FMA op that is its context's oldest entry is granted at most 10 cycles after it becomes oldest, at equal and at 4:2:1:1 weights, while its context's lead is below its step and no other context has a due or urgent op | k-induction at depth 12, unbounded, with the relations of the `reference` task assumed | `a_oldest_wait` in `jv_sched_fma_arb_twin` |
 | `jv_sched_fma_arb/progress_one`, `progress_4211` | a continuously eligible FMA head op is granted within B cycles plus 12 for every withheld cycle once its context is within its rate, and within B' cycles plus 36 for every flush or hold start of another context in that time (see FMA progress bound), at 1:1:1:1 and at 4:2:1:1; a context gives at most three notices between two grants of its ops, flushes or hold starts | k-induction at depth 4, unbounded | `a_progress`, `a_progress_quiet`, `a_notice_most` in `jv_sched_fma_arb_twin` |
+| `jv_lsu_req/queue` | per-context request queues at full size: the count stays within the depth and equals the writes stored less the pops, almost-full is high exactly from three free entries and full exactly at the depth, a write while full is not stored and leaves every entry as it was, and each request reaches the head in write order with its tag, base and stride, its live bit cleared by a kill | k-induction at depth 4, unbounded | `a_model_count`, `a_order` in `jv_lsu_req_chk` |
+| `jv_lsu_tlb/walks` | at two contexts and four entries: at most one walk per context and port outstanding, a fill writes the page that its own tag walked and never follows an invalidation of its context (and page) that met the walk from its request to its response or a walk with no mapping, no two valid entries hold one context and page, and a hit on a page returns its cached translation, the held answer of the lookup's own context and port, or that walk's response in the lookup cycle | k-induction at depth 3, unbounded | `a_walk_single`, `a_fill_page`, `a_fill_fresh`, `a_unique`, `a_hit_mapping` in `jv_lsu_tlb_chk` |
+| `jv_lsu_load/stream` | at two contexts, four rows per context and four lanes: the rows in use per context never exceed its reduced count and match `ld_room`, a read address leaves only while its context holds two rows, RREADY is high outside reset, and each context's beats leave half 0 then half 1, only for closed ops, each op's pair after those of the ops opened before it, a dead op's with zero data and no fault, and a faulty op's with its lowest fault slot flagged | BMC at depth 16 (the reset cycle and 15 more) | `a_rows_held`, `a_read_address_rows`, `a_rready`, `a_beat_order`, `a_beat_closed`, `a_beat_dead`, `a_beat_fault` in `jv_lsu_load_chk` |
 
-The `reach` and `reach_contract` tasks are cover runs that show the assumptions leave the interesting states reachable: a full queue turning over, a tracked item with seven ahead of it, discards in the acknowledge cycle, overflow without the contract, a dead beat dropped ahead of a live one, a flushed beat in the request buffer, an aged load write granted, an aged request granted after two cycles of waiting in the scheduler, a counter read in the cycle of its event and a write to a counter, and a commit beside a rename and a rollback beside a retire, a store read behind a store that is not the oldest entry, a trap of a context with a store waiting while an older store of it is still on the stream, a store beat leaving behind three others, an FMA grant at the longest wait allowed, an urgent grant, a grant after another context's op held the slot, and, for the progress tasks, a grant after a wait of twelve cycles, a withheld cycle with the slot free, a flush or hold start of another context during a wait and a grant of an op whose context was below its rate when the wait began.
+The `reach` and `reach_contract` tasks are cover runs that show the assumptions leave the interesting states reachable: a full queue turning over, a tracked item with seven ahead of it, discards in the acknowledge cycle, overflow without the contract, a dead beat dropped ahead of a live one, a flushed beat in the request buffer, an aged load write granted, an aged request granted after two cycles of waiting in the scheduler, a counter read in the cycle of its event and a write to a counter, and a commit beside a rename and a rollback beside a retire, a store read behind a store that is not the oldest entry, a trap of a context with a store waiting while an older store of it is still on the stream, a store beat leaving behind three others, an FMA grant at the longest wait allowed, an urgent grant, a grant after another context's op held the slot, and, for the progress tasks, a grant after a wait of twelve cycles, a withheld cycle with the slot free, a flush or hold start of another context during a wait and a grant of an op whose context was below its rate when the wait began. For the load-store units they reach a write to a full request queue and a request with seven ahead of it, a hit served from the cache and one from the held answer on each TLB port and a walk overtaken by an invalidation, and a context holding all its rows as an op leaves, a faulty op's second beat and an op that made a read of its own leaving the load stream.
 
 ## Environment
 
@@ -39,6 +42,9 @@ The `reach` and `reach_contract` tasks are cover runs that show the assumptions 
 - Register block: the requester keeps the APB4 setup and access phases, and `flush` rises with `trap_valid`. Event inputs are otherwise free, in reset too.
 - Scheduler: the real FMA and convert pipelines are attached. Rename dispatches only into a queue with room and never in the flush cycle, and a context does not flush in two cycles running. A memory request is held with its register and half until granted, and may be withdrawn only by a flush. The aged bits may rise at any time while their request waits and stay high until the grant. The early overflow mark is a free input, so the proof covers every pattern of marks and holds.
 - Store path: each context has a model reorder buffer of 16 entries. Rename allocates one entry per cycle, in order, with room (an entry that commits in the same cycle counts as room), dispatching an ST only with `st_room`, or allocates an illegal op without dispatch. It commits the head when it is not a store or when the store's done event has arrived, traps only on a head that is not a store, empties the buffer at the end of the trap cycle, pulses `flush` the cycle after, and allocates nothing of that context in either cycle. The head may start anywhere after reset, as it can after any run of commits. The register of a store (its pa0) is labelled with its context and reorder index, and the register file returns, the cycle after a granted read, the label and half read in the low bits and zero above, so the data path is checked on the label bits alone. The read grant and the sink's ready are free, except in `drain`, where the sink is always ready and every read is granted at once.
+- Request queue: every input is free, writes to a full queue, pops of an empty one and traps included.
+- TLB: the walker answers only a walk that it has taken, once, with a free translation, permissions and no-mapping flag, and may answer walks in any order. Lookups, kills and invalidations are free in every cycle. The page followed (a context and VPN) is picked by the solver and fixed after reset, so a pass covers every page. A held answer counts as legal until an invalidation of its context and page after its response, so the proof does not check that a kill or the next lookup drops it.
+- Load path: access generation opens an op only with `ld_room`, reads only with `rd_room` while its context has an op opened and not closed, and closes only an op that it has opened. The subordinate returns read data only for bursts that it has taken, of any length and in any order across contexts, and never with an error response. The read-address and load-stream ready signals are free. The op followed is picked by the solver at its open, and its close marks (dead, fault vector) label its beats.
 - FMA arbiter: the arbiter alone, with its inputs as the scheduler presents them, and a free hold per context. Weights are fixed after reset and never 0. A head op holds two to six read cycles, and keeps that figure while it waits, unless it is flushed or a dispatch into an empty queue was noticed the cycle before. A grant of an op holds the slot for the op's read cycles after the grant cycle, each of which convert reads may delay by up to two cycles, except while the op is its context's oldest entry (which it stays once it is) or another context's oldest op is near urgent by the arbiter's own flag, and a flush of the owner frees it. A grant of a held context is an empty turn, and so may be any other grant. An empty turn holds the slot for exactly its read cycles, a grant in the owner's flush cycle for one, and a flush does not end it, but a turn kept for a hold ends in the cycle the hold ends without a flush. A context does not flush in two cycles running. Eligible is a subset of free, free of ready. A held context gives no notice of readiness. A notice is followed by readiness in the next cycle (two for a booked writeback) unless the context is flushed, except that a dispatch into an empty queue may give notice without it, and a hold may withdraw the notices given before it, each once per op (a grant that is not an empty turn, or a flush). A due op is one-hot, comes only with a free slot and an unheld context, and only after two cycles in which the context was the free pick and its first read cycle was claimed, counted since its op was granted or flushed. The oldest-entry tasks add the specification's conditions, with lead and urgency recomputed from the ports by the documented rules: from the cycle the tracked op becomes oldest until its grant it is conflict-free, eligible and not held, its context's lead is below its step, and no other context has a due or urgent op. An op in the slot is older than the ops behind it in its queue, so while a grant that is not an empty turn holds the slot, its context's head op is not the oldest entry. A due op is never an empty turn. A notice comes only while the context's op is not ready and never in its flush cycle, and a ready op stays ready until a grant that is not an empty turn, a flush or a hold. The exception is a turn kept from the flush cycle on: while it stands for the op, a dispatch into the empty queue may give its notice once, as the dispatch exception of its op, and readiness may end with the turn. The progress tasks fix the weights at 1:1:1:1 or at 4:2:1:1. The twin is bound to the scheduler's FMA side, so that it also checks the holds, the empty turns, the slot's convert waits, its op's oldest state and the head op behind it.
 
 ## FMA progress bound
@@ -63,3 +69,7 @@ The closed progress bound still grows with every flush and hold start of another
 The rename proofs are bounded. For the rename partition the harness records, in two registers per written half and per architectural register, which writer each written half of a reorder entry follows and which writer of each name is the youngest, so the chain invariants compare fixed pairs of entries and never search the buffer. With every invariant of the chain task asserted, the induction step at the reduced size was still undecided after 28 minutes of yices. A 16-minute bitwuzla run with the done bits and the share test cut to free values, and a 20-minute yices run with four-entry reorder buffers, did not decide it either. The reorder-buffer invariants alone (window, head verdicts, payload row, writer chain and speculative map), which need nothing from the free list, were still undecided after 19 minutes of yices. At full size bitwuzla needed more than 3 GB by the fifth cycle of the chain invariants, so the chain task runs at the reduced size, where five cycles take about three minutes and the sixth took more than five. Six cycles after reset cover renames, completions, commits, the reuse of a freed register and traps with rollback in several contexts at once, but not a full reorder buffer or an empty free list.
 
 The load-beat proof is closed by invariants that place every live beat by its position among the live beats of its context, two per load. The positions written, read from the landing area, landed and next to arrive follow from the reference counters and the pointers of the load path, and every request-buffer entry, the landing read in flight and every load-queue entry holds the position that follows the older entries of its context. For each owed load the reference keeps its live index and whether a flush has come since its note, and the invariants on them relate neighbouring load numbers only, because with a count over all owed loads the induction step was still undecided after five minutes. Data and fault lanes are checked on the tracked load, whose beats are placed in the skid stage, a landing row, the read in flight or a request-buffer entry, so a pass covers every beat. The harness reads the landing rows through a probe bound into the macro model, because the slang front end cannot name a memory word in another module. Context 3 stays idle, so the round-robin landing read is proved with three contexts competing, and the task takes about 25 minutes. With all four contexts active the induction step was still undecided after 29 minutes. The twin checks the same placement on every beat in simulation.
+
+The TLB proof closes with invariants that tie each walk slot to the walk channel (a slot is walking exactly while its request is valid or answered is owed, with the page sent and the overtaken flag of the harness), each held slot to the harness's held answer, each slot's copy vector to the entries holding its page, and every entry of the followed page to the shadow translation. The full-size TLB (four contexts, 32 entries) was not proved.
+
+The load-stream task is bounded. It follows the op and the beat counts through the ports, not the row data, so a beat written to the wrong row of a live op with no fault is not seen, and read errors are excluded because a failed read may flag a lower slot than the close. The twin in the load checker checks every op's marks in close order, read errors included, with the lower slot allowed.
