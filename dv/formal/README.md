@@ -70,6 +70,6 @@ The rename proofs are bounded. For the rename partition the harness records, in 
 
 The load-beat proof is closed by invariants that place every live beat by its position among the live beats of its context, two per load. The positions written, read from the landing area, landed and next to arrive follow from the reference counters and the pointers of the load path, and every request-buffer entry, the landing read in flight and every load-queue entry holds the position that follows the older entries of its context. For each owed load the reference keeps its live index and whether a flush has come since its note, and the invariants on them relate neighbouring load numbers only, because with a count over all owed loads the induction step was still undecided after five minutes. Data and fault lanes are checked on the tracked load, whose beats are placed in the skid stage, a landing row, the read in flight or a request-buffer entry, so a pass covers every beat. The harness reads the landing rows through a probe bound into the macro model, because the slang front end cannot name a memory word in another module. Context 3 stays idle, so the round-robin landing read is proved with three contexts competing, and the task takes about 25 minutes. With all four contexts active the induction step was still undecided after 29 minutes. The twin checks the same placement on every beat in simulation.
 
-The TLB proof closes with invariants that tie each walk slot to the walk channel (a slot is walking exactly while its request is valid or answered is owed, with the page sent and the overtaken flag of the harness), each held slot to the harness's held answer, each slot's copy vector to the entries holding its page, and every entry of the followed page to the shadow translation. The full-size TLB (four contexts, 32 entries) was not proved.
+The TLB proof closes with invariants that tie each walk slot to the walk channel (a slot is walking exactly while its request is valid or answered is owed, with the page sent and the overtaken flag of the harness), each held slot to the harness's held answer, each slot's copy vector to the entries holding its page, and every entry of the followed page to the shadow translation. At full size (four contexts, 32 entries) the base case passed at depth 3 but the induction step was still undecided after ten minutes of bitwuzla, so the task runs at the reduced size.
 
-The load-stream task is bounded. It follows the op and the beat counts through the ports, not the row data, so a beat written to the wrong row of a live op with no fault is not seen, and read errors are excluded because a failed read may flag a lower slot than the close. The twin in the load checker checks every op's marks in close order, read errors included, with the lower slot allowed.
+The load-stream task is bounded, because closing it needs invariants over the op records, the read marks and the read-address queue that were not written. Sixteen cycles cover an op that makes a read and leaves the stream with seven cycles to spare, and each further cycle roughly doubled the solver time. It follows the op and the beat counts through the ports, not the row data, so a beat written to the wrong row of a live op with no fault is not seen, and read errors are excluded because a failed read may flag a lower slot than the close. The twin in the load checker checks every op's marks in close order, read errors included, with the lower slot allowed.
