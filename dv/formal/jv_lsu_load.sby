@@ -4,7 +4,7 @@ reach
 
 [options]
 stream: mode bmc
-stream: depth 16
+stream: depth 19
 reach: mode cover
 reach: depth 16
 

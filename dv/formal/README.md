@@ -27,7 +27,7 @@ A task passes only on a PASS verdict. A BMC task is reported as "BMC at depth N"
 | `jv_sched_fma_arb/progress_one`, `progress_4211` | a continuously eligible FMA head op is granted within B cycles plus 12 for every withheld cycle once its context is within its rate, and within B' cycles plus 36 for every flush or hold start of another context in that time (see FMA progress bound), at 1:1:1:1 and at 4:2:1:1; a context gives at most three notices between two grants of its ops, flushes or hold starts | k-induction at depth 4, unbounded | `a_progress`, `a_progress_quiet`, `a_notice_most` in `jv_sched_fma_arb_twin` |
 | `jv_lsu_req/queue` | per-context request queues at full size: the count stays within the depth and equals the writes stored less the pops, almost-full is high exactly from three free entries and full exactly at the depth, a write while full is not stored and leaves every entry as it was, and each request reaches the head in write order with its tag, base and stride, its live bit cleared by a kill | k-induction at depth 4, unbounded | `a_model_count`, `a_order` in `jv_lsu_req_chk` |
 | `jv_lsu_tlb/walks` | at two contexts and four entries: at most one walk per context and port outstanding, a fill writes the page that its own tag walked and never follows an invalidation of its context (and page) that met the walk from its request to its response or a walk with no mapping, no two valid entries hold one context and page, and a hit on a page returns its cached translation, the held answer of the lookup's own context and port, or that walk's response in the lookup cycle | k-induction at depth 3, unbounded | `a_walk_single`, `a_fill_page`, `a_fill_fresh`, `a_unique`, `a_hit_mapping` in `jv_lsu_tlb_chk` |
-| `jv_lsu_load/stream` | at two contexts, four rows per context and four lanes: the rows in use per context never exceed its reduced count and match `ld_room`, a read address leaves only while its context holds two rows, RREADY is high outside reset, and each context's beats leave half 0 then half 1, only for closed ops, each op's pair after those of the ops opened before it, a dead op's with zero data and no fault, and a faulty op's with its lowest fault slot flagged | BMC at depth 16 (the reset cycle and 15 more) | `a_rows_held`, `a_read_address_rows`, `a_rready`, `a_beat_order`, `a_beat_closed`, `a_beat_dead`, `a_beat_fault` in `jv_lsu_load_chk` |
+| `jv_lsu_load/stream` | at two contexts, four rows per context and four lanes: the rows in use per context never exceed its reduced count and match `ld_room`, a read address leaves only while its context holds two rows, RREADY is high outside reset, and each context's beats leave half 0 then half 1, only for closed ops, each op's pair after those of the ops opened before it, a dead op's with zero data and no fault, and a faulty op's with its lowest fault slot flagged | BMC at depth 19 (the reset cycle and 18 more) | `a_rows_held`, `a_read_address_rows`, `a_rready`, `a_beat_order`, `a_beat_closed`, `a_beat_dead`, `a_beat_fault` in `jv_lsu_load_chk` |
 
 The `reach` and `reach_contract` tasks are cover runs that show the assumptions leave the interesting states reachable: a full queue turning over, a tracked item with seven ahead of it, discards in the acknowledge cycle, overflow without the contract, a dead beat dropped ahead of a live one, a flushed beat in the request buffer, an aged load write granted, an aged request granted after two cycles of waiting in the scheduler, a counter read in the cycle of its event and a write to a counter, and a commit beside a rename and a rollback beside a retire, a store read behind a store that is not the oldest entry, a trap of a context with a store waiting while an older store of it is still on the stream, a store beat leaving behind three others, an FMA grant at the longest wait allowed, an urgent grant, a grant after another context's op held the slot, and, for the progress tasks, a grant after a wait of twelve cycles, a withheld cycle with the slot free, a flush or hold start of another context during a wait and a grant of an op whose context was below its rate when the wait began. For the load-store units they reach a write to a full request queue and a request with seven ahead of it, a hit served from the cache and one from the held answer on each TLB port and a walk overtaken by an invalidation, and a context holding all its rows as an op leaves, a faulty op's second beat and an op that made a read of its own leaving the load stream.
 
@@ -72,4 +72,4 @@ The load-beat proof is closed by invariants that place every live beat by its po
 
 The TLB proof closes with invariants that tie each walk slot to the walk channel (a slot is walking exactly while its request is valid or answered is owed, with the page sent and the overtaken flag of the harness), each held slot to the harness's held answer, each slot's copy vector to the entries holding its page, and every entry of the followed page to the shadow translation. At full size (four contexts, 32 entries) the base case passed at depth 3 but the induction step was still undecided after ten minutes of bitwuzla, so the task runs at the reduced size.
 
-The load-stream task is bounded, because closing it needs invariants over the op records, the read marks and the read-address queue that were not written. Sixteen cycles cover an op that makes a read and leaves the stream with seven cycles to spare, and each further cycle roughly doubled the solver time. It follows the op and the beat counts through the ports, not the row data, so a beat written to the wrong row of a live op with no fault is not seen, and read errors are excluded because a failed read may flag a lower slot than the close. The twin in the load checker checks every op's marks in close order, read errors included, with the lower slot allowed.
+The load-stream task is bounded, because closing it needs invariants over the op records, the read marks and the read-address queue that were not written. Nineteen cycles cover an op that makes a read and leaves the stream with ten cycles to spare. They take about six minutes, of which the last step takes two and a half, so a deeper bound was not run. It follows the op and the beat counts through the ports, not the row data, so a beat written to the wrong row of a live op with no fault is not seen, and read errors are excluded because a failed read may flag a lower slot than the close. The twin in the load checker checks every op's marks in close order, read errors included, with the lower slot allowed.
