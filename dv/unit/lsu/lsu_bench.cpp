@@ -12,7 +12,7 @@ namespace {
 
 constexpr int kInitialIndexCredit = 4;
 constexpr size_t kMaxLoadsOwed = 31;
-constexpr int kPendingStores = 16;
+constexpr int kPendingStores = 20;
 
 using jv::env::beat_byte;
 using jv::env::set_beat_byte;
