@@ -5,6 +5,7 @@ export TMPDIR := /tmp
 
 RTL_F     := rtl/jv.f
 LSU_F     := rtl/jv_lsu.f
+CLUSTER_F := rtl/jv_cluster.f
 LSU_UNITS := jv_lsu_req jv_lsu_agen jv_lsu_tlb jv_lsu_load jv_lsu_csr jv_lsu_store jv_lsu
 SIM_F     := dv/sim.f
 TOP       := jv_top
@@ -19,11 +20,13 @@ LSU_SHARED := rtl/jv_ram_1r1w.v
 
 all: lint test elab
 
-lint:
+# every shipped build: the vector unit, the load-store unit and its units, the cluster
+lint: lint-lsu
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/jv_lint.vlt -f $(RTL_F) dv/models/fakeregfile_64x64.v --top-module $(TOP)
 	slang -q -Irtl -f $(RTL_F) dv/models/fakeregfile_64x64.v --top $(TOP)
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/jv_lint.vlt -f $(CLUSTER_F) dv/models/fakeregfile_64x64.v --top-module jv_cluster
+	slang -q -Irtl -f $(CLUSTER_F) dv/models/fakeregfile_64x64.v --top jv_cluster
 
-# load-store units one by one, until their top exists
 lint-lsu:
 	for unit in $(LSU_UNITS); do \
 	  $(VERILATOR) --lint-only -Wall -Irtl rtl/jv_lint.vlt -f $(LSU_F) $(LSU_SHARED) dv/models/fakeregfile_64x64.v --top-module $$unit || exit 1; \
@@ -39,9 +42,10 @@ elab-lsu:
 test:
 	bash dv/run_all.sh
 
-elab:
+elab: elab-lsu
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	TOP=jv_cluster yosys -q -l $(BUILD)/elab/jv_cluster.log -c syn/elab.tcl
 
 # lint, elaboration and smoke test at the reduced size, also run by make test
 reduced:
