@@ -172,6 +172,8 @@ module jv_lsu_store (
   reg  [     ENT_N*OUT_W-1:0] ent_out_next;
   reg  [     ENT_N*OUT_W-1:0] ent_wout_reg;
   reg  [     ENT_N*OUT_W-1:0] ent_wout_next;
+  reg  [           ENT_N-1:0] ent_wrote_reg;
+  reg  [           ENT_N-1:0] ent_wrote_next;
   reg  [           ENT_N-1:0] ent_two_reg;
   reg  [      ENT_N*PA_W-1:0] ent_lo0_reg;
   reg  [      ENT_N*PA_W-1:0] ent_hi0_reg;
@@ -466,6 +468,7 @@ module jv_lsu_store (
     ent_freed_next = ent_freed_reg;
     ent_out_next = ent_out_reg;
     ent_wout_next = ent_wout_reg;
+    ent_wrote_next = ent_wrote_reg;
     alloc_ptr_next = alloc_ptr_reg;
     close_ptr_next = close_ptr_reg;
     check_ptr_next = check_ptr_reg;
@@ -543,7 +546,8 @@ module jv_lsu_store (
       if (tail_free) begin
         ent_valid_next[i] = 1'b0;
         tail_ptr_next[c*PEND_W+:PEND_W] = next_ptr(tail);
-        ev_store_op_next[c] = !ent_dead_reg[i];
+        // a store whose every write lookup failed got no write response and is not counted
+        ev_store_op_next[c] = !ent_dead_reg[i] && ent_wrote_reg[i];
       end
 
       pend_count_next[c*(PEND_W+1)+:PEND_W+1] = pend_count_reg[c*(PEND_W+1)+:PEND_W+1] +
@@ -566,6 +570,7 @@ module jv_lsu_store (
         ent_freed_next[i] = 1'b0;
         ent_out_next[i*OUT_W+:OUT_W] = {OUT_W{1'b0}};
         ent_wout_next[i*OUT_W+:OUT_W] = {OUT_W{1'b0}};
+        ent_wrote_next[i] = 1'b0;
         alloc_ptr_next[c*PEND_W+:PEND_W] = next_ptr(alloc);
         pair_alloc_next[c*PAIR_W+:PAIR_W] = pair_alloc_reg[c*PAIR_W+:PAIR_W] +
             {{(PAIR_W - 2) {1'b0}}, pairs};
@@ -599,6 +604,7 @@ module jv_lsu_store (
 
     // outstanding writes of an entry
     for (n = 0; n < ENT_N; n = n + 1) begin
+      if (push_valid && (push_at == n[ENT_W-1:0])) ent_wrote_next[n] = 1'b1;
       ent_out_next[n*OUT_W+:OUT_W] = ent_out_next[n*OUT_W+:OUT_W] +
           {{(OUT_W - 1) {1'b0}}, push_valid && (push_at == n[ENT_W-1:0])} -
           {{(OUT_W - 1) {1'b0}}, bdone_valid && (bdone_at == n[ENT_W-1:0])};
@@ -629,6 +635,7 @@ module jv_lsu_store (
       ent_range_reg <= {ENT_N{1'b0}};
       ent_out_reg <= {(ENT_N * OUT_W) {1'b0}};
       ent_wout_reg <= {(ENT_N * OUT_W) {1'b0}};
+      ent_wrote_reg <= {ENT_N{1'b0}};
       alloc_ptr_reg <= {(CTX_N * PEND_W) {1'b0}};
       close_ptr_reg <= {(CTX_N * PEND_W) {1'b0}};
       check_ptr_reg <= {(CTX_N * PEND_W) {1'b0}};
@@ -659,6 +666,7 @@ module jv_lsu_store (
       ent_range_reg <= range_live;
       ent_out_reg <= ent_out_next;
       ent_wout_reg <= ent_wout_next;
+      ent_wrote_reg <= ent_wrote_next;
       alloc_ptr_reg <= alloc_ptr_next;
       close_ptr_reg <= close_ptr_next;
       check_ptr_reg <= check_ptr_next;
