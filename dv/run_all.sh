@@ -4,8 +4,8 @@ cd "$(dirname "$0")/.."
 
 suites=(dv/arith/run.sh dv/unit/fma/run.sh dv/unit/cvt/run.sh dv/unit/issue/run.sh
         dv/unit/rename/run.sh dv/unit/vmem/run.sh dv/unit/lsu_req/run.sh dv/unit/lsu_tlb/run.sh
-        dv/unit/lsu_load/run.sh dv/unit/lsu_csr/run.sh dv/unit/lsu_store/run.sh
-        dv/tb/run_tests.sh
+        dv/unit/lsu_load/run.sh dv/unit/lsu_csr/run.sh dv/unit/lsu_store/run.sh dv/unit/lsu/run.sh
+        dv/tb/run_tests.sh dv/cluster/run.sh
         dv/run_reduced.sh)
 passed=0
 failed=0
