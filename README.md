@@ -1,8 +1,8 @@
 # Joinville-VPU
 
-Joinville-VPU is a vector floating-point unit shared by four scalar cores of a language-model inference chip. It has sixteen fused bf16 x bf16 + fp32 multiply-add lanes, a chained fp32-to-bf16 narrowing convert, and 512-bit vector registers renamed over a 160-entry physical register file. Overflow traps are precise per context, and four contexts share the unit by weighted fair arbitration. It is written in Verilog-2005 for ASAP7 at 400 MHz.
+Joinville-VPU is a vector floating-point unit shared by four scalar cores of a language-model inference chip. It has sixteen fused bf16 x bf16 + fp32 multiply-add lanes, a chained fp32-to-bf16 narrowing convert, and 512-bit vector registers renamed over a 160-entry physical register file. Overflow traps are precise per context, and four contexts share the unit by weighted fair arbitration. Beside it sits a vector load-store unit (`jv_lsu`) for the same four contexts, with strided and indexed access, a shared TLB with faults precise to the element, and one AXI4 manager port. The cluster top (`jv_cluster`) joins the two and gives each core one issue port. It is written in Verilog-2005 for ASAP7 at 400 MHz.
 
-Version 1.0. The targets it misses and the checks that do not pass are listed under Known issues.
+The vector unit (`jv_top`) is release 1.0 with its scheduler defects fixed and the memory ops of the load-store unit added. The load-store unit and the cluster are new and not yet released: the load-store unit passes most of its own testbench, and most cluster tests still fail. The targets that are missed and the checks that do not pass are listed under Known issues.
 
 ```
  core 0..3 --issue--> jv_issue --> jv_rename --dispatch--> jv_sched --select--> jv_vrf --operands--> jv_fma (16 lanes, 5 stages)
@@ -12,16 +12,26 @@ Version 1.0. The targets it misses and the checks that do not pass are listed un
  APB4 --> jv_csr (weights, trap enables, rounding mode, flags, trap records, counters)
 ```
 
+```
+ core c --issue (op, base, stride)--> jv_cluster --op--> jv_top --m_axis_index--> jv_lsu_agen --> jv_lsu_tlb --walk--> page-table walker
+   ^                                      |                 |  <--s_axis_check-- jv_lsu_store --AW/W/B--+
+   +-- afull, trap, retire <--------------+                 |  <--s_axis_load--- jv_lsu_load  --AR/R----+--> AXI4 memory
+                                          |                 |  --m_axis_store--> jv_lsu_store
+                                          +--request------------------------> jv_lsu_req (8-entry queues, marks)
+ APB4 --> jv_cluster: jv_csr at 0x0000, jv_lsu_csr at 0x1000 (errors, TLB invalidation, counters) --> irq
+```
+
 ## Features
 
 - Widening FMA (vector-vector and vector-scalar), fp32 FMA, narrowing and widening converts, move, load and store, in all five IEEE rounding modes with subnormals.
 - 32 architectural registers per context renamed over 160 physical registers, 16-entry reorder buffer per context, commit-time flag merge.
 - Element-group chaining from the FMA into the convert.
-- Precise overflow, illegal-op and load-fault traps with one-cycle rollback of the trapping context only.
+- Precise overflow, illegal-op and memory-fault traps with one-cycle rollback of the trapping context only.
 - Weighted FMA arbitration by start-time fair queuing with a reserved-rate deficit counter per context, and a register allocation rule that keeps every context's reserve.
 - An early overflow mark from the FMA lanes' first stage, which stops a trap-enabled context's younger FMA selects until the marked group writes back, and readiness notices from every register-file write.
 - AXI4-Stream load and store paths, APB4 register block (`sw/jv_regs.h`).
 - Strided and indexed loads and stores (LDS, STS, LDX and STX, each with 16- and 32-bit elements) in the 5-bit opcode of the 52-bit op word. They execute as LD and ST in the vector unit, which sends the index registers of LDX and STX to the load-store unit as index packets under credit, holds the load-store unit's store checks, and sends a store's data only after its own clean check. A store check with fault bits traps as a precise memory fault.
+- Load-store unit: four 8-entry request queues, access generation with one access per cycle round robin over contexts (a unit-stride op as one INCR burst per page part, a strided or indexed op as one single-beat access per 32-byte block of up to four elements), a 32-entry fully associative TLB tagged by context with two lookup ports, pseudo-LRU and tagged walks answered in any order, load assembly into a 128 x 256 load RAM with two rows reserved per load op, a store unit with 20 pending stores per context, physical ranges per page part for the store-to-load hazard check, write-time translation and byte strobes, and an APB4 register block with error bits, the first failing write, TLB invalidation, an interrupt and counters (`sw/jv_regs.h`).
 
 ## Layout
 
@@ -41,7 +51,7 @@ Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, python3 with s
 make test    # closing line "N passed, N failed"
 ```
 
-The cluster top `jv_cluster` needs the load-store unit's top `jv_lsu`, which does not exist yet, so `rtl/jv_cluster.f` is kept out of `rtl/jv.f`, and the make targets build, lint and test the vector unit `jv_top` only.
+`make lint` and `make elab` cover the three shipped builds (`rtl/jv.f` with top `jv_top`, `rtl/jv_lsu.f` with each load-store unit and `jv_lsu`, and `rtl/jv_cluster.f` with top `jv_cluster`). `make test` runs the load-store unit testbench (`dv/unit/lsu`) and the cluster testbench (`dv/cluster`) beside the vector unit's suites.
 
 CI runs `.ci/run`, which installs the packages it uses and runs `make lint`, `make elab`, `make test`, `make mutants`, `make coverage` and `make formal` (see Checks below).
 
@@ -76,6 +86,20 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | store stream, one context back to back | one beat per cycle | 1.000 (`stream_throughput_store`) |
 | arithmetic of the reference model against softfloatpy's f32 fused multiply-add and ml-dtypes' bfloat16 cast | no mismatch | 112,420 reference vectors and 95 hand-worked cases, no mismatch (`make test`, `dv/arith`) |
 | early overflow mark against the reference model's overflow | no missed mark | 0 missed of 1,070 overflowing groups; 1,607 false marks of 8,375 groups on the unit test's data (`make test`, FMA unit test) |
+
+### Load-store unit
+
+Measured by `make test` in the load-store unit testbench (`dv/unit/lsu`, test in brackets), against the specification's targets (load-store document, Targets) with a memory model of fixed 24-cycle read and write latency. The cluster testbench measures the same targets at `jv_cluster`, where they do not run yet (see Known issues).
+
+| target | requirement | measured |
+|---|---|---|
+| unit-stride load stream, one context, 1,000 LDs, TLB hits | at least 0.9 beats per cycle | 0.969 (`target_lsu_load_stream`) |
+| unit-stride store stream, one context, 1,000 STs | at least 0.9 W beats per cycle | 1.000, pending-entry lifetime 38.1 cycles on average and 54 at most, peak 20 pending stores (`target_lsu_store_stream`) |
+| strided and indexed access | 32 reads in 32 consecutive cycles at a stride of 32 bytes or more, four elements per access at 2 bytes | 32 reads over 32 cycles in each case, 8 reads of four elements at a 2-byte stride (`target_lsu_strided`) |
+| fair share, four contexts streaming LDs, every 1,024-cycle window | 25% plus or minus 2 | largest deviation 6.54 points: missed (`target_lsu_share`) |
+| isolation, contexts 1 to 3 streaming LDs while context 0 floods | at least 90% of their rate alone | 93.6% under indexed loads that miss or fault, 100.0% under strided stores, 91.8% under LDX.W that trap at element 0 (`target_lsu_isolation`) |
+| element-precise faults | trap element equals the model's lowest faulting slot, no faulting store writes memory | checked at every load beat and check of every test; no mismatch in the passing tests (`lsu_faults_*`, `lsu_random_mix`) |
+| ordering | every load matches the model's memory image | checked at every load beat; no mismatch in the passing tests (`lsu_random_mix`, `lsu_hazard_store_load_back_to_back`, `lsu_page_cross_store_load`) |
 
 ## Synthesis, gate-level simulation and layout
 
@@ -120,9 +144,9 @@ Every unit's RTL files are the same in this commit as in the commit it ran on, a
 
 | target | what it runs | in CI |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on `rtl/jv.f`; waivers in `rtl/jv_lint.vlt` with their reasons | yes |
-| `make elab` | Yosys `read_slang`: no latch, combinational loop, undriven or multiply driven net | yes |
-| `make test` | arithmetic checks against softfloatpy and ml-dtypes, unit tests, the top-level test list (`dv/tb/tests.txt`), and `make reduced` | yes |
+| `make lint` | Verilator `-Wall` and slang on `rtl/jv.f` (top `jv_top`), on `rtl/jv_lsu.f` (each load-store unit and `jv_lsu`) and on `rtl/jv_cluster.f` (top `jv_cluster`); waivers in `rtl/jv_lint.vlt` with their reasons | yes |
+| `make elab` | Yosys `read_slang` of the same builds: no latch, combinational loop, undriven or multiply driven net | yes |
+| `make test` | arithmetic checks against softfloatpy and ml-dtypes, the reference models' self-tests, unit tests, the top-level test list (`dv/tb/tests.txt`), the load-store unit testbench (`dv/unit/lsu/tests.txt`), the cluster testbench (`dv/cluster/tests.txt`), and `make reduced` | yes |
 | `make reduced` | Verilator `-Wall`, slang and Yosys elaboration of the reduced build (`JV_CTX_N=2 JV_PREG_N=96`) and of the layout build (`JV_CTX_N=2 JV_PREG_N=96 JV_LANE_N=4`), the `smoke` test of the reduced build, and four illegal counts, each of which Verilator, slang and Yosys must reject with the name of the rule | yes, in `make test` |
 | `make format` | every `rtl/*.v` file is in Verible's format, or the files that are not are listed | no |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` (30 in the vector unit, and 25 so far of the 30 of the load-store unit), each against its test | yes |
@@ -152,8 +176,11 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
 - Two of the 25 load-store mutants drawn so far survive their unit tests and are neither proved equivalent nor waived: 38 (the default of the request decode set to ones, which every field of the request then overwrites) and 46 (the reset value of the TLB's drop bits set to ones, which are read only in a walk's response cycle and are written when the walk starts). The other 23 are killed (`dv/mutants/run.sh jv_lsu_req jv_lsu_tlb jv_lsu_load jv_lsu_csr`). The five rows of access generation and the store unit are not drawn yet.
-- The cluster top `jv_cluster` is written against the specification's port list of `jv_lsu`, which does not exist yet, so the cluster is neither built nor tested, and none of the cluster tests of the load-store document exists. The load-store streams of `jv_top` are tested only against the testbench's load-store model.
+- Most cluster tests fail (`dv/cluster/known_failures.txt` gives the first error of each). The cluster testbench was written from the specification before `jv_lsu` existed and has not yet had a passing memory test, so the causes lie on either side and are not all traced: loads and register dumps where the model expects zero bytes, index registers that do not hold the script's indices, fault masks where the model has none, an op that met a full request queue still reaching `jv_lsu` (`cluster_contract_break`), and a load stream of 0.746 beats per cycle at the cluster against 0.969 at the unit. The load-store targets and rows L1 to L11 of the design review are therefore measured at the unit only.
+- The load-store fair-share target is missed at the unit: 6.54 points against 2 (`target_lsu_share`). Every context keeps 16 load ops in flight and the read-data channel carries one beat per cycle, so the memory's choice among IDs with data ready sets the shares. Nothing in access generation limits a context's reads in flight to its share.
+- `jv_lsu` has no coverage measurement, no synthesis or layout run, and no formal proof of its access generation or store unit (no write of a cancelled or faulting store, store order, nothing lost on the check, index and store streams). The request queue, TLB and load unit have proofs (`dv/formal`), and every unit has its bound checker. Five of the 30 load-store mutant rows are still to be drawn, for access generation and the store unit.
+- Timing at 400 MHz of the load-store unit's same-cycle paths (the hazard compare over 80 pending entries, the oldest-store search for incoming store data, the pick through the address adders) has not been checked.
 - An indexed op's packet starts only when every older entry of its context is done, because the memory path has no view of the scheduler's ready bits, so back-to-back LDX or STX of one context are spaced by the load-store unit's round trip of the op ahead. Strided ops and unit-stride ops are not affected.
-- The formal harness of the store path ties every store check clean and presents no index read, so the proofs of `jv_vmem_store` cover the store rule without the check gating and without index reads, which are checked in simulation only. The formal, coverage and mutant runs were not repeated after the load-store changes, so the coverage figures above are those of release 1.0.
+- The formal harness of the store path ties every store check clean and presents no index read, so the proofs of `jv_vmem_store` cover the store rule without the check gating and without index reads, which are checked in simulation only.
 - A trapping context whose handler never returns, or returns later than its TURN_LIMIT, keeps empty turns for TURN_LIMIT cycles after its flush (256 from reset), and those are lost lane time of its own share.
 - The FMA arbiter's progress proofs (`jv_sched_fma_arb/progress_one`, `progress_4211`) no longer close since the urgent lead was added: the induction step fails at its depth (verdict UNKNOWN, not a counterexample from reset). Their potential counts the other contexts' grants only while those are less than a step ahead by lead, whereas the urgent lead, cleared at each of their flushes, lets them take urgent grants beyond that, so the bound needs a term per urgent grant and per flush of another context. The oldest-entry proofs (`oldest_equal`, `oldest_4211`) prove the ten-cycle wait with the urgent lead below the step, and the simulation twins of the progress properties pass in every top-level test.
