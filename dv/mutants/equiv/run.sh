@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # proves a surviving mutant equivalent to the design at the ports of its module
-# usage: dv/mutants/equiv/run.sh ID   (12: jv_issue, 3: jv_fma)
+# usage: dv/mutants/equiv/run.sh ID   (12: jv_issue, 3: jv_fma, 38: jv_lsu_req, 46: jv_lsu_tlb)
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
 
@@ -8,6 +8,8 @@ id=$1
 case "$id" in
   12) module=jv_issue; sources=(rtl/jv_issue.v) ;;
   3) module=jv_fma; sources=(rtl/jv_fma.v rtl/jv_fma_lane.v rtl/jv_fma_csa.v rtl/jv_fma_lzc.v rtl/jv_fma_unpack.v) ;;
+  38) module=jv_lsu_req; sources=(rtl/jv_lsu_req.v) ;;
+  46) module=jv_lsu_tlb; sources=(rtl/jv_lsu_tlb.v) ;;
   *) echo "no miter for mutant $id"; exit 1 ;;
 esac
 
