@@ -148,7 +148,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, and the closed bound grows by 36 cycles with every trap or hold start of another context, because no proof limits how often other contexts trap (`jv_sched_fma_arb/progress_*`). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
-- Two of the 25 load-store mutants drawn so far survive their unit tests and are neither proved equivalent nor waived: 38 (the default of the request decode set to ones, which every field of the request then overwrites) and 46 (the reset value of the TLB's drop bits set to ones, which are read only in a walk's response cycle and are written when the walk starts). The other 23 are killed (`dv/mutants/run.sh jv_lsu_req jv_lsu_tlb jv_lsu_load jv_lsu_csr`). The five rows of access generation and the store unit are not drawn yet.
+- Two of the 25 load-store mutants drawn so far survive their unit tests, and both are proved equivalent by SymbiYosys miters with k-induction (`dv/mutants/equivalent.tsv`, `dv/mutants/equiv/run.sh 38` and `46`). Mutant 38 sets the default of the request decode to ones, which every field of the request then overwrites, and its miter closes at depth 4 at full size. Mutant 46 sets the reset value of the TLB's drop bits to ones, which are read only while a slot walks and are written when the walk starts. Its miter closes at depth 2 with all four contexts and eight walk slots but four TLB entries, because at 32 entries the induction step was still undecided when the script's 15-minute limit stopped it. The other 23 are killed (`dv/mutants/run.sh jv_lsu_req jv_lsu_tlb jv_lsu_load jv_lsu_csr`). The five rows of access generation and the store unit are not drawn yet.
 - A kept turn of a trapping context whose handler never returns wastes up to 32 cycles of that context's share.
 - The cluster top `jv_cluster` is written against the specification's port list of `jv_lsu`, which does not exist yet, so the cluster is neither built nor tested, and none of the cluster tests of the load-store document exists. The load-store streams of `jv_top` are tested only against the testbench's load-store model.
 - An indexed op's packet starts only when every older entry of its context is done, because the memory path has no view of the scheduler's ready bits, so back-to-back LDX or STX of one context are spaced by the load-store unit's round trip of the op ahead. Strided ops and unit-stride ops are not affected.
