@@ -175,7 +175,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry was proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context, and its induction no longer closes with the urgent lead (see below). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
-- Two of the 25 load-store mutants drawn so far survive their unit tests and are neither proved equivalent nor waived: 38 (the default of the request decode set to ones, which every field of the request then overwrites) and 46 (the reset value of the TLB's drop bits set to ones, which are read only in a walk's response cycle and are written when the walk starts). The other 23 are killed (`dv/mutants/run.sh jv_lsu_req jv_lsu_tlb jv_lsu_load jv_lsu_csr`). The five rows of access generation and the store unit are not drawn yet.
+- Two of the 25 load-store mutants drawn so far survive their unit tests, and both are proved equivalent by SymbiYosys miters with k-induction (`dv/mutants/equivalent.tsv`, `dv/mutants/equiv/run.sh 38` and `46`). Mutant 38 sets the default of the request decode to ones, which every field of the request then overwrites, and its miter closes at depth 4 at full size. Mutant 46 sets the reset value of the TLB's drop bits to ones, which are read only while a slot walks and are written when the walk starts. Its miter closes at depth 2 with all four contexts and eight walk slots but four TLB entries, because at 32 entries the induction step was still undecided when the script's 15-minute limit stopped it. The other 23 are killed (`dv/mutants/run.sh jv_lsu_req jv_lsu_tlb jv_lsu_load jv_lsu_csr`). The five rows of access generation and the store unit are not drawn yet.
 - Most cluster tests fail (`dv/cluster/known_failures.txt` gives the first error of each). The cluster testbench was written from the specification before `jv_lsu` existed and has not yet had a passing memory test, so the causes lie on either side and are not all traced: loads and register dumps where the model expects zero bytes, index registers that do not hold the script's indices, fault masks where the model has none, an op that met a full request queue still reaching `jv_lsu` (`cluster_contract_break`), and a load stream of 0.746 beats per cycle at the cluster against 0.969 at the unit. The load-store targets and rows L1 to L11 of the design review are therefore measured at the unit only.
 - The load-store fair-share target is missed at the unit: 6.54 points against 2 (`target_lsu_share`). Every context keeps 16 load ops in flight and the read-data channel carries one beat per cycle, so the memory's choice among IDs with data ready sets the shares. Nothing in access generation limits a context's reads in flight to its share.
 - `jv_lsu` has no coverage measurement, no synthesis or layout run, and no formal proof of its access generation or store unit (no write of a cancelled or faulting store, store order, nothing lost on the check, index and store streams). The request queue, TLB and load unit have proofs (`dv/formal`), and every unit has its bound checker. Five of the 30 load-store mutant rows are still to be drawn, for access generation and the store unit.
