@@ -950,6 +950,11 @@ module jv_sched_fma_arb_twin (
       a_env_due_blocked :
       assert property (disable iff (!rst_n) op_due[g] |->
           op_free[g] && !flush[g] && !held[g] && blocked_reg == 2'd2 && !empty_turn[g]);
+      // a held context's head op is not its oldest entry, and a turn kept with no head op has
+      // none, so an op that has waited as the oldest entry gets no empty turn but at its flush
+      a_env_turn_young :
+      assert property (disable iff (!rst_n) waited_reg[g] != 0 |->
+          !held[g] && !(grant[g] && empty_turn[g] && !flush[g]));
 
       // a notice comes only while the op is not ready, except for a dispatch into the empty
       // queue during a turn kept from the flush cycle on, and a ready op stays ready until its
@@ -1060,7 +1065,8 @@ module jv_sched_fma_arb_twin (
 
   // a continuously eligible op is granted within the bound of its context, plus 12 cycles for
   // every cycle, with its context within its rate, in which the slot is free and a context
-  // that goes first gives a notice that withholds it
+  // that goes first gives a notice that withholds it, plus 24 cycles for every grant that a
+  // flush of another context reopens by clearing its urgent lead, and one more
   localparam GRANT_COST = 24;
   localparam ENTRY_COST = 63;
   localparam WITHHELD_COST = 12;
@@ -1068,21 +1074,24 @@ module jv_sched_fma_arb_twin (
 
   // the same bound without credit for withheld cycles, with the notices of the others charged
   // to their grants, plus 36 cycles for every flush or hold start of another context while
-  // the waiting context is within its rate
+  // the waiting context is within its rate, and the grants that a flush reopens at 60 cycles
   localparam QUIET_GRANT_COST = 60;
   localparam QUIET_ENTRY_COST = 171;
   localparam RENEW_COST = 36;
   logic [CTX_N-1:0] held_prev_reg;
   always_ff @(posedge clk) held_prev_reg <= held;
 
+  // grants a context takes while less than a step ahead, by lead or by urgent lead
+  function automatic int grants_most(input int index);
+    grants_most = (int'(step_ref[index]) + 4095 + int'(step_ref[index]) - 1) / int'(step_ref[index]);
+  endfunction
+
   function automatic int quiet_bound(input int track);
     int weight;
     weight = int'(csr_weight[track*WEIGHT_W+:WEIGHT_W]);
     quiet_bound = (8 * weight_total + weight) / weight + QUIET_ENTRY_COST;
     for (int c = 0; c < CTX_N; c++) begin
-      if (c != track)
-        quiet_bound += QUIET_GRANT_COST *
-            ((int'(step_ref[c]) + 4095 + int'(step_ref[c]) - 1) / int'(step_ref[c]) + 1);
+      if (c != track) quiet_bound += QUIET_GRANT_COST * (2 * grants_most(c) + 1);
     end
   endfunction
 
@@ -1091,9 +1100,7 @@ module jv_sched_fma_arb_twin (
     weight = int'(csr_weight[track*WEIGHT_W+:WEIGHT_W]);
     progress_bound = (8 * weight_total + weight) / weight + ENTRY_COST;
     for (int c = 0; c < CTX_N; c++) begin
-      if (c != track)
-        progress_bound += GRANT_COST * ((int'(step_ref[c]) + 4095 + int'(step_ref[c]) - 1) /
-                                        int'(step_ref[c]) + 1);
+      if (c != track) progress_bound += GRANT_COST * (2 * grants_most(c) + 1);
     end
   endfunction
 
@@ -1126,8 +1133,23 @@ module jv_sched_fma_arb_twin (
         end
       end
 
+      // a flush of another context clears its urgent lead, in any cycle of the wait
+      int reopening;
+      int reopened;
+      always_comb begin
+        reopening = 0;
+        for (int c = 0; c < CTX_N; c++) begin
+          if (c != g && flush[c]) reopening += grants_most(c) + 1;
+        end
+      end
+      always_ff @(posedge clk) begin
+        if (!rst_n || !waiting || grant[g] || csr_weight != weight_reg) reopened <= 0;
+        else reopened <= reopened + reopening;
+      end
+
       int limit;
-      always_comb limit = progress_bound(g) + WITHHELD_COST * withheld_cycles;
+      always_comb
+        limit = progress_bound(g) + WITHHELD_COST * withheld_cycles + GRANT_COST * reopened;
 
       a_progress :
       assert property (disable iff (!rst_n) waiting |-> wait_cycles <= limit);
@@ -1140,7 +1162,7 @@ module jv_sched_fma_arb_twin (
       end
 
       int quiet_limit;
-      always_comb quiet_limit = quiet_bound(g) + RENEW_COST * renewals;
+      always_comb quiet_limit = quiet_bound(g) + RENEW_COST * renewals + QUIET_GRANT_COST * reopened;
 
       a_progress_quiet :
       assert property (disable iff (!rst_n) waiting |-> wait_cycles <= quiet_limit);

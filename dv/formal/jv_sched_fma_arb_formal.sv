@@ -506,6 +506,16 @@ module jv_sched_fma_arb_formal (
 `endif
 
 `ifdef PROGRESS
+  // a held context's head op is not its oldest entry, because an older op of the context is
+  // in flight or trapping, and a turn kept with no head op has none, so an op that has waited
+  // as its oldest entry never gets an empty turn outside its flush cycle
+  always @* begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (!init_reg && rst_n && waited_reg[ctx] != 4'd0)
+        assume (!held[ctx] && !(turn_empty && grant[ctx] && !flush[ctx]));
+    end
+  end
+
   // a notice from a context that goes first by rate or lead withholds the tracked op, and a
   // notice two cycles ahead does so only when the op has more than two read cycles
   wire [CTX_W-1:0] track = track_ctx_reg;
@@ -526,12 +536,14 @@ module jv_sched_fma_arb_formal (
 
   // the bound: cycles for the allowance to climb from the floor above zero, a grant in flight
   // and the due counts of the others when it does, and per other context 24 cycles for each
-  // grant it may take while it is less than a step ahead of the tracked context in lead
+  // grant it may take while it is less than a step ahead of the tracked context in lead, and
+  // for each op it may issue while less than a step ahead by its urgent lead
   localparam BUDGET_W = 16;
   localparam [BUDGET_W-1:0] GRANT_COST = 24;
   localparam [BUDGET_W-1:0] DUE_COST = 8;
   localparam [BUDGET_W-1:0] ENTRY_COST = 63;
   localparam [BUDGET_W-1:0] WITHHELD_COST = 12;
+  localparam [BUDGET_W-1:0] QUIET_GRANT_COST = 60;
   localparam [BUDGET_W-1:0] BUDGET_MAX = 16'h3fff;
 
   function automatic [BUDGET_W-1:0] grants_most;
@@ -563,6 +575,7 @@ module jv_sched_fma_arb_formal (
   reg [BUDGET_W-1:0] dues_left;
   reg [BUDGET_W-1:0] slot_left;
   reg signed [LEAD_W+2:0] gap;
+  reg signed [LEAD_W+2:0] urgent_gap;
   reg [LEAD_W+1:0] short;
   reg [ALLOW_W:0] owed;
   wire [WEIGHT_W-1:0] track_weight = csr_weight[track*WEIGHT_W+:WEIGHT_W];
@@ -580,10 +593,19 @@ module jv_sched_fma_arb_formal (
     dues_left = {BUDGET_W{1'b0}};
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       if (ctx[CTX_W-1:0] != track) begin
-        bound = bound + GRANT_COST * (grants_most(step_ref[ctx]) + 1'b1);
+        bound = bound + GRANT_COST * (2 * grants_most(step_ref[ctx]) + 1'b1);
         gap   = $signed({3'b000, lead_ref_reg[ctx]}) - $signed({3'b000, lead_ref_reg[track]});
         if (gap < $signed({3'b000, step_ref[ctx]})) begin
           short = $unsigned($signed({3'b000, step_ref[ctx]}) - gap) + {2'b00, step_ref[ctx]} - 1'b1;
+          grants_left = grants_left +
+              ({{(BUDGET_W - LEAD_W - 2) {1'b0}}, short} >> step_shift(step_ref[ctx]));
+        end
+        // an op issued raises the urgent lead by a step, which only the context's flush clears
+        urgent_gap = $signed({3'b000, urgent_lead_ref_reg[ctx]}) -
+            $signed({3'b000, lead_ref_reg[track]});
+        if (urgent_gap < $signed({3'b000, step_ref[ctx]})) begin
+          short = $unsigned($signed({3'b000, step_ref[ctx]}) - urgent_gap) +
+              {2'b00, step_ref[ctx]} - 1'b1;
           grants_left = grants_left +
               ({{(BUDGET_W - LEAD_W - 2) {1'b0}}, short} >> step_shift(step_ref[ctx]));
         end
@@ -603,13 +625,37 @@ module jv_sched_fma_arb_formal (
     else cost_left = climb + ENTRY_COST + GRANT_COST * grants_left;
   end
 
+  // a flush of another context clears its urgent lead, which reopens its urgent ops, and it
+  // may take a turn in that cycle
+  reg [BUDGET_W-1:0] reopen_credit;
+  reg [BUDGET_W-1:0] quiet_reopen_credit;
+
+  always @* begin
+    reopen_credit = {BUDGET_W{1'b0}};
+    quiet_reopen_credit = {BUDGET_W{1'b0}};
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (ctx[CTX_W-1:0] != track && flush[ctx]) begin
+        reopen_credit = reopen_credit + GRANT_COST * (grants_most(step_ref[ctx]) + 1'b1);
+        quiet_reopen_credit = quiet_reopen_credit +
+            QUIET_GRANT_COST * (grants_most(step_ref[ctx]) + 1'b1);
+      end
+    end
+  end
+
   // the tracked op waits while it stays eligible and its context is not flushed; each cycle
-  // spends one of the budget, and each cycle withheld with the slot free, once the tracked
-  // context is within its rate, adds back its cost
+  // spends one of the budget, each cycle withheld with the slot free, once the tracked
+  // context is within its rate, adds back its cost, and so does each flush of another context
   wire track_on = !init_reg && rst_n && op_eligible[track] && !flush[track];
   reg signed [BUDGET_W:0] budget_reg;
+  reg signed [BUDGET_W+1:0] budget_sum;
   reg [BUDGET_W-1:0] track_wait_reg;
   reg climb_reg;
+
+  always @* begin
+    budget_sum = budget_reg - 1 + $signed({2'b00, reopen_credit}) +
+        ((slot_free && withheld_ref && rate_ref[track]) ?
+         $signed({2'b00, WITHHELD_COST}) : $signed({(BUDGET_W + 2) {1'b0}}));
+  end
 
   always @(posedge clk) begin
     if (!rst_n || !track_on || track_grant) begin
@@ -617,12 +663,8 @@ module jv_sched_fma_arb_formal (
       track_wait_reg <= {BUDGET_W{1'b0}};
       climb_reg      <= !rate_ref[track];
     end else begin
-      if (slot_free && withheld_ref && rate_ref[track]) begin
-        budget_reg <= budget_reg - 1 + $signed({1'b0, WITHHELD_COST}) > $signed({1'b0, BUDGET_MAX})
-            ? $signed({1'b0, BUDGET_MAX}) : budget_reg - 1 + $signed({1'b0, WITHHELD_COST});
-      end else begin
-        budget_reg <= budget_reg - 1;
-      end
+      budget_reg <= budget_sum > $signed({2'b00, BUDGET_MAX}) ?
+          $signed({1'b0, BUDGET_MAX}) : budget_sum[BUDGET_W:0];
       track_wait_reg <= track_wait_reg + (track_wait_reg != BUDGET_MAX);
     end
   end
@@ -641,7 +683,6 @@ module jv_sched_fma_arb_formal (
   localparam [1:0] NOTICE_MOST = 2'd3;
   localparam [BUDGET_W-1:0] NOTICE_COST = 12;
   localparam [BUDGET_W-1:0] RENEW_COST = 36;
-  localparam [BUDGET_W-1:0] QUIET_GRANT_COST = 60;
   localparam [BUDGET_W-1:0] QUIET_ENTRY_COST = 171;
 
   reg [1:0] notices_reg[0:CTX_N-1];
@@ -701,7 +742,7 @@ module jv_sched_fma_arb_formal (
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       if (ctx[CTX_W-1:0] != track) begin
         quiet_bound = quiet_bound +
-            (QUIET_GRANT_COST - GRANT_COST) * (grants_most(step_ref[ctx]) + 1'b1);
+            (QUIET_GRANT_COST - GRANT_COST) * (2 * grants_most(step_ref[ctx]) + 1'b1);
         if (lead_ref_reg[ctx] < lead_ref_reg[track])
           notices_left = notices_left + {{(BUDGET_W - 2) {1'b0}}, NOTICE_MOST - notices_reg[ctx]};
         if (flush[ctx] || (held[ctx] && !held_reg[ctx])) renew_credit = renew_credit + RENEW_COST;
@@ -714,16 +755,19 @@ module jv_sched_fma_arb_formal (
   end
 
   reg signed [BUDGET_W:0] quiet_budget_reg;
+  reg signed [BUDGET_W+1:0] quiet_sum;
+
+  always @* begin
+    quiet_sum = quiet_budget_reg - 1 + $signed({2'b00, quiet_reopen_credit}) +
+        (rate_ref[track] ? $signed({2'b00, renew_credit}) : $signed({(BUDGET_W + 2) {1'b0}}));
+  end
 
   always @(posedge clk) begin
     if (!rst_n || !track_on || track_grant) begin
       quiet_budget_reg <= $signed({1'b0, quiet_bound});
-    end else if (rate_ref[track]) begin
-      quiet_budget_reg <=
-          quiet_budget_reg - 1 + $signed({1'b0, renew_credit}) > $signed({1'b0, BUDGET_MAX}) ?
-          $signed({1'b0, BUDGET_MAX}) : quiet_budget_reg - 1 + $signed({1'b0, renew_credit});
     end else begin
-      quiet_budget_reg <= quiet_budget_reg - 1;
+      quiet_budget_reg <= quiet_sum > $signed({2'b00, BUDGET_MAX}) ?
+          $signed({1'b0, BUDGET_MAX}) : quiet_sum[BUDGET_W:0];
     end
   end
 
