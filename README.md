@@ -144,8 +144,8 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - `make pnr` does not pass for two units, each after two attempts. `jv_vrf` missed: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 input-to-macro write-data endpoints failing (worst -167 ps). It needs a macro placement that leaves routing channels at the pin edges. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route in its second attempt, but its detailed route was not finished (11,825 violations left at the first optimization pass after 45 minutes). The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 - Synthesis of the whole block has not been run since the scheduler changes that followed commit d03f9ab. `jv_sched` alone (`syn/run_synth.sh jv_sched`) now has 101,435 cells and a worst register-to-register setup slack of +65.2 ps, against +175.7 ps at d03f9ab, on the path from the convert queue head through the convert pick and the FMA grant to the FMA arbiter's leads. Its worst paths from input ports, which are internal wires of the block, moved from -111.6 to -159.8 ps (`ld_wr_pd`) and from -100.0 to -145.8 ps (`fma_mark`).
 - The gate-level netlist runs only the `smoke` test, and only with the testbench's port-level checks.
-- The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry was proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context, and its induction no longer closes with the urgent lead (see below). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
+- The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and stated at 4:2:1:1, where its induction did not finish (see below). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
 - A trapping context whose handler never returns, or returns later than its TURN_LIMIT, keeps empty turns for TURN_LIMIT cycles after its flush (256 from reset), and those are lost lane time of its own share.
-- The FMA arbiter's progress proofs (`jv_sched_fma_arb/progress_one`, `progress_4211`) no longer close since the urgent lead was added: the induction step fails at its depth (verdict UNKNOWN, not a counterexample from reset). Their potential counts the other contexts' grants only while those are less than a step ahead by lead, whereas the urgent lead, cleared at each of their flushes, lets them take urgent grants beyond that, so the bound needs a term per urgent grant and per flush of another context. The oldest-entry proofs (`oldest_equal`, `oldest_4211`) prove the ten-cycle wait with the urgent lead below the step, and the simulation twins of the progress properties pass in every top-level test.
+- The FMA arbiter's progress proof at 4:2:1:1 (`jv_sched_fma_arb/progress_4211`) does not close. Since the urgent lead was added, the progress potential also counts each other context's urgent grants by its urgent lead, and credits each flush of another context with the urgent grants that clearing its urgent lead allows again, so the closed bound B' is 2,184 cycles at 1:1:1:1 and 2,648 to 4,136 cycles at 4:2:1:1 (it was 1,284 and 1,508 to 2,276). It grows by 36 cycles with every trap or hold start of another context, and by 360 to 1,080 more with every trap, depending on that context's weight. With this count `progress_one` is proved at 1:1:1:1 by induction at depth 4 (34 minutes), while `progress_4211` passes its base case at depth 4 and its induction step was still undecided after 50 minutes, so it is listed in `dv/formal/known_failures.txt`. The simulation twins of both bounds, updated to the new figures, pass in the top-level tests run with them (`random_mix` seeds 1 to 6, both share targets and nine trap-latency tests). The oldest-entry proofs (`oldest_equal`, `oldest_4211`) prove the ten-cycle wait with the urgent lead below the step.

@@ -24,7 +24,7 @@ A task passes only on a PASS verdict. A BMC task is reported as "BMC at depth N"
 | `jv_vmem_store/drain` | with the sink always ready and every read granted at once, a store reads its second half at most 9 cycles after it becomes eligible (oldest, or behind a store that has read both halves) and each beat leaves 2 cycles after its read; an eligible store is never squashed | k-induction at depth 2, unbounded | `a_store_drained`, `a_beat_drained` in `jv_vmem_store_twin` |
 | `jv_sched_fma_arb/reference` | the arbiter's leads, urgent leads, allowances and oldest-entry waits follow the documented rules recomputed from its ports, the urgent lead never exceeds the lead, the ready order of the waiting contexts is a strict total order, and the slot keeps within its read cycles, at any fixed weights | k-induction at depth 2, unbounded | `a_lead_rule`, `a_allow_rule`, `a_wait_rule` in `jv_sched_fma_arb_twin` |
 | `jv_sched_fma_arb/oldest_equal`, `oldest_4211` | a conflict-free FMA op that is its context's oldest entry is granted at most 10 cycles after it becomes oldest, at equal and at 4:2:1:1 weights, while its context's urgent lead is below its step and no other context has a due or urgent op | k-induction at depth 12, unbounded, with the relations of the `reference` task assumed | `a_oldest_wait` in `jv_sched_fma_arb_twin` |
-| `jv_sched_fma_arb/progress_one`, `progress_4211` | a continuously eligible FMA head op is granted within B cycles plus 12 for every withheld cycle once its context is within its rate, and within B' cycles plus 36 for every flush or hold start of another context in that time (see FMA progress bound), at 1:1:1:1 and at 4:2:1:1; a context gives at most three notices between two grants of its ops, flushes or hold starts | k-induction at depth 4; the induction step fails since the urgent lead was added (see the project README, Known issues) | `a_progress`, `a_progress_quiet`, `a_notice_most` in `jv_sched_fma_arb_twin` |
+| `jv_sched_fma_arb/progress_one`, `progress_4211` | a continuously eligible FMA head op is granted within B cycles plus 12 for every withheld cycle once its context is within its rate and a term for every flush of another context, and within B' cycles plus the terms for the flushes and hold starts of the other contexts in that time (see FMA progress bound), at 1:1:1:1 and at 4:2:1:1; a context gives at most three notices between two grants of its ops, flushes or hold starts | k-induction at depth 4, unbounded, for `progress_one`; for `progress_4211` the base case passes at depth 4 and the induction step is undecided (see Limits) | `a_progress`, `a_progress_quiet`, `a_notice_most` in `jv_sched_fma_arb_twin` |
 
 The `reach` and `reach_contract` tasks are cover runs that show the assumptions leave the interesting states reachable: a full queue turning over, a tracked item with seven ahead of it, discards in the acknowledge cycle, overflow without the contract, a dead beat dropped ahead of a live one, a flushed beat in the request buffer, an aged load write granted, an aged request granted after two cycles of waiting in the scheduler, a counter read in the cycle of its event and a write to a counter, and a commit beside a rename and a rollback beside a retire, a store read behind a store that is not the oldest entry, a trap of a context with a store waiting while an older store of it is still on the stream, a store beat leaving behind three others, an FMA grant at the longest wait allowed, an urgent grant, a grant after another context's op held the slot, and, for the progress tasks, a grant after a wait of twelve cycles, a withheld cycle with the slot free, a flush or hold start of another context during a wait and a grant of an op whose context was below its rate when the wait began.
 
@@ -39,26 +39,27 @@ The `reach` and `reach_contract` tasks are cover runs that show the assumptions 
 - Register block: the requester keeps the APB4 setup and access phases, and `flush` rises with `trap_valid`. Event inputs are otherwise free, in reset too.
 - Scheduler: the real FMA and convert pipelines are attached. Rename dispatches only into a queue with room and never in the flush cycle, and a context does not flush in two cycles running. A memory request is held with its register and half until granted, and may be withdrawn only by a flush. The aged bits may rise at any time while their request waits and stay high until the grant. The early overflow mark is a free input, so the proof covers every pattern of marks and holds.
 - Store path: each context has a model reorder buffer of 16 entries. Rename allocates one entry per cycle, in order, with room (an entry that commits in the same cycle counts as room), dispatching an ST only with `st_room`, or allocates an illegal op without dispatch. It commits the head when it is not a store or when the store's done event has arrived, traps only on a head that is not a store, empties the buffer at the end of the trap cycle, pulses `flush` the cycle after, and allocates nothing of that context in either cycle. The head may start anywhere after reset, as it can after any run of commits. The register of a store (its pa0) is labelled with its context and reorder index, and the register file returns, the cycle after a granted read, the label and half read in the low bits and zero above, so the data path is checked on the label bits alone. The read grant and the sink's ready are free, except in `drain`, where the sink is always ready and every read is granted at once.
-- FMA arbiter: the arbiter alone, with its inputs as the scheduler presents them, and a free hold per context. Weights are fixed after reset and never 0. A head op holds two to six read cycles, and keeps that figure while it waits, unless it is flushed or a dispatch into an empty queue was noticed the cycle before. The read cycles announced for the next cycle are the head op's, except while a dispatch into an empty queue gives notice or comes to a held context, and they are those of the head op in the next cycle, unless a grant or a flush changes the head. A grant of an op holds the slot for the op's read cycles after the grant cycle, each of which convert reads may delay by up to two cycles, except while the op is its context's oldest entry (which it stays once it is) or another context's oldest op is near urgent by the arbiter's own flag, and a flush of the owner frees it. A grant of a held context is an empty turn, and so may be any other grant. An empty turn holds the slot for exactly its read cycles, a grant in the owner's flush cycle for one, and a flush does not end it, but a turn kept for a hold ends in the cycle the hold ends without a flush. A context does not flush in two cycles running. Eligible is a subset of free, free of ready. A held context gives no notice of readiness. A notice is followed by readiness in the next cycle (two for a booked writeback) unless the context is flushed, except that a dispatch into an empty queue may give notice without it, and a hold may withdraw the notices given before it, each once per op (a grant that is not an empty turn, or a flush). A due op is one-hot, comes only with a free slot and an unheld context, and only after two cycles in which the context was the free pick and its first read cycle was claimed, counted since its op was granted or flushed. The oldest-entry tasks add the specification's conditions, with lead and urgency recomputed from the ports by the documented rules: from the cycle the tracked op becomes oldest until its grant it is conflict-free, eligible and not held, its context's lead is below its step, and no other context has a due or urgent op. An op in the slot is older than the ops behind it in its queue, so while a grant that is not an empty turn holds the slot, its context's head op is not the oldest entry. A due op is never an empty turn. A notice comes only while the context's op is not ready and never in its flush cycle, and a ready op stays ready until a grant that is not an empty turn, a flush or a hold. The exception is a turn kept from the flush cycle on: while it stands for the op, a dispatch into the empty queue may give its notice once, as the dispatch exception of its op, and readiness may end with the turn. The progress tasks fix the weights at 1:1:1:1 or at 4:2:1:1. The twin is bound to the scheduler's FMA side, so that it also checks the holds, the empty turns, the slot's convert waits, its op's oldest state and the head op behind it.
+- FMA arbiter: the arbiter alone, with its inputs as the scheduler presents them, and a free hold per context. Weights are fixed after reset and never 0. A head op holds two to six read cycles, and keeps that figure while it waits, unless it is flushed or a dispatch into an empty queue was noticed the cycle before. The read cycles announced for the next cycle are the head op's, except while a dispatch into an empty queue gives notice or comes to a held context, and they are those of the head op in the next cycle, unless a grant or a flush changes the head. A grant of an op holds the slot for the op's read cycles after the grant cycle, each of which convert reads may delay by up to two cycles, except while the op is its context's oldest entry (which it stays once it is) or another context's oldest op is near urgent by the arbiter's own flag, and a flush of the owner frees it. A grant of a held context is an empty turn, and so may be any other grant. An empty turn holds the slot for exactly its read cycles, a grant in the owner's flush cycle for one, and a flush does not end it, but a turn kept for a hold ends in the cycle the hold ends without a flush. A context does not flush in two cycles running. Eligible is a subset of free, free of ready. A held context gives no notice of readiness. A notice is followed by readiness in the next cycle (two for a booked writeback) unless the context is flushed, except that a dispatch into an empty queue may give notice without it, and a hold may withdraw the notices given before it, each once per op (a grant that is not an empty turn, or a flush). A due op is one-hot, comes only with a free slot and an unheld context, and only after two cycles in which the context was the free pick and its first read cycle was claimed, counted since its op was granted or flushed. The oldest-entry tasks add the specification's conditions, with lead and urgency recomputed from the ports by the documented rules: from the cycle the tracked op becomes oldest until its grant it is conflict-free, eligible and not held, its context's lead is below its step, and no other context has a due or urgent op. An op in the slot is older than the ops behind it in its queue, so while a grant that is not an empty turn holds the slot, its context's head op is not the oldest entry. A due op is never an empty turn. A notice comes only while the context's op is not ready and never in its flush cycle, and a ready op stays ready until a grant that is not an empty turn, a flush or a hold. The exception is a turn kept from the flush cycle on: while it stands for the op, a dispatch into the empty queue may give its notice once, as the dispatch exception of its op, and readiness may end with the turn. The progress tasks fix the weights at 1:1:1:1 or at 4:2:1:1, and in them a context whose op has waited as its oldest entry is not held and gets no empty turn, except in its flush cycle. A hold needs an older op of the context in flight or trapping, and a turn kept after the flush has no head op, so the scheduler never gives an oldest op an empty turn. The twin is bound to the scheduler's FMA side, so that it also checks the holds, the empty turns, the slot's convert waits, its op's oldest state and the head op behind it.
 
 ## FMA progress bound
 
 An FMA op is continuously eligible from the first cycle in which the arbiter sees it eligible (`op_eligible`: sources ready, context not held, no aged request or aged convert on its banks, first read ports not claimed by a convert read, or an empty turn) until its grant, with `op_eligible` high and no flush of its context in every cycle. The bound follows from the arbitration rules of the architecture document (section Arbitration and isolation). W is the weight sum, w the weight of the op's context c, and s the step of another context j.
 
 - The allowance of c grows by w in every cycle without a grant, from no less than four ops owed, so c is within its rate after at most 8W/w + 1 cycles and stays there.
-- While c is within its rate, j goes first only within its rate with a smaller lead, at an equal lead ahead of c in the ready order, as an urgent op (its lead below its step) or as a due op. Every grant to j, kept turns included, raises its lead over c's by s, from no less than -4095 with 12-bit leads, so j takes at most ceil((4095 + s)/s) grants before its lead is a whole step above c's, and one more at equal leads that both saturate.
+- While c is within its rate, j goes first only within its rate with a smaller lead, at an equal lead ahead of c in the ready order, as an urgent op or as a due op. Every grant to j, kept turns included, raises its lead over c's by s, from no less than -4095 with 12-bit leads, so j takes at most ceil((4095 + s)/s) grants before its lead is a whole step above c's, and one more at equal leads that both saturate.
+- An urgent op of j goes first only while j's urgent lead is below s. Every op that j issues raises its urgent lead over c's lead by s, from no less than -4095, so j takes at most ceil((4095 + s)/s) urgent grants before its urgent lead is a whole step above c's lead. A kept turn does not raise the urgent lead, but it is never urgent, because an op that has waited as its oldest entry gets no empty turn. A flush of j clears its urgent lead, which allows up to ceil((4095 + s)/s) urgent grants again, and j may take a turn in its flush cycle.
 - A grant holds the slot for at most 16 cycles, six read cycles with two convert waits on each after the first. A pick of a blocked op in the same cycle can add one to that op's due count, and a due grant needs two, so every grant is charged 24 cycles, and a grant in flight with the due counts outstanding when c enters its rate 63.
 - Once c is within its rate, a cycle in which the slot is free and a notice of a context that goes first withholds c can hand the slot to a two-slot op of a context behind c and add a due count, so it is charged 12 cycles. Before that, the allowance term pays for every cycle.
 
-The bound is B = 8W/w + 1 + 63 + 24 × (ceil((4095 + s)/s) + 1) summed over the other contexts. That is 528 cycles at 1:1:1:1, and 608, 816, 944 and 944 cycles for contexts 0 to 3 at 4:2:1:1. The proof is a potential argument checked by induction: the cycles that these terms still allow never exceed B less the cycles waited plus 12 per withheld cycle, and every waited cycle lowers them by at least one. The bound is larger than a count of lead grants alone, because it also covers urgent, due and saturated grants and the due counts.
+The bound is B = 8W/w + 1 + 63 + 24 × (2 × ceil((4095 + s)/s) + 1) summed over the other contexts. That is 888 cycles at 1:1:1:1, and 1064, 1464, 1688 and 1688 cycles for contexts 0 to 3 at 4:2:1:1. Each flush of another context j in the wait adds 24 × (ceil((4095 + s)/s) + 1) cycles, which is 144 at a step of 1024, 240 at 512 and 432 at 256. The proof is a potential argument checked by induction: the cycles that these terms still allow never exceed B less the cycles waited plus 12 per withheld cycle and the flush terms, and every waited cycle lowers them by at least one. The bound is larger than a count of lead grants alone, because it also covers urgent, due and saturated grants and the due counts.
 
-Notices are bounded as well. Between two grants of its ops, its flushes or the starts of its holds, a context gives at most three notices: one for a dispatch that leaves the op not ready, then at most two before the op is ready, after which it stays ready. Charging three notices of 12 cycles to every grant, and to the entry term for each other context, gives the closed bound B' = 8W/w + 1 + 171 + 60 × (ceil((4095 + s)/s) + 1) summed over the other contexts, with no credit for withheld cycles. A flush or hold start of another context renews its notices and adds 36 cycles. B' is 1284 cycles at 1:1:1:1, and 1508, 2004, 2276 and 2276 cycles for contexts 0 to 3 at 4:2:1:1, so the op is granted within B' cycles while no other context traps or is held.
+Notices are bounded as well. Between two grants of its ops, its flushes or the starts of its holds, a context gives at most three notices: one for a dispatch that leaves the op not ready, then at most two before the op is ready, after which it stays ready. Charging three notices of 12 cycles to every grant, and to the entry term for each other context, gives the closed bound B' = 8W/w + 1 + 171 + 60 × (2 × ceil((4095 + s)/s) + 1) summed over the other contexts, with no credit for withheld cycles. A flush or hold start of another context renews its notices and adds 36 cycles, and a flush of j also adds 60 × (ceil((4095 + s)/s) + 1) cycles for the urgent grants it allows again. B' is 2184 cycles at 1:1:1:1, and 2648, 3624, 4136 and 4136 cycles for contexts 0 to 3 at 4:2:1:1, so the op is granted within B' cycles while no other context traps or is held.
 
 ## Limits
 
 The oldest-entry tasks need induction at depth 12, because a path has to reach back to the grant that holds the slot when the op becomes oldest, and at depths 8 to 11 the step fails. Their base case takes the relations of the `reference` task as assumptions, because with them asserted it did not get past step 8 in five minutes, having to show two differently built lead updates equal. The arbiter raises its near-urgent flag a cycle ahead from the read cycles announced for the next cycle, which are the current head op's unless an op is dispatched into an empty queue, so an op granted with six read cycles while the waiting op is near urgent keeps its read cycles protected in the cycle after its grant, when it no longer counts in the overrun, and the cover task reaches a grant at exactly the ten-cycle wait.
 
-The closed progress bound still grows with every flush and hold start of another context, because each lets that context give new notices, and no proof limits how often the other contexts trap or are held. Both bounds are loose, since each grant is charged its longest slot time and a due count, and they are stated at 1:1:1:1 and 4:2:1:1 only, because the steps and the allowance range change with the weights. The twin checks them only while one of these weightings holds.
+The closed progress bound still grows with every flush and hold start of another context, because each lets that context give new notices, and both bounds grow with every flush of another context, because it clears that context's urgent lead. No proof limits how often the other contexts trap or are held. With the urgent grants counted and the flushes credited as above, `progress_one` closes by induction at depth 4 in 34 minutes of bitwuzla. `progress_4211` passes its base case at depth 4, but its induction step was still undecided after 50 minutes with three cycles unrolled, so it is listed as a known failure and the bounds at 4:2:1:1 are checked in simulation only. Both bounds are loose, since each grant is charged its longest slot time and a due count, and they are stated at 1:1:1:1 and 4:2:1:1 only, because the steps and the allowance range change with the weights. The twin checks them only while one of these weightings holds.
 
 The rename proofs are bounded. For the rename partition the harness records, in two registers per written half and per architectural register, which writer each written half of a reorder entry follows and which writer of each name is the youngest, so the chain invariants compare fixed pairs of entries and never search the buffer. With every invariant of the chain task asserted, the induction step at the reduced size was still undecided after 28 minutes of yices. A 16-minute bitwuzla run with the done bits and the share test cut to free values, and a 20-minute yices run with four-entry reorder buffers, did not decide it either. The reorder-buffer invariants alone (window, head verdicts, payload row, writer chain and speculative map), which need nothing from the free list, were still undecided after 19 minutes of yices. At full size bitwuzla needed more than 3 GB by the fifth cycle of the chain invariants, so the chain task runs at the reduced size, where five cycles take about three minutes and the sixth took more than five. Six cycles after reset cover renames, completions, commits, the reuse of a freed register and traps with rollback in several contexts at once, but not a full reorder buffer or an empty free list.
 
