@@ -18,6 +18,7 @@ progress_one: mode prove
 progress_one: depth 4
 progress_4211: mode prove
 progress_4211: depth 4
+progress_4211: timeout 1800
 reach: mode cover
 reach: depth 16
 progress_reach: mode cover

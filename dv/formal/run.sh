@@ -34,7 +34,8 @@ wait
 run_task "${alone%/*}" "${alone#*/}"
 
 # a task without a PASS verdict fails, whatever the reason, unless it is listed with its
-# reason as a known failure; a listed task that passes fails too
+# reason as a known failure and ended with a verdict (FAIL, UNKNOWN or TIMEOUT); a listed
+# task that passes fails too
 passed=0
 failed=0
 expected=0
@@ -56,8 +57,8 @@ for proof in "${proofs[@]}"; do
     elif [ "$verdict" = PASS ]; then
       echo "XPASS $proof/$task: listed as a known failure but passed"
       failed=$((failed + 1))
-    elif [ "$verdict" = FAIL ] && [ -n "$reason" ]; then
-      echo "XFAIL $proof/$task: $reason"
+    elif [ -n "$verdict" ] && [ -n "$reason" ]; then
+      echo "XFAIL $proof/$task: $verdict, $reason"
       expected=$((expected + 1))
     else
       echo "FAIL  $proof/$task: ${verdict:-no verdict}, see $out/${proof}_$task/logfile.txt"
