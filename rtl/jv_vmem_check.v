@@ -26,7 +26,8 @@ module jv_vmem_check (
   localparam HOLD_DEPTH = `JV_STORE_PEND_N;
   localparam HOLD_IDX_W = $clog2(HOLD_DEPTH);
   localparam HOLD_PTR_W = HOLD_IDX_W + 1;
-  localparam HOLD_N = CTX_N * HOLD_DEPTH;
+  // the pointers wrap at a power of two, so each context owns that many entries
+  localparam HOLD_N = CTX_N << HOLD_IDX_W;
   localparam ENTRY_W = 1 + ELEM_W;
 
   // check at the port
