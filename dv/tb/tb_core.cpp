@@ -101,7 +101,7 @@ ScriptOp load(unsigned vd, const Vec512& data) {
 }
 ScriptOp store(unsigned va) { return wrap(make_op(OPC_ST, 0, va, 0, 0)); }
 ScriptOp mem_op(unsigned opcode, unsigned reg, unsigned vb) {
-  bool store = (opcode & 2) != 0;
+  bool store = is_store_op(opcode);
   return wrap(make_op(opcode, store ? 0 : reg, store ? reg : 0, vb, 0));
 }
 
