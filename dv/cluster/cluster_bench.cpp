@@ -434,10 +434,12 @@ void Bench::record_write(const Written& write, const Inner& edge) {
   const bool lsu_wr = (edge.req_wr_en >> ctx) & 1;
   const unsigned mark = (edge.mark >> (2 * ctx)) & 3;
 
-  // a memory op that meets a full request queue reaches neither block
+  // a memory op that meets a full request queue reaches neither block; req_wr_en still shows the
+  // core's write, which jv_lsu drops and counts as a request overflow
   if (memory && ((edge.req_full >> ctx) & 1)) {
     if (!write.broke) note("ctx %d request queue full although the core kept the issue contract", ctx);
-    if (top_wr || lsu_wr) note("ctx %d op that met a full request queue reached jv_top %d or jv_lsu %d", ctx, top_wr, lsu_wr);
+    if (top_wr) note("ctx %d op that met a full request queue reached jv_top", ctx);
+    if (!lsu_wr) note("ctx %d core write that met a full request queue not shown to jv_lsu on req_wr_en", ctx);
     lsu_error_[ctx] |= JV_LSU_ERROR_OVERFLOW;
     ++stats_.lost_ops;
     return;

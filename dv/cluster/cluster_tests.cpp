@@ -1024,6 +1024,19 @@ jv::env::TestRegistry registry() {
 }  // namespace cltb
 
 int main(int argc, char** argv) {
-  cltb::command_args(argc, argv);
+  // the contract assertion is off for the context whose core breaks the contract on purpose
+  static const std::map<std::string, std::string> kPlusargs = {
+      {"cluster_contract_break", "+jv_contract_off=2"},
+  };
+  static std::vector<std::string> words(argv, argv + argc);
+  for (int n = 1; n < argc; ++n) {
+    const std::string arg = argv[n];
+    if (arg.rfind("+test=", 0) != 0) continue;
+    auto it = kPlusargs.find(arg.substr(6));
+    if (it != kPlusargs.end()) words.push_back(it->second);
+  }
+  static std::vector<char*> args;
+  for (auto& word : words) args.push_back(&word[0]);
+  cltb::command_args(static_cast<int>(args.size()), args.data());
   return jv::env::test_main(argc, argv, cltb::registry());
 }
