@@ -117,7 +117,6 @@ Bench::Bench(const Cfg& cfg)
   memory_.fail = [this](const std::string& what) { fail(what); };
   memory_.on_read = [this](int ctx, uint64_t block, int beats) { observe_read(ctx, block, beats); };
   writes_.fail = memory_.fail;
-  writes_.unknown = [this](uint64_t pa) { return unknown_bytes_.count(pa) != 0; };
   memory_.on_write_address = [this](jv::env::WriteTxn& txn) { writes_.on_address(txn); };
   memory_.on_write_beat = [this](const jv::env::WriteTxn& txn, int beat, bool) { writes_.on_beat(txn, beat); };
   memory_.on_write_response = [this](const jv::env::WriteTxn& txn, bool error) {
@@ -325,7 +324,7 @@ void Bench::observe_ports() {
     auto& open = reads_open_[ctx];
     open.erase(std::remove_if(open.begin(), open.end(),
                               [this](const EntryPtr& e) {
-                                return e->squashed && e->written + kSquashedReadWindow < cycle_;
+                                return e->squashed && e->squashed_at + kSquashedReadWindow < cycle_;
                               }),
                open.end());
   }
@@ -494,8 +493,16 @@ jv::Outcome Bench::step_model(int ctx, const Entry& entry, bool* load_known) {
       beats[b].fault = static_cast<uint16_t>(entry.plan.first_fault < 0 ? 0 : entry.plan.fault_slots >> (16 * b));
       beats[b].last = b == 1;
     }
+    // words holding bytes that a store of an unknown register wrote stay unknown
+    uint16_t words_known = 0xFFFF;
+    const int size = jv::lsu::element_bytes(entry.op.mem);
+    for (int byte = 0; byte < kRegBytes; ++byte) {
+      if (((known >> (byte / 2)) & 1) == 0) continue;
+      const uint64_t pa = (entry.plan.elements[byte / size].pa + byte % size) & jv::lsu::kPaMask;
+      if (unknown_bytes_.count(pa)) words_known &= static_cast<uint16_t>(~(1u << (byte / 4)));
+    }
     *load_known = true;
-    vector_.accept(ctx, op, kRmCsr, kTrapEnable, beats);
+    vector_.accept(ctx, op, kRmCsr, kTrapEnable, beats, 0, words_known);
   } else if (entry.memory && entry.fate == Fate::kTaken) {
     vector_.accept(ctx, op, kRmCsr, kTrapEnable, nullptr, entry.plan.first_fault < 0 ? 0 : entry.plan.fault_slots);
   } else {
@@ -544,7 +551,8 @@ void Bench::retire(int ctx) {
     if (e->beats < 2) note("ctx %d load tag %02x retired with %d of its beats", ctx, outcome.tag, e->beats);
     std::string what;
     ++stats_.loads_checked;
-    if (!jv::env::compare_load(lsu_, e->serial, e->beat, &what))
+    if (!jv::env::compare_load(lsu_, e->serial, e->beat, &what,
+                               [this](uint64_t pa) { return unknown_bytes_.count(pa) != 0; }))
       note("ctx %d load at %#llx (mode %d): %s", ctx, (unsigned long long)e->op.mem.base,
            static_cast<int>(e->op.mem.mode), what.c_str());
     for (size_t k = 0; k < e->plan.accesses.size(); ++k) {
@@ -567,11 +575,12 @@ void Bench::retire(int ctx) {
   lsu_.retire(ctx);
   ++stats_.stores_retired;
   const std::vector<jv::lsu::Access>& writes = lsu_.last_writes();
-  writes_.expect(ctx, writes, outcome.tag);
 
   // bytes from register words the model does not know cannot be compared
   const int bytes = jv::lsu::element_bytes(e->op.mem);
+  std::vector<std::vector<uint32_t>> skip;
   for (const jv::lsu::Access& access : writes) {
+    skip.emplace_back(jv::lsu::kMaxBurst, 0u);
     const uint64_t page = access.pa & ~(kPageBytes - 1);
     for (int element = access.first_element; element < access.last_element; ++element) {
       const uint64_t pa = page | (e->plan.elements[element].va & (kPageBytes - 1));
@@ -581,10 +590,13 @@ void Bench::retire(int ctx) {
           unknown_bytes_.erase(pa + b);
         } else {
           unknown_bytes_.insert(pa + b);
+          const uint64_t offset = pa + b - access.block(0);
+          skip.back()[offset / kBlockBytes] |= 1u << (offset % kBlockBytes);
         }
       }
     }
   }
+  writes_.expect(ctx, writes, outcome.tag, skip);
   if (!lsu_.last_lookup_failures().empty()) writes_.lookup_failure(ctx, outcome.tag, lsu_.last_lookup_failures().front());
 }
 
@@ -613,7 +625,7 @@ void Bench::trap(int ctx) {
   }
   for (auto& e : program_[ctx]) {
     e->squashed = true;
-    e->written = cycle_;
+    e->squashed_at = cycle_;
     if (e->check_clean) --pending_stores_[ctx];
   }
   program_[ctx].clear();
@@ -623,12 +635,16 @@ void Bench::trap(int ctx) {
 // AXI4 transfers against the model
 
 void Bench::observe_read(int ctx, uint64_t block, int beats) {
-  for (auto& e : reads_open_[ctx]) {
-    for (size_t k = 0; k < e->plan.accesses.size(); ++k) {
-      const jv::lsu::Access& access = e->plan.accesses[k];
-      if (!e->read_made[k] && access.block(0) == block && access.beats == beats) {
-        e->read_made[k] = true;
-        return;
+  // a dead load picks no new access, so a read that a live load owes is that load's
+  for (int pass = 0; pass < 2; ++pass) {
+    for (auto& e : reads_open_[ctx]) {
+      if (e->squashed != (pass == 1)) continue;
+      for (size_t k = 0; k < e->plan.accesses.size(); ++k) {
+        const jv::lsu::Access& access = e->plan.accesses[k];
+        if (!e->read_made[k] && access.block(0) == block && access.beats == beats) {
+          e->read_made[k] = true;
+          return;
+        }
       }
     }
   }

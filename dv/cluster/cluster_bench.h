@@ -204,6 +204,7 @@ class Bench : public jv::env::BenchBase {
     jv::lsu::Plan plan;
     int64_t written = 0;
     bool squashed = false;
+    int64_t squashed_at = 0;
     int beats = 0;
     Beat beat[2]{};
     uint32_t user = 0;

@@ -126,7 +126,8 @@ void Model::reset() {
   }
 }
 
-void Model::accept(int ctx, const Op& op, unsigned rm_csr, bool trap_en, const Beat* ld, uint32_t check) {
+void Model::accept(int ctx, const Op& op, unsigned rm_csr, bool trap_en, const Beat* ld, uint32_t check,
+                   uint16_t ld_known) {
   if (ctx < 0 || ctx >= kContexts) fail("context out of range");
   Entry entry{};
   entry.op = op;
@@ -138,6 +139,7 @@ void Model::accept(int ctx, const Op& op, unsigned rm_csr, bool trap_en, const B
   }
   entry.trap_en = trap_en;
   entry.has_load = ld != nullptr;
+  entry.load_known = ld_known;
   entry.check = check;
   if (ld) {
     entry.load[0] = ld[0];
@@ -290,7 +292,8 @@ Outcome Model::step(int ctx) {
       for (int beat = 0; beat < 2; ++beat) {
         for (int word = 0; word < kHalfWords; ++word) {
           uint32_t value = entry.has_load ? entry.load[beat].word[word] : 0;
-          set_word(&vd, kHalfWords * beat + word, value, entry.has_load);
+          const int index = kHalfWords * beat + word;
+          set_word(&vd, index, value, entry.has_load && ((entry.load_known >> index) & 1u));
         }
       }
       break;

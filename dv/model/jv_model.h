@@ -25,7 +25,9 @@ class Model {
   // An op the block accepted into context ctx's issue queue, in port order. rm_csr and trap_en are the
   // CTRL values in force in the write cycle. ld: the two beats the load-store unit delivers for a load op
   // (LD, LDS, LDX). check: the fault mask of the store check of a store op (ST, STS, STX).
-  void accept(int ctx, const Op& op, unsigned rm_csr, bool trap_en, const Beat* ld = nullptr, uint32_t check = 0);
+  // ld_known: the loaded words that are defined (as Reg::known), the others become unknown
+  void accept(int ctx, const Op& op, unsigned rm_csr, bool trap_en, const Beat* ld = nullptr, uint32_t check = 0,
+              uint16_t ld_known = 0xFFFF);
   bool pending(int ctx) const;             // accepted ops not yet stepped
   Outcome step(int ctx);                   // execute the oldest pending op in program order
   unsigned accrued_flags(int ctx) const;   // OR over retired ops' flags
@@ -39,6 +41,7 @@ class Model {
     bool trap_en;
     bool illegal;
     bool has_load;
+    uint16_t load_known;
     Beat load[2];
     uint32_t check;
   };

@@ -482,8 +482,10 @@ void WriteCheck::clear() {
   }
 }
 
-void WriteCheck::expect(int ctx, const std::vector<lsu::Access>& writes, uint32_t tag) {
-  for (size_t k = 0; k < writes.size(); ++k) writes_[ctx].push_back({writes[k], tag, k + 1 == writes.size()});
+void WriteCheck::expect(int ctx, const std::vector<lsu::Access>& writes, uint32_t tag,
+                        const std::vector<std::vector<uint32_t>>& skip) {
+  for (size_t k = 0; k < writes.size(); ++k)
+    writes_[ctx].push_back({writes[k], tag, k + 1 == writes.size(), k < skip.size() ? skip[k] : std::vector<uint32_t>{}});
 }
 
 void WriteCheck::record(int ctx, uint32_t tag, uint64_t addr, bool is_virtual) {
@@ -516,6 +518,7 @@ void WriteCheck::on_address(WriteTxn& txn) {
   txn.expect = owed.access;
   txn.owner = owed.tag;
   txn.last_of_store = owed.last;
+  for (size_t beat = 0; beat < owed.skip.size() && beat < lsu::kMaxBurst; ++beat) txn.skip[beat] = owed.skip[beat];
   writes_[ctx].pop_front();
   const uint64_t block = txn.addr & ~uint64_t{lsu::kBlockBytes - 1};
   if (block != txn.expect.block(0) || txn.beats != txn.expect.beats) {
@@ -535,7 +538,9 @@ void WriteCheck::on_beat(const WriteTxn& txn, int beat) {
     return;
   }
   for (int byte = 0; byte < lsu::kBlockBytes; ++byte) {
-    if (((strobe >> byte) & 1) == 0 || (unknown && unknown(txn.expect.block(beat) + byte))) continue;
+    if (((strobe >> byte) & 1) == 0 || ((txn.skip[beat] >> byte) & 1) ||
+        (unknown && unknown(txn.expect.block(beat) + byte)))
+      continue;
     if (beat_byte(txn.data[beat], byte) != txn.expect.data[beat][byte]) {
       std::snprintf(text, sizeof(text), "ctx %d write %#llx beat %d byte %d is %#x, model %#x", txn.id,
                     (unsigned long long)txn.addr, beat, byte, beat_byte(txn.data[beat], byte),
@@ -589,13 +594,17 @@ void WriteCheck::check_registers(int ctx, const std::function<uint32_t(uint32_t)
   }
 }
 
-bool compare_load(const lsu::LsuModel& model, uint64_t serial, const Beat beat[2], std::string* what) {
+bool compare_load(const lsu::LsuModel& model, uint64_t serial, const Beat beat[2], std::string* what,
+                  const std::function<bool(uint64_t)>& unknown) {
   uint8_t expect[lsu::kRegBytes];
   uint32_t known = 0;
   model.load_value(serial, expect, &known);
+  const lsu::OpRecord* load = model.find(serial);
+  const int bytes = lsu::element_bytes(load->op);
   for (int slot = 0; slot < lsu::kSlots; ++slot) {
     if (((known >> slot) & 1) == 0) continue;
     for (int byte = 2 * slot; byte < 2 * slot + 2; ++byte) {
+      if (unknown && unknown((load->plan.elements[byte / bytes].pa + byte % bytes) & lsu::kPaMask)) continue;
       const uint8_t got = beat_byte(beat[byte / lsu::kBlockBytes], byte % lsu::kBlockBytes);
       if (got != expect[byte]) {
         char text[96];

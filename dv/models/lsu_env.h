@@ -134,6 +134,7 @@ struct WriteTxn {
   bool last_of_store = false;
   Beat data[lsu::kMaxBurst]{};
   uint32_t strobe[lsu::kMaxBurst] = {};
+  uint32_t skip[lsu::kMaxBurst] = {};  // bytes of the expected data that the model does not know
 };
 
 // AXI4 subordinate: accepts addresses with random ready, answers in order per ID and in any order
@@ -297,7 +298,9 @@ class WriteCheck {
   Fail fail;
   std::function<bool(uint64_t pa)> unknown;  // bytes whose value the model cannot give
 
-  void expect(int ctx, const std::vector<lsu::Access>& writes, uint32_t tag);
+  // skip, where given, holds per access and beat the bytes whose data the model does not know
+  void expect(int ctx, const std::vector<lsu::Access>& writes, uint32_t tag,
+              const std::vector<std::vector<uint32_t>>& skip = {});
   void lookup_failure(int ctx, uint32_t tag, uint64_t va);
   void on_address(WriteTxn& txn);
   void on_beat(const WriteTxn& txn, int beat);
@@ -325,6 +328,7 @@ class WriteCheck {
     lsu::Access access;
     uint32_t tag;
     bool last;
+    std::vector<uint32_t> skip;
   };
   std::deque<Owed> writes_[kContexts];
   bool record_seen_[kContexts] = {};
@@ -358,7 +362,9 @@ class BenchBase {
 void scramble_in_reset(AxiIn* axi, WalkIn* walk, uint64_t bits);
 
 // the bytes of a load against the model, for the slots that hold data
-bool compare_load(const lsu::LsuModel& model, uint64_t serial, const Beat beat[2], std::string* what);
+// unknown, where given, names the physical bytes whose value the model does not know; they are not compared
+bool compare_load(const lsu::LsuModel& model, uint64_t serial, const Beat beat[2], std::string* what,
+                  const std::function<bool(uint64_t)>& unknown = nullptr);
 
 }  // namespace env
 }  // namespace jv
