@@ -693,6 +693,7 @@ Outcome cluster_contract_break(uint64_t seed) {
         bench.walker().cfg().latency_max = 250;
         bench.core(1).cfg.break_contract = true;
         bench.core(1).cfg.write_prob = 1.0;
+        bench.irq_expected_at_end = true;  // request overflow of context 1 under the reset IRQ_ENABLE
       },
       "ops of context 1 lost to a full request queue", [](Bench& b) { return b.stats().lost_ops > 0; });
 }
