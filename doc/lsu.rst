@@ -247,7 +247,7 @@ The requirements give no figures for this unit, so these are the specification's
      - 400 MHz at the ASAP7 slow corner
      - ``make synth``, ``make pnr``
 
-These tests exist in the cluster testbench and, under the same names, in the unit testbench of ``jv_lsu``. The cluster tests have not yet run against ``jv_lsu``, and the unit tests that have run are listed with their results in the test plan.
+These tests exist in the cluster testbench and, under the same names, in the unit testbench of ``jv_lsu``. The results of both testbenches are listed in the test plan.
 
 Protocol model
 --------------

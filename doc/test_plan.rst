@@ -794,7 +794,7 @@ After the drain, every memory byte is compared with the model's image, and the r
 
 The load stream is counted at ``jv_top``'s ``s_axis_load`` port through the bound monitor, and the W beats at the AXI4 port. The memory runs at a fixed 24-cycle latency with every ready high and the walker at 10 cycles for the targets.
 
-The whole suite has not yet run against ``jv_lsu``, whose RTL now exists. Three of its tests were run once against it (``lsu_hazard_store_load_back_to_back``, ``lsu_trap_ack_early_then_op`` and ``target_lsu_isolation``, seed 1, through ``run.sh`` with a shortened list), and all three fail: on the reset rule as at the unit, on loads and register dumps whose model bytes are zero, on the harness's check that v24 holds the script's indices, and with contexts 1 to 3 at 0.118 beats per cycle alone. These are on ``dv/cluster/known_failures.txt`` and are not yet traced to the design or the harness. The second counterexample of the protocol model (a cancel in the cycle of a squashed store's check) needs the trap placed to the cycle against the store's check, which the cluster's vector unit does not allow, so it is tested at the unit only. Rows L6, L7, L8 and L11 have directed tests at the unit only so far. Before ``jv_lsu`` existed, the harness was compiled with ``rtl/jv_cluster.v``, the whole vector unit and a port-only stub of ``jv_lsu`` kept outside the repository. In that build ``cluster_vector_ops`` checks 588 retires and 30 illegal-op traps of the vector unit against the model with no mismatch and fails on the load-store registers that the stub does not have, and every other test runs without a crash until a 15-second limit, because the stub answers no memory op. In the same build the vector unit's APB checker (``a_enable_select`` in ``jv_csr_chk``) fires at every access of the load-store window, because ``jv_top`` sees PENABLE high with its PSEL low. Every cluster test reads LSU_ID in the first cycle after reset, so every one will fail on it until the window decode or the checker changes. The suite is not part of ``dv/run_all.sh``.
+The whole suite has run against ``jv_lsu`` and ``jv_top`` (``JOBS=3 dv/cluster/run.sh``), and 31 of its 35 runs pass (``cluster_contract_break`` was run alone after its last change). The four that fail are on ``dv/cluster/known_failures.txt``: ``lsu_walk_reorder`` does not drain and is not yet traced, ``lsu_trap_mid_index_packet`` passes every check but never places a trap while an index packet of the context is half sent, and ``target_lsu_load_stream`` measures 0.746 load beats per cycle against the 0.9 target, where the unit testbench measures 0.969 for the same scenario. ``target_lsu_store_stream`` measures 0.952 W beats per cycle with a peak of 20 pending stores. The second counterexample of the protocol model (a cancel in the cycle of a squashed store's check) needs the trap placed to the cycle against the store's check, which the cluster's vector unit does not allow, so it is tested at the unit only. Rows L6, L7, L8 and L11 have directed tests at the unit only so far. Before ``jv_lsu`` existed, the harness was compiled with ``rtl/jv_cluster.v``, the whole vector unit and a port-only stub of ``jv_lsu`` kept outside the repository. In that build ``cluster_vector_ops`` checks 588 retires and 30 illegal-op traps of the vector unit against the model with no mismatch and fails on the load-store registers that the stub does not have, and every other test runs without a crash until a 15-second limit, because the stub answers no memory op. In the same build the vector unit's APB checker (``a_enable_select`` in ``jv_csr_chk``) fires at every access of the load-store window, because ``jv_top`` sees PENABLE high with its PSEL low. Every cluster test reads LSU_ID in the first cycle after reset, so every one will fail on it until the window decode or the checker changes. The suite is not part of ``dv/run_all.sh``.
 
 What the cluster tests do not check: HAZARD_CYCLES outside ``lsu_hazard_store_load_back_to_back``, the pending-entry lifetime, and the vector unit's counters other than TRAP_COUNT, and the data of squashed or dead loads. Written pages are private to their context, so the free order between contexts is not exercised on written bytes. The trap and retire ports are checked from the third reset cycle, as the vector unit's testbench does, because the interface document's "from the second reset cycle" can be read as either the second cycle or the second edge.
 
