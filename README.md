@@ -89,15 +89,15 @@ Every figure below was measured by `make test`, in the top-level test named in b
 
 ### Load-store unit
 
-Measured by `make test` in the load-store unit testbench (`dv/unit/lsu`, test in brackets), against the specification's targets (load-store document, Targets) with a memory model of fixed 24-cycle read and write latency. The cluster testbench measures the same targets at `jv_cluster`, where they do not run yet (see Known issues).
+Measured by `make test` against the specification's targets (load-store document, Targets) with a memory model of fixed 24-cycle read and write latency, in the load-store unit testbench (`dv/unit/lsu`) and in the cluster testbench (`dv/cluster`), tests in brackets.
 
 | target | requirement | measured |
 |---|---|---|
-| unit-stride load stream, one context, 1,000 LDs, TLB hits | at least 0.9 beats per cycle | 0.969 (`target_lsu_load_stream`) |
-| unit-stride store stream, one context, 1,000 STs | at least 0.9 W beats per cycle | 1.000, pending-entry lifetime 38.1 cycles on average and 54 at most, peak 20 pending stores (`target_lsu_store_stream`) |
-| strided and indexed access | 32 reads in 32 consecutive cycles at a stride of 32 bytes or more, four elements per access at 2 bytes | 32 reads over 32 cycles in each case, 8 reads of four elements at a 2-byte stride (`target_lsu_strided`) |
-| fair share, four contexts streaming LDs, every 1,024-cycle window | 25% plus or minus 2 | largest deviation 6.54 points: missed (`target_lsu_share`) |
-| isolation, contexts 1 to 3 streaming LDs while context 0 floods | at least 90% of their rate alone | 93.6% under indexed loads that miss or fault, 100.0% under strided stores, 91.8% under LDX.W that trap at element 0 (`target_lsu_isolation`) |
+| unit-stride load stream, one context, 1,000 LDs, TLB hits | at least 0.9 beats per cycle | unit 0.969; cluster 0.746: missed (`target_lsu_load_stream`) |
+| unit-stride store stream, one context, 1,000 STs | at least 0.9 W beats per cycle | unit 1.000, pending-entry lifetime 38.1 cycles on average and 54 at most, peak 20 pending stores; cluster 0.952, peak 20 (`target_lsu_store_stream`) |
+| strided and indexed access | 32 reads in 32 consecutive cycles at a stride of 32 bytes or more, four elements per access at 2 bytes | 32 reads over 32 cycles (16 over 16 for 32-bit elements) in each case at the unit and the cluster, 8 reads of four elements at a 2-byte stride (`target_lsu_strided`) |
+| fair share, four contexts streaming LDs, every 1,024-cycle window | 25% plus or minus 2 | cluster 0.58 points over 413 windows; unit 6.54 points: missed (`target_lsu_share`) |
+| isolation, contexts 1 to 3 streaming LDs while context 0 floods | at least 90% of their rate alone | unit 93.6% under indexed loads that miss or fault, 100.0% under strided stores, 91.8% under LDX.W that trap at element 0; cluster 102.0%, 108.6 to 111.2% and 102.0% (`target_lsu_isolation`) |
 | element-precise faults | trap element equals the model's lowest faulting slot, no faulting store writes memory | checked at every load beat and check of every test; no mismatch in the passing tests (`lsu_faults_*`, `lsu_random_mix`) |
 | ordering | every load matches the model's memory image | checked at every load beat; no mismatch in the passing tests (`lsu_random_mix`, `lsu_hazard_store_load_back_to_back`, `lsu_page_cross_store_load`) |
 
@@ -176,7 +176,8 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
 - Two of the 25 load-store mutants drawn so far survive their unit tests, and both are proved equivalent by SymbiYosys miters with k-induction (`dv/mutants/equivalent.tsv`, `dv/mutants/equiv/run.sh 38` and `46`). Mutant 38 sets the default of the request decode to ones, which every field of the request then overwrites, and its miter closes at depth 4 at full size. Mutant 46 sets the reset value of the TLB's drop bits to ones, which are read only while a slot walks and are written when the walk starts. Its miter closes at depth 2 with all four contexts and eight walk slots but four TLB entries, because at 32 entries the induction step was still undecided when the script's 15-minute limit stopped it. The other 23 are killed (`dv/mutants/run.sh jv_lsu_req jv_lsu_tlb jv_lsu_load jv_lsu_csr`). The five rows of access generation and the store unit are not drawn yet.
-- Most cluster tests fail (`dv/cluster/known_failures.txt` gives the first error of each). The cluster testbench was written from the specification before `jv_lsu` existed and has not yet had a passing memory test, so the causes lie on either side and are not all traced: loads and register dumps where the model expects zero bytes, index registers that do not hold the script's indices, fault masks where the model has none, an op that met a full request queue still reaching `jv_lsu` (`cluster_contract_break`), and a load stream of 0.746 beats per cycle at the cluster against 0.969 at the unit. The load-store targets and rows L1 to L11 of the design review are therefore measured at the unit only.
+- Four cluster runs fail, each listed in `dv/cluster/known_failures.txt`. `lsu_walk_reorder/1` does not drain: at its 400,000-cycle limit context 0 still owes two loads' beats and two store checks after 1,885 walks under invalidations every 37 cycles, which is a hang not yet traced to its side. `lsu_trap_mid_index_packet` seeds 1 and 2 pass every check but never place a trap in the middle of an index packet, so their stimulus does not reach the case of design-review row L5 at the cluster (the vector unit's `lsu_index_trap` and the unit bench's `lsu_trap_mid_index_packet` do). `target_lsu_load_stream/1` reaches 0.746 load beats per cycle at the cluster against 0.9: the beats of every 16 LDs come back to back and then the stream idles for 12 cycles, and 16 is both the vector unit's reorder window per context and the load RAM's op count per context; not yet traced further.
+- The cluster testbench found a fault of the vector unit's store-check queue, whose storage held 20 entries per context while its pointers wrap at 32, so contexts 2 and 3 read undefined fault marks and trapped on clean checks. It is fixed (`rtl/jv_vmem_check.v`), and no vector-unit test had caught it.
 - The load-store fair-share target is missed at the unit: 6.54 points against 2 (`target_lsu_share`). Every context keeps 16 load ops in flight and the read-data channel carries one beat per cycle, so the memory's choice among IDs with data ready sets the shares. Nothing in access generation limits a context's reads in flight to its share.
 - `jv_lsu` has no coverage measurement, no synthesis or layout run, and no formal proof of its access generation or store unit (no write of a cancelled or faulting store, store order, nothing lost on the check, index and store streams). The request queue, TLB and load unit have proofs (`dv/formal`), and every unit has its bound checker. Five of the 30 load-store mutant rows are still to be drawn, for access generation and the store unit.
 - Timing at 400 MHz of the load-store unit's same-cycle paths (the hazard compare over 80 pending entries, the oldest-store search for incoming store data, the pick through the address adders) has not been checked.
