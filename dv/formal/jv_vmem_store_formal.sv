@@ -437,6 +437,13 @@ module jv_vmem_store_formal (
   a_inv_req :
   assert property (@(posedge clk) init_reg || !rst_n || !u_store.req_valid_reg ||
                    u_store.req_pd_reg == req_label);
+  // with no index read offered and every check clean, the read and response stages hold store
+  // reads only and no fault report is pending
+  a_inv_store_only :
+  assert property (@(posedge clk) init_reg || !rst_n ||
+                   ((!u_store.req_valid_reg || !u_store.req_index_reg) &&
+                    (!u_store.rsp_valid_reg || !u_store.rsp_index_reg) &&
+                    !u_store.fault_valid_reg));
   a_inv_pair :
   assert property (@(posedge clk) init_reg || !rst_n ||
                    (pair_reg == (u_store.req_valid_reg && u_store.req_half_reg) &&
