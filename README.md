@@ -182,7 +182,6 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - `jv_lsu` has no coverage measurement, no synthesis or layout run, and no formal proof of its access generation or store unit (no write of a cancelled or faulting store, store order, nothing lost on the check, index and store streams). The request queue, TLB and load unit have proofs (`dv/formal`), and every unit has its bound checker. Five of the 30 load-store mutant rows are still to be drawn, for access generation and the store unit.
 - Timing at 400 MHz of the load-store unit's same-cycle paths (the hazard compare over 80 pending entries, the oldest-store search for incoming store data, the pick through the address adders) has not been checked.
 - An indexed op's packet starts only when every older entry of its context is done, because the memory path has no view of the scheduler's ready bits, so back-to-back LDX or STX of one context are spaced by the load-store unit's round trip of the op ahead. Strided ops and unit-stride ops are not affected.
-- The store-check hold queue of the memory path (`jv_vmem_check`) addresses its rows by context and pointer with a 5-bit pointer, but holds only `JV_STORE_PEND_N` (20) rows per context, so rows 16 to 31 of context 2 and every row of context 3 fall outside the array. A check written there is lost and reads back undefined, so a clean check can come out as a fault and context 2 traps on a store fault that the model does not have. The pointers also wrap at 32, not 20. This fails the top-level tests `lsu_random/1`, `lsu_random/2`, `random_mix/1` and `random_mix/2` and six of the 19 vector memory unit tests (`dv/unit/vmem/run.sh`: random seeds 3 and 4, slow grants and aging, full queues and stalls, reset in mid-traffic, store rate with four contexts). Built with `JV_STORE_PEND_N=32`, a power of two, all 19 unit tests and those four top-level tests pass. The design is not changed yet, and the tests are not on a known-failures list.
 - The formal harness of the store path ties every store check clean and presents no index read, so the proofs of `jv_vmem_store` cover the store rule without the check gating and without index reads, which are checked in simulation only.
 - A trapping context whose handler never returns, or returns later than its TURN_LIMIT, keeps empty turns for TURN_LIMIT cycles after its flush (256 from reset), and those are lost lane time of its own share.
 - The FMA arbiter's progress proof at 4:2:1:1 (`jv_sched_fma_arb/progress_4211`) does not close. Since the urgent lead was added, the progress potential also counts each other context's urgent grants by its urgent lead, and credits each flush of another context with the urgent grants that clearing its urgent lead allows again, so the closed bound B' is 2,184 cycles at 1:1:1:1 and 2,648 to 4,136 cycles at 4:2:1:1 (it was 1,284 and 1,508 to 2,276). It grows by 36 cycles with every trap or hold start of another context, and by 360 to 1,080 more with every trap, depending on that context's weight. With this count `progress_one` is proved at 1:1:1:1 by induction at depth 4 (34 minutes), while `progress_4211` passes its base case at depth 4 and its induction step was still undecided after 50 minutes. It is listed in `dv/formal/known_failures.txt` and runs with a 30-minute time-out, and `make formal` reports a listed task that ends without a proof (FAIL, UNKNOWN or TIMEOUT) as an expected failure, never as a pass. The simulation twins of both bounds, updated to the new figures, pass in the top-level tests run with them (`random_mix` seeds 1 to 6, both share targets and nine trap-latency tests). The oldest-entry proofs (`oldest_equal`, `oldest_4211`) prove the ten-cycle wait with the urgent lead below the step.
