@@ -16,7 +16,10 @@ module jv_issue_miter (
   localparam CTX_N = `JV_CTX_N;
   localparam UOP_W = `JV_UOP_W;
   localparam LDSEQ_W = `JV_LDSEQ_W;
-  localparam OUT_W = 7 * CTX_N + CTX_N * LDSEQ_W;
+  localparam MARK_W = `JV_MARK_W;
+  localparam SEQ_LSB = 11 * CTX_N;
+  localparam MARK_LSB = SEQ_LSB + CTX_N * LDSEQ_W;
+  localparam OUT_W = MARK_LSB + CTX_N * MARK_W;
 
   wire [CTX_N*UOP_W-1:0] uop_ref;
   wire [CTX_N*UOP_W-1:0] uop_mut;
@@ -30,6 +33,7 @@ module jv_issue_miter (
       .issue_wr_en  (issue_wr_en),
       .issue_op     (issue_op),
       .issue_afull  (out_ref[0*CTX_N+:CTX_N]),
+      .issue_mark   (out_ref[MARK_LSB+:CTX_N*MARK_W]),
       .csr_rm       (csr_rm),
       .csr_trap_en  (csr_trap_en),
       .trap_valid   (trap_valid),
@@ -39,8 +43,12 @@ module jv_issue_miter (
       .iq_uop       (uop_ref),
       .iq_pop       (iq_pop),
       .ld_note_valid(out_ref[1*CTX_N+:CTX_N]),
-      .ld_note_seq  (out_ref[7*CTX_N+:CTX_N*LDSEQ_W]),
+      .ld_note_seq  (out_ref[SEQ_LSB+:CTX_N*LDSEQ_W]),
       .ld_note_live (out_ref[2*CTX_N+:CTX_N]),
+      .st_note_valid(out_ref[7*CTX_N+:CTX_N]),
+      .st_note_live (out_ref[8*CTX_N+:CTX_N]),
+      .ix_note_valid(out_ref[9*CTX_N+:CTX_N]),
+      .ix_note_live (out_ref[10*CTX_N+:CTX_N]),
       .ev_accept    (out_ref[3*CTX_N+:CTX_N]),
       .ev_discard   (out_ref[4*CTX_N+:CTX_N]),
       .ev_afull     (out_ref[5*CTX_N+:CTX_N]),
@@ -53,6 +61,7 @@ module jv_issue_miter (
       .issue_wr_en  (issue_wr_en),
       .issue_op     (issue_op),
       .issue_afull  (out_mut[0*CTX_N+:CTX_N]),
+      .issue_mark   (out_mut[MARK_LSB+:CTX_N*MARK_W]),
       .csr_rm       (csr_rm),
       .csr_trap_en  (csr_trap_en),
       .trap_valid   (trap_valid),
@@ -62,8 +71,12 @@ module jv_issue_miter (
       .iq_uop       (uop_mut),
       .iq_pop       (iq_pop),
       .ld_note_valid(out_mut[1*CTX_N+:CTX_N]),
-      .ld_note_seq  (out_mut[7*CTX_N+:CTX_N*LDSEQ_W]),
+      .ld_note_seq  (out_mut[SEQ_LSB+:CTX_N*LDSEQ_W]),
       .ld_note_live (out_mut[2*CTX_N+:CTX_N]),
+      .st_note_valid(out_mut[7*CTX_N+:CTX_N]),
+      .st_note_live (out_mut[8*CTX_N+:CTX_N]),
+      .ix_note_valid(out_mut[9*CTX_N+:CTX_N]),
+      .ix_note_live (out_mut[10*CTX_N+:CTX_N]),
       .ev_accept    (out_mut[3*CTX_N+:CTX_N]),
       .ev_discard   (out_mut[4*CTX_N+:CTX_N]),
       .ev_afull     (out_mut[5*CTX_N+:CTX_N]),
@@ -110,6 +123,8 @@ module jv_issue_miter (
       assert (u_ref.trap_hold_reg == u_mut.trap_hold_reg);
       for (k = 0; k < CTX_N; k = k + 1) begin
         assert (!trap_valid[k] || flush[k] || u_ref.trap_hold_reg[k]);
+        // a trap not acked last cycle is still held, which the step needs to keep trap_valid covered
+        assert (!trap_valid_reg[k] || trap_ack_reg[k] || u_ref.trap_hold_reg[k]);
         if (valid_ref[k]) assert (uop_ref[k*UOP_W+:UOP_W] == uop_mut[k*UOP_W+:UOP_W]);
       end
     end
