@@ -168,6 +168,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). With conflicts in every context an op can also wait behind urgent ops of two other contexts: 23 cycles with seed 16, the case the specification exempts (`target_trap_latency/16`).
 - The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 (9 traps over 20 cycles, worst 41). Context 3 (weight 1) becomes oldest in cycle 499 with an urgent lead of 2,304 built from its own executed grants, most of them won by the rate tier. The urgent lead counts rate-tier grants, a deviation from the fix as first asked for (leave out squashed ops, kept turns and rate-tier grants): with rate-tier grants left out, `share_early_beats` put the weight-1 context at 14.0 to 15.0% of the slots against 12.5 plus or minus 2. The urgent grant therefore waits until other grants lower the urgent lead below the step of 1,024, in cycle 528; the op is selected in 529 (w = 30) with k = 3 read cycles and recorded at 529 + 3 + 8 = 540.
 - The trap-latency bound is missed by one or two cycles for ops with bank conflicts when other work meets the ten-cycle wait. In `random_mix/581` (2:2:2:2, worst 22) an op with three read cycles, oldest in 3094, turns urgent in 3101, a due op of another context takes the free slot in 3102, and the op is selected in 3105 (w = 11) and recorded at 3116. In `corner_multi_trap/12` (21) and `corner_chain_memory/10` (22) ops with four and five read cycles are selected within the ten-cycle wait (w = 9), which leaves only 20 - 8 - k cycles. In `corner_multi_trap/3` (21), which passed before the per-context kept-turn limit, an op with four read cycles waits w = 9 behind two empty turns that context 0 still keeps 51 cycles after its flush (TURN_LIMIT 256, formerly a fixed 32), convert reads on its first ports, one of them an urgent CVT.N of another context, and another context's four-read-cycle op granted within its rate. Each case's arithmetic is in `dv/tb/known_failures.txt`.
+- `corner_multi_trap/14` passed in release 1.0 and with the scheduler changes alone, and fails since they were merged with the memory-op changes: context 2's overflow trap is recorded 21 cycles after its op became oldest (bound 20). It has not been analysed cycle by cycle, so its cause is not known. With `corner_multi_trap/3` (see above) it is one of two runs that passed before and now fail.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles.
 - `make pnr` has not passed for two units. `jv_vrf`, with its macros placed by hand and its ports timed from the clock of the macro each reaches (15d4ded), met setup (+1,280.2 ps) and hold (+20.0 ps) at global route with no overflow, and its detailed route had 503 violations left after the first pass and was still running. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route (bcb9fde, and again on d03f9ab), and its detailed route has not been seen to finish. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 - Synthesis of the whole block has not been run since the scheduler changes that followed commit d03f9ab. `jv_sched` alone (`syn/run_synth.sh jv_sched`) now has 101,435 cells and a worst register-to-register setup slack of +65.2 ps, against +175.7 ps at d03f9ab, on the path from the convert queue head through the convert pick and the FMA grant to the FMA arbiter's leads. Its worst paths from input ports, which are internal wires of the block, moved from -111.6 to -159.8 ps (`ld_wr_pd`) and from -100.0 to -145.8 ps (`fma_mark`).
