@@ -18,7 +18,7 @@ progress_one: mode prove
 progress_one: depth 4
 progress_4211: mode prove
 progress_4211: depth 4
-progress_4211: timeout 1800
+progress_4211: timeout 900
 reach: mode cover
 reach: depth 16
 progress_reach: mode cover

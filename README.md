@@ -185,4 +185,4 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - An indexed op's packet starts only when every older entry of its context is done, because the memory path has no view of the scheduler's ready bits, so back-to-back LDX or STX of one context are spaced by the load-store unit's round trip of the op ahead. Strided ops and unit-stride ops are not affected.
 - The formal harness of the store path ties every store check clean and presents no index read, so the proofs of `jv_vmem_store` cover the store rule without the check gating and without index reads, which are checked in simulation only.
 - A trapping context whose handler never returns, or returns later than its TURN_LIMIT, keeps empty turns for TURN_LIMIT cycles after its flush (256 from reset), and those are lost lane time of its own share.
-- The FMA arbiter's progress proof at 4:2:1:1 (`jv_sched_fma_arb/progress_4211`) does not close. Since the urgent lead was added, the progress potential also counts each other context's urgent grants by its urgent lead, and credits each flush of another context with the urgent grants that clearing its urgent lead allows again, so the closed bound B' is 2,184 cycles at 1:1:1:1 and 2,648 to 4,136 cycles at 4:2:1:1 (it was 1,284 and 1,508 to 2,276). It grows by 36 cycles with every trap or hold start of another context, and by 360 to 1,080 more with every trap, depending on that context's weight. With this count `progress_one` is proved at 1:1:1:1 by induction at depth 4 (34 minutes), while `progress_4211` passes its base case at depth 4 and its induction step was still undecided after 50 minutes. It is listed in `dv/formal/known_failures.txt` and runs with a 30-minute time-out, and `make formal` reports a listed task that ends without a proof (FAIL, UNKNOWN or TIMEOUT) as an expected failure, never as a pass. The simulation twins of both bounds, updated to the new figures, pass in the top-level tests run with them (`random_mix` seeds 1 to 6, both share targets and nine trap-latency tests). The oldest-entry proofs (`oldest_equal`, `oldest_4211`) prove the ten-cycle wait with the urgent lead below the step.
+- The FMA arbiter's progress proof at 4:2:1:1 (`jv_sched_fma_arb/progress_4211`) does not close. Since the urgent lead was added, the progress potential also counts each other context's urgent grants by its urgent lead, and credits each flush of another context with the urgent grants that clearing its urgent lead allows again, so the closed bound B' is 2,184 cycles at 1:1:1:1 and 2,648 to 4,136 cycles at 4:2:1:1 (it was 1,284 and 1,508 to 2,276). It grows by 36 cycles with every trap or hold start of another context, and by 360 to 1,080 more with every trap, depending on that context's weight. With this count `progress_one` is proved at 1:1:1:1 by induction at depth 4 (34 minutes), while `progress_4211` passes its base case at depth 4 and its induction step was still undecided after 50 minutes. It is listed in `dv/formal/known_failures.txt` and runs with a 15-minute time-out, and `make formal` reports a listed task that ends without a proof (FAIL, UNKNOWN or TIMEOUT) as an expected failure, never as a pass. The simulation twins of both bounds, updated to the new figures, pass in the top-level tests run with them (`random_mix` seeds 1 to 6, both share targets and nine trap-latency tests). The oldest-entry proofs (`oldest_equal`, `oldest_4211`) prove the ten-cycle wait with the urgent lead below the step.
