@@ -170,7 +170,7 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 - The trap-latency bound is missed by one or two cycles for ops with bank conflicts when other work meets the ten-cycle wait. In `random_mix/581` (2:2:2:2, worst 22) an op with three read cycles, oldest in 3094, turns urgent in 3101, a due op of another context takes the free slot in 3102, and the op is selected in 3105 (w = 11) and recorded at 3116. In `corner_multi_trap/12` (21) and `corner_chain_memory/10` (22) ops with four and five read cycles are selected within the ten-cycle wait (w = 9), which leaves only 20 - 8 - k cycles. In `corner_multi_trap/3` (21), which passed before the per-context kept-turn limit, an op with four read cycles waits w = 9 behind two empty turns that context 0 still keeps 51 cycles after its flush (TURN_LIMIT 256, formerly a fixed 32), convert reads on its first ports, one of them an urgent CVT.N of another context, and another context's four-read-cycle op granted within its rate. Each case's arithmetic is in `dv/tb/known_failures.txt`.
 - `corner_multi_trap/14` passed in release 1.0 and with the scheduler changes alone, and fails since they were merged with the memory-op changes: context 2's overflow trap is recorded 21 cycles after its op became oldest (bound 20). It has not been analysed cycle by cycle, so its cause is not known. With `corner_multi_trap/3` (see above) it is one of two runs that passed before and now fail.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles.
-- `make pnr` has not passed for two units. `jv_vrf`, with its macros placed by hand and its ports timed from the clock of the macro each reaches (15d4ded), met setup (+1,280.2 ps) and hold (+20.0 ps) at global route with no overflow, and its detailed route had 503 violations left after the first pass and was still running. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route (bcb9fde, and again on d03f9ab), and its detailed route has not been seen to finish. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
+- `make pnr` has not passed for two units. `jv_vrf`, with its macros placed by hand and its ports timed from the clock of the macro each reaches (15d4ded), met setup (+1,280.2 ps) and hold (+20.0 ps) at global route with no overflow, and its detailed route had 503 violations left after the first pass and 436 after the second, when it was stopped unfinished. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route (bcb9fde, and again on d03f9ab), and its detailed route, at 80% of its first pass with 7,026 violations, was stopped unfinished too. Neither has finished a detailed route, and the scheduler changes since d03f9ab have not been laid out. The next attempt for `jv_sched` lowers `PLACE_DENSITY` together with the utilization, because the layers above M3 are 15% used or less and the violations are in the pin access of M2 and M3. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 - Synthesis of the whole block has not been run since the scheduler changes that followed commit d03f9ab. `jv_sched` alone (`syn/run_synth.sh jv_sched`) now has 101,435 cells and a worst register-to-register setup slack of +65.2 ps, against +175.7 ps at d03f9ab, on the path from the convert queue head through the convert pick and the FMA grant to the FMA arbiter's leads. Its worst paths from input ports, which are internal wires of the block, moved from -111.6 to -159.8 ps (`ld_wr_pd`) and from -100.0 to -145.8 ps (`fma_mark`).
 - The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks.
 - The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry was proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context, and its induction no longer closes with the urgent lead (see below). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
