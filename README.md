@@ -157,7 +157,7 @@ Every unit's RTL files are the same in this commit as in the commit it ran on, a
 | `make gates` | the synthesized netlist from X through reset in Icarus, and the `smoke` and `trap_rollback` tests in Verilator | no |
 | `make pnr` | layout of each unit, then `syn/pnr/report.sh` | no |
 
-Coverage (`make coverage`, at commit d03f9ab and not run since): lines 2,112 of 2,112 (100.0%), branches 701 of 701 (100.0%), all 47 cover points of the test plan in all 204 of their instances, and toggles 25,225 of 25,270 bits (99.8%) of the modules made of continuous assignments, with 164 bits excluded for the reasons given in `dv/cov/toggle_exclusions.txt`.
+Coverage (`make coverage`, of the vector unit `jv_top` over its top-level tests, on commit 005d3b6): lines 2,572 of 2,572 (100.0%), branches 855 of 855 (100.0%), all 47 cover points of the test plan in all 204 of their instances, and toggles 28,652 of 28,746 bits (99.6%) of the modules made of continuous assignments, with 151 bits excluded for the reasons given in `dv/cov/toggle_exclusions.txt`. `jv_lsu` and `jv_cluster` are not yet measured.
 
 ## Known issues
 
