@@ -262,7 +262,7 @@ The cases left out miss the wait by the cycles stated:
 
 Keeping converts off these ports does not break the convert's two-cycle chaining bound. A chained convert selected within two cycles of its producer's writeback reads its source from the bypass, not from the register file, so the rule delays only converts that read the register file, whose source came from a load, a convert or an older FMA result. Such a convert waits at most for the remaining read cycles of the op in the slot and the first read cycle of the urgent op.
 
-For ops with bank conflicts the bound is not met at 4:2:1:1 for a weight-1 context, because it cannot be met together with the share target. In a stream of FMA ops each op becomes the oldest entry only when its predecessor commits, which for a predecessor selected in S' with k' read cycles is O = S' + k' + 8. An op selected in S with k read cycles then traps with a latency of (S + k + 8) - (S' + k' + 8) = (S - S') + k - k', exactly the gap between the two selects when the ops are alike. Every gap must therefore be at most 20 cycles. With three read cycles per op, a weight-1 context at 4:2:1:1 may use at most 14.5% of the FMA slots, that is, 148 slots or 49 ops in a 1,024-cycle window and one op per 3 / 0.145 = 20.7 cycles on average, so some gap is at least 21 cycles. Gaps of at most 20 cycles would put at least 51 ops, 153 slots or 14.9%, in every window. The share target stands. A conflict-free op of the same context uses two slots and averages a gap of 16 cycles at 12.5%, which leaves room.
+For ops with bank conflicts the bound is not met at 4:2:1:1 for a weight-1 context when the ops of the other contexts have bank conflicts too, because it cannot be met together with the share target. In a stream of FMA ops each op becomes the oldest entry only when its predecessor commits, which for a predecessor selected in S' with k' read cycles is O = S' + k' + 8. An op selected in S with k read cycles then traps with a latency of (S + k + 8) - (S' + k' + 8) = (S - S') + k - k', exactly the gap between the two selects when the ops are alike. Every gap must therefore be at most 20 cycles. With three read cycles for every op, the slot grants at most 342 ops in a 1,024-cycle window, one every three cycles. A weight-1 context at 4:2:1:1 may take at most 14.5% of them, that is, 49 ops in the window and one op per 3 / 0.145 = 20.7 cycles on average, so some gap is at least 21 cycles. Gaps of at most 20 cycles would put at least 51 of its ops, 14.9% of 342, in every window. The share target stands. When only its own ops have bank conflicts, it is granted one op in eight, every 7 x 2 + 3 = 17 cycles on average, and without bank conflicts every 8 x 2 = 16 cycles, which leaves room.
 
 An op with bank conflicts that becomes the oldest entry of an otherwise empty reorder buffer has w <= 9 available for three read cycles. At 4:2:1:1 with bank conflicts in every context, two other contexts can have urgent oldest ops of their own, holding the slot for up to six and four read cycles ahead of it, which gives w = 12 and a latency of 23 cycles. The bound is not met in that case either.
 
@@ -452,7 +452,7 @@ Targets
    * - convert latency
      - every convert group in every test: select cycle minus the producing group's writeback cycle at most 2
    * - equal share
-     - four contexts backlogged with FMAW streams at weights 1:1:1:1; each context's share of FMA slots in every sliding 1,024-cycle window after the first within 25% plus or minus 2 points
+     - four contexts backlogged with FMAW streams at weights 1:1:1:1; each context's share of FMA ops (the streams follow the bank rule, so every op holds the slot for two cycles) in every sliding 1,024-cycle window after the first within 25% plus or minus 2 points
    * - weighted share
      - as above at 4:2:1:1, within 50/25/12.5/12.5 plus or minus 2 points
    * - trap isolation

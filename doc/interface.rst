@@ -786,7 +786,7 @@ Each context c has a block of registers at 0x100 + 0x40 x c.
 
 Counters are 32 bits and wrap. The C header ``sw/jv_regs.h`` gives the same map.
 
-The weight sets a context's share of the FMA slots, its weight over the sum of the four weights while all four have FMA work. The slots are granted by start-time fair queuing over a system virtual time, and each context also keeps a deficit counter at its reserved rate, which puts a context within its rate ahead of the others. A new weight is used by the deficit counters from the next cycle and by the context's virtual time from its next grant (architecture document, section Arbitration and isolation).
+The weight sets a context's share of the FMA ops granted, its weight over the sum of the four weights while all four have FMA work. An op holds the slot for its read cycles, so a context whose ops have bank conflicts takes that many more slots. The slot is granted per op by start-time fair queuing over a system virtual time, and each context also keeps a deficit counter at its reserved rate, which puts a context within its rate ahead of the others. A new weight is used by the deficit counters from the next cycle and by the context's virtual time from its next grant (architecture document, section Arbitration and isolation).
 
 Load-store registers
 --------------------
