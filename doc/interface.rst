@@ -266,7 +266,7 @@ Opcodes 8 to 15 are built from their bits: bit 3 set, bit 2 indexed, bit 1 store
 Core contract
 -------------
 
-Each context's issue queue holds eight ops. ``issue_afull[c]`` is decoded from the queue's count register and is high when three or fewer entries are free, from the trap of the context until and including the cycle of its ``trap_ack``, and during reset. Counted from the first cycle in which ``issue_afull[c]`` is high, that cycle included, a core writes at most three ops while it stays high. A core that keeps this rule never loses an op to a full queue. A write to a full queue is dropped and sets the context's issue-overflow error bit.
+Each context's issue queue holds eight ops. ``issue_afull[c]`` is decoded from the queue's count register and is high when three or fewer entries are free, from the cycle in which ``trap_valid[c]`` rises until and including the cycle of its ``trap_ack``, and during reset. Counted from the first cycle in which ``issue_afull[c]`` is high, that cycle included, a core writes at most three ops while it stays high. A core that keeps this rule never loses an op to a full queue. A write to a full queue is dropped and sets the context's issue-overflow error bit.
 
 An op written in cycle t is visible to rename in cycle t+1. Configuration written over APB in a transfer that completes in cycle t (rounding mode for DYN, overflow trap enable) applies to every op written from cycle t+1. Ops written in cycle t or earlier use the earlier value.
 
