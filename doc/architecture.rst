@@ -166,7 +166,7 @@ Ordering, chaining and commit
 
 Each context issues its FMA ops in order, its converts and moves in order, its loads in order and its stores in order. The four streams of one context are independent except through registers. Ready bits are kept per physical register half. An FMA or widening-convert group sets both halves of its destination, a narrowing-convert group and a load beat set one half. A consumer group waits only for the halves it reads, so a convert starts on group 0 while the FMA still computes group 1.
 
-An element group reports done to its reorder entry with its flags and, for an overflow, its lowest overflowing lane. FMA and load groups report at their register write, convert groups when they leave the convert unit, and a store when both its halves have been read. An entry is done when all its groups are done. Each context commits at most one entry per cycle, and all four may commit in the same cycle. A context does not commit while one of its convert results is still waiting in a write buffer, so a committed op's results are always in the register file. At commit the entry's flags are merged into the accrued flags, its registers join the committed map, the registers it replaces return to the free list, and the retire port pulses the next cycle.
+An element group reports done to its reorder entry with its flags and, for an overflow, its lowest overflowing lane. FMA and load groups report at their register write, convert groups when they leave the convert unit, and a store when both its halves have been read. An entry is done when all its groups are done. Each context commits at most one entry per cycle, and all four may commit in the same cycle. A context does not commit while one of its convert results is still waiting in a write buffer, so a committed op's results are always in the register file. At commit the entry's registers join the committed map and the registers it replaces return to the free list. The retire port pulses the next cycle, and the entry's flags are merged into the accrued flags in that cycle.
 
 Traps and rollback
 ------------------

@@ -786,6 +786,8 @@ Each context c has a block of registers at 0x100 + 0x40 x c.
 
 Counters are 32 bits and wrap. The C header ``sw/jv_regs.h`` gives the same map.
 
+An APB read that completes in the cycle after an op's retire pulse, or later, includes its flags. ERROR bit 0 is set at the end of the cycle of the dropped write, bit 2 at the end of the cycle after the check arrives, and bit 1 at the end of the second cycle after the beat's handshake, or later while the beat waits for room in its context's landing area. TRAP_COUNT counts a trap in the cycle in which ``trap_valid`` rises.
+
 The weight sets a context's share of the FMA ops granted, its weight over the sum of the four weights while all four have FMA work. An op holds the slot for its read cycles, so a context whose ops have bank conflicts takes that many more slots. The slot is granted per op by start-time fair queuing over a system virtual time, and each context also keeps a deficit counter at its reserved rate, which puts a context within its rate ahead of the others. A new weight is used by the deficit counters from the next cycle and by the context's virtual time from its next grant (architecture document, section Arbitration and isolation).
 
 Load-store registers
@@ -904,7 +906,7 @@ Requests that meet
 
    * - what meets in one cycle
      - outcome
-   * - W1C of FLAGS and a retire of the same context
+   * - W1C of FLAGS and a retire pulse of the same context
      - next value is (FLAGS and not written ones) or the retired op's flags, so a committed flag is never lost
    * - W1C of ERROR and a new error of the same context
      - the new error bit is set
