@@ -675,7 +675,7 @@ One reset covers the cluster. ``rst_n`` resets ``jv_top`` and ``jv_lsu`` in the 
    * - issue
      - ``issue_afull`` (and ``req_afull``, ``req_full``) high; writes are ignored
    * - trap, retire
-     - every output zero, fields included from the second reset cycle
+     - every output, valids included, zero from the second reset cycle
    * - ``s_axis_load``, ``m_axis_store``, ``m_axis_index``, ``s_axis_check``
      - TVALID and TREADY low on both sides; no ``index_credit`` pulse
    * - AXI4
