@@ -277,7 +277,7 @@ An op written in cycle t is visible to rename in cycle t+1. Configuration writte
 Load-store streams
 ------------------
 
-The vector unit and the load-store unit exchange four AXI4-Stream interfaces, all with TID equal to the context. Beats of different contexts may interleave at any beat on every stream. Everything that a stream owes for an op is owed whatever ``issue_mark`` said about it, so the positions of beats, checks and index packets always match the order in which the context's ops were written.
+The vector unit and the load-store unit exchange four AXI4-Stream interfaces, all with TID equal to the context. Beats of different contexts may interleave at any beat on every stream but ``m_axis_store``. Everything that a stream owes for an op is owed whatever ``issue_mark`` said about it, so the positions of beats, checks and index packets always match the order in which the context's ops were written.
 
 Loads (LD, LDS, LDX):
 
