@@ -243,7 +243,7 @@ A false mark costs the held context its FMA selects until the marked group write
 Trap latency
 ~~~~~~~~~~~~
 
-The trap record appears at most 20 cycles after the trapping entry becomes the oldest of its context, counted at equal and at 4:2:1:1 weights, including the entry's own wait for the FMA. For memory faults the bound is counted from the entry's last beat or its store check.
+The trap record appears at most 20 cycles after the trapping entry becomes the oldest of its context, counted at equal and at 4:2:1:1 weights, including the entry's own wait for the FMA. An entry is the oldest from the cycle after its rename into an empty reorder buffer, or from the cycle after the commit of the entry before it (the cycle of that entry's retire pulse). For memory faults the bound is counted from the entry's last beat or its store check.
 
 For an FMA op that becomes the oldest entry in cycle O and is selected in O + w, with k read cycles, the record appears in O + w + k + 8 (see Pipeline and budgets), where k counts any cycle in which convert reads hold a read cycle back. The bound needs w + k <= 12. A conflict-free op (k = 2) spends ten cycles from its select to its record, which leaves a wait of ten cycles: the op must be selected no later than O + 10, and its read cycles must not be held by convert reads.
 
