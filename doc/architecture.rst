@@ -154,7 +154,7 @@ For one context streaming FMAW/CVT.N pairs, an FMAW renamed in cycle R selects i
 Register allocation
 -------------------
 
-A context's held count is the number of registers allocated to its renamed, uncommitted ops. An op needing n registers may rename when the reorder buffer has room, its unit queue has room, and either of these holds:
+A context's held count is the number of registers allocated to its renamed, uncommitted ops. An op needing n registers may rename when the reorder buffer has room, its unit queue has room (eight entries per context in each of the FMA, convert, load and store queues), and either of these holds:
 
 - held + n <= 2, the context's reserve;
 - (held + n - 2) x W <= 24 x w, where w is the context's weight and W the sum of the weights of active contexts, and the free count less n still covers the unused reserve of every other context, the sum over j of max(0, 2 - held_j).
