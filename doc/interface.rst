@@ -858,7 +858,7 @@ Each context c has a block of registers at 0x100 + 0x40 x c.
      - STORE_ERROR_ADDR_LO
      - RO
      - 0
-     - [31:0] of its address: the AWADDR of the failing write, or the virtual address of the element whose lookup failed
+     - [31:0] of its address: the AWADDR of the failing write, or the virtual address of the lowest element of the access whose lookup failed
    * - 0x0C
      - STORE_ERROR_ADDR_HI
      - RO
@@ -873,7 +873,7 @@ Each context c has a block of registers at 0x100 + 0x40 x c.
      - STORE_OPS
      - RO
      - 0
-     - live stores whose last write response has arrived
+     - live stores each of whose accesses has its write response or has failed its lookup
    * - 0x18
      - READ_BEATS
      - RO

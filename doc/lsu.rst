@@ -63,7 +63,7 @@ The fault mask of an op, the load beats' TUSER or the store check, has the bits 
 Accesses
 --------
 
-An access is one TLB lookup and at most one AXI4 transaction, and the unit makes at most one access per cycle. A unit-stride op touches two or three 32-byte blocks and at most two pages. Each page's part of it is one access and one INCR burst of 32-byte beats that starts at the block holding the part's first byte, so an op whose base is a multiple of 32 is one access and two beats. A strided or indexed access covers the current element and every following element of the op, up to four, that lies in the same 32-byte block, and it is one single-beat transaction. Write strobes select the bytes of the elements. Where two elements of one store cover the same byte, the higher element's value remains, whether they share an access or not.
+An access is one TLB lookup and at most one AXI4 transaction, and the unit makes at most one access per cycle. A unit-stride op touches two or three 32-byte blocks and at most two pages. Each page's part of it is one access and one INCR burst of 32-byte beats that starts at the block holding the part's first byte, so an op whose base is a multiple of 32 is one access and two beats. A strided or indexed access covers the current element and the elements that directly follow it in the same 32-byte block, up to four in all, and it is one single-beat transaction. Write strobes select the bytes of the elements. Where two elements of one store cover the same byte, the higher element's value remains, whether they share an access or not.
 
 The AXI4 ID of a transaction is its context, so the responses of one context return in order and its writes take effect in the order issued. A write's W beats are never ahead of its address. RREADY and BREADY are high outside reset, because every load op reserves its rows of the load RAM before its first read and every write's data is already in the store RAM.
 

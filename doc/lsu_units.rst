@@ -154,7 +154,7 @@ Each context keeps the ops that it has opened and not yet closed in a window of 
 
 When an access in the TLB stage misses, must wait for a store range, or faults, the accesses of the same context picked after it are squashed, whichever op they belong to. After a miss or a wait the context resumes from the access that stopped, and after a fault the op is closed and the context goes on with its next op. Accesses of other contexts are not affected. An op is opened once, in the pick cycle of its first access, and an access picked again after a squash does not open its op again, so ``jv_lsu_agen`` keeps an op until its last access has left the TLB stage. A dead op is picked once, without a lookup, to open and close it in order.
 
-Unit-stride ops are one access per page part. Strided and indexed ops are one access per 32-byte block, covering the current element and every following element of the op, up to ``JV_ACCESS_ELEMS``, that lies in the same block. Alignment is checked per element in the pick cycle. A misaligned element ends the access before it, and the next access of the op carries only the fault.
+Unit-stride ops are one access per page part. A strided or indexed access covers the current element and the elements that directly follow it in the same 32-byte block, up to ``JV_ACCESS_ELEMS`` in all. Alignment is checked per element in the pick cycle. A misaligned element ends the access before it, and the next access of the op carries only the fault.
 
 An access whose context meets a miss, a store range or a fault in the TLB stage in the access's own lookup cycle drives no lookup (``tlb_a_valid`` is low), so no walk is requested for an element beyond a fault. An access in flight whose op has become dead makes no read and sets no range, and if it is the op's last access it closes the op as dead.
 
