@@ -307,7 +307,7 @@ An FMA op is ready when the sources of both its groups are ready, so its groups 
 
 A round-based deficit order was not kept. Deficit round robin serves the contexts in turn, each spending a quantum of ops in proportion to its weight, which at 4:2:1:1 is four, two, one and one ops, or sixteen slots a round. A context that turns ready just after its turn then waits for the quanta of the other three, up to seven ops or fourteen cycles for a weight-1 context at 4:2:1:1, even when it is within its rate. That wait alone breaks the trap-latency bound of a conflict-free op (14 + 10 cycles), and a trap that changes one context's quantum shifts every later round of the others. Start-time fair queuing interleaves the contexts op by op, and the rate tier never lets a context above its rate pass one within its rate. A context within its rate can still wait for the op in the slot, for due and urgent ops, for contexts within their rates with smaller leads and for kept turns, but never for a whole round of the others. The allowance is the only deficit state.
 
-A grant is withheld for a cycle, and the slot stays empty, when a context that would go before it by rate or lead turns ready while the granted op would still hold the slot. A context is seen to turn ready in the next cycle when the last missing half of its head op's sources is written in this cycle, or when rename dispatches an FMA op into its empty queue. Every write counts: an FMA writeback (its reservation for this cycle), a convert result written directly or drained from a write buffer, and a load beat. The convert and load writes of a cycle are known in that cycle from registered state, because the write buffers book their drains a cycle ahead, a direct convert write is decided in the convert's lane stage, and a load write is a registered request of the memory path that the scheduler grants against the writes above. A context is seen to turn ready two cycles ahead when an FMA writeback of its last missing half is booked for the next cycle, and this is checked only against an op that holds the slot for more than two cycles. So a context within its rate is never held behind an op granted in the cycle before it turned ready. It can still wait behind an op granted two or more cycles earlier that holds the slot for three or more read cycles, when its last source came from a convert or a load.
+A grant is withheld for a cycle, and the slot stays empty, when a context that would go before it by rate or lead turns ready while the granted op would still hold the slot. A context is seen to turn ready in the next cycle when the last missing half of its head op's sources is written in this cycle, or when rename dispatches an FMA op into its empty queue. Every write counts: an FMA writeback (its reservation for this cycle), a convert result written directly or drained from a write buffer, and a load beat. The convert and load writes of a cycle are known in that cycle from registered state, because the write buffers book their drains a cycle ahead, a direct convert write is known from the convert's lane stage, and a load write is a registered request of the memory path that the scheduler grants against the writes above. A context is seen to turn ready two cycles ahead when an FMA writeback of its last missing half is booked for the next cycle, and this is checked only against an op that holds the slot for more than two cycles. So a context within its rate is never held behind an op granted in the cycle before it turned ready. It can still wait behind an op granted two or more cycles earlier that holds the slot for three or more read cycles, when its last source came from a convert or a load.
 
 A held context keeps its turns. In each cycle of a hold it competes with an empty turn when its head op would compete without the hold: the op's sources are ready, no aged request blocks it, convert reads do not hold its first ports, and another context has an eligible op. When the empty turn wins, the slot stays empty for that op's read cycles, and the turn ends early in the cycle the hold ends without a flush. From its flush until its next FMA op is captured, a context that had FMA work in its queue or in the slot at the flush competes with an empty two-cycle turn in every cycle, because its readiness is no longer known. A context with no FMA op queued keeps no turns during a hold, and one whose trapping op was its last FMA op keeps none after the flush either, so its next op is not delayed past the trap-latency bound. Kept turns that start at an overflow writeback end at the flush or 32 cycles after the writeback, whichever comes first. Kept turns after the flush end when the handler's first FMA op is captured or when the context's TURN_LIMIT register allows no more (see the interface document, section APB registers), 256 cycles after the flush from reset, and a limit of 0 keeps none after the flush. An empty turn is charged to the context's lead and allowance like an op. The other contexts then find the held context's turns where its ops would have competed, during the hold exactly and after the flush as far as a ready two-slot op stands for the ops it had.
 
@@ -318,6 +318,8 @@ The convert is granted round robin among ready groups, after the FMA pick, excep
 A flooding context is held back in four places. Rename is round robin, so it waits at most three cycles for another context. The register rule keeps every other context's reserve. The FMA arbitration limits its share to its weight and puts it behind every context within its rate. Its load beats wait in its own part of the landing RAM, so they never block the shared load stream. A trapping context releases its resources in one cycle and touches no other context's state.
 
 The flooding bound is stated per op. While one context writes ops as fast as the core contract allows, with traps enabled and taken, an op of another context that is at or below its share takes at most 8 cycles longer from the cycle it reaches the head of its issue queue to its retire pulse than the longest such latency of the same stream with the flooding context idle.
+
+The 8 cycles do not cover a load or store whose bank half another context's converts or moves keep busy. Load writes and store reads take only the port cycles that the FMA and the convert leave, so such a request is served by the aged-request rule (see Pipeline and budgets). A load write that has waited eight cycles as the request of the write-request buffer keeps the convert groups selected from then on, and new drains, off its bank half. The port can then be taken for four more cycles, by groups selected before, which choose their direct write at the select and make it four cycles later, and by a drain booked a cycle ahead, so the beat is written at most 8 + 4 = 12 cycles after it became the request. An aged store read keeps the reads of convert groups selected from then on off its port, and a group reads in the cycle after its select, so the read is made at most 8 + 1 = 9 cycles after it became the request. The two beats of a load and the two reads of a store are requested in turn, each counting its own wait, so for such a load the bound is 8 + 2 x 12 = 32 cycles and for such a store 8 + 2 x 9 = 26 cycles, as long as no older request waits ahead of theirs.
 
 Isolation. The isolation target is measured with a handler of fixed behaviour in the trapping context's core. It sees the trap record in its first cycle and pulses ``trap_ack`` h cycles later (h is the acknowledge delay, a parameter of the test). From the cycle after the acknowledge it writes again, in order, every op that it had written after the trapping op, and it does not write the trapping op again. The trap-free run writes the same ops with trapping disabled.
 
