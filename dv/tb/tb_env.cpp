@@ -187,6 +187,8 @@ void Env::reset_agents() {
     afull_cycles[c] = 0;
     cvt_in_count[c] = 0;
     fma_slots[c] = 0;
+    fma_slots_read[c] = 0;
+    spilled[c] = 0;
     trap_records[c].clear();
     accrued_unknown_[c] = false;
     ldproto_beats[c] = 0;
@@ -1117,6 +1119,7 @@ void Env::handle_disp(const Disp& d) {
       error("ctx %d: v%d placed in p%d (bank %d) while bank %d had a free register", c, arch, p, p & 3, want);
     else if ((p & 3) != want && lowest >= 0 && (p & 3) > lowest)
       error("ctx %d: v%d placed in bank %d but bank %d is the lowest with a free register", c, arch, p & 3, lowest);
+    if ((p & 3) != want) spilled[c]++;
     phys_[p] = PHYS_PENDING;
     phys_owner_[p] = c;
     fma_wb_[p] = -1;
@@ -1805,6 +1808,7 @@ void Env::final_checks() {
     uint32_t ops_accepted = apb_read_wait(JV_CTX_REG(c, JV_REG_OPS_ACCEPTED));
     uint32_t ops_discarded = apb_read_wait(JV_CTX_REG(c, JV_REG_OPS_DISCARDED));
     uint32_t slots = apb_read_wait(JV_CTX_REG(c, JV_REG_FMA_SLOTS));
+    fma_slots_read[c] = slots;
     uint32_t groups = apb_read_wait(JV_CTX_REG(c, JV_REG_CVT_GROUPS));
     uint32_t afull_count = apb_read_wait(JV_CTX_REG(c, JV_REG_AFULL_CYCLES));
     int64_t afull_want = afull_cycles[c] - (afull(c) ? 1 : 0);

@@ -204,6 +204,8 @@ class Env {
   int64_t fma_in_first = -1;
   int64_t fma_in_last = -1;
   int64_t fma_slots[kCtx] = {};
+  uint32_t fma_slots_read[kCtx] = {};  // FMA_SLOTS as final_checks read it
+  int64_t spilled[kCtx] = {};          // results that rename placed outside bank r mod 4
   int64_t cvt_in_count[kCtx] = {};
   int64_t cvt_selected = 0;      // convert selects on the scheduler's group event
   int64_t cvt_squashed = 0;      // of those, dropped by a flush before or as they reach the unit
@@ -267,6 +269,7 @@ class Env {
   bool check_convert_latency = true;
   bool check_trap_latency = true;
   int free_count() const;
+  int committed_phys(int ctx, int arch) const { return cmap_[ctx][arch]; }
   int rob_count(int ctx) const;
   int held_count(int ctx) const;
 
@@ -526,6 +529,11 @@ struct IsolationCase {
   int turn_limit = -1;      // TURN_LIMIT of context 0 written before the run, -1 to keep the reset value
   int limit_rewrite = -1;   // TURN_LIMIT written again this many cycles after context 0's flush, -1 for none
   int limit_rewritten = 0;  // the value written then
+  int stream_ops = 300;     // FMAW ops of context 0
+  uint16_t overflow_bf16 = 0x7e40;  // every element of va and vb of the trapping op
+  // context 1 alone beside context 0 runs a dependent FMAW/CVT.N chain of this many ops, written as fast as the
+  // contract allows, and the registers are loaded one context at a time
+  int chain_ops = 0;
 };
 
 // commit-cycle shift of contexts 1 to 3 between the runs without and with the trap in context 0
@@ -536,6 +544,18 @@ struct IsolationShift {
   int64_t ctx_latest[kCtx] = {};
   int64_t earliest_at[kCtx] = {};  // trap-free commit cycle of those ops, counted from the trap record
   int64_t latest_at[kCtx] = {};
+  int moved[kCtx] = {};        // commits of the context that moved
+  int first_moved[kCtx] = {};  // the first of them, its move and its trap-free cycle from the trap record
+  int64_t first_move[kCtx] = {};
+  int64_t first_move_at[kCtx] = {};
+  int beyond[kCtx] = {};  // commits that moved by more than 4 cycles, and the first of them as above
+  int first_beyond[kCtx] = {};
+  int64_t first_beyond_move[kCtx] = {};
+  int64_t first_beyond_at[kCtx] = {};
+  uint32_t slots_clean[kCtx] = {};  // FMA_SLOTS at the end of each run
+  uint32_t slots_trapped[kCtx] = {};
+  int64_t spilled_clean[kCtx] = {};  // results placed outside bank r mod 4 in each run
+  int64_t spilled_trapped[kCtx] = {};
 };
 IsolationShift isolation_shift(Env& e, const IsolationCase& setup);
 

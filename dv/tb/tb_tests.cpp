@@ -1026,6 +1026,31 @@ void test_target_share_4211(Env& e) {
 }
 
 // 7: trap isolation, one run without and one with a trap in context 0
+
+// context 1's chain: FMAW.VV v0:v1 = v18 x v19 + v0:v1, CVT.N v20 = v0:v1, FMAW.VV v2:v3 = v20 x v17 + v2:v3,
+// CVT.N v18 = v2:v3, with every operand in its own bank
+ScriptOp chain_op(int i) {
+  switch (i % 4) {
+    case 0:
+      return fmaw_vv(0, 18, 19, 0);
+    case 1:
+      return cvt_n(20, 0);
+    case 2:
+      return fmaw_vv(2, 20, 17, 2);
+    default:
+      return cvt_n(18, 2);
+  }
+}
+
+// multipliers below 1/8 keep the chain's accumulators within a few powers of two
+Vec512 chain_data(Env& e, int r) {
+  if (r != 17 && r != 19) return rvec(e, PROF_NORMAL);
+  Vec512 v;
+  for (int i = 0; i < 32; i++)
+    v.set_bf16(i, uint16_t(e.rng.below(2) << 15 | (119 + e.rng.below(5)) << 7 | e.rng.below(128)));
+  return v;
+}
+
 void isolation_run(Env& e, const IsolationCase& setup, bool trap, std::vector<int64_t>* ctx_cycles) {
   const unsigned* weight = setup.weight;
   bool backlogged = setup.backlogged;
@@ -1033,9 +1058,22 @@ void isolation_run(Env& e, const IsolationCase& setup, bool trap, std::vector<in
   e.rng.seed(mix_hash(e.seed, 0x150));
   e.load_random_order = false;
   e.set_weights(weight[0], weight[1], weight[2], weight[3]);
-  for (int r = 0; r < kArchRegs; r++) e.push(0, load(unsigned(r), splat_bf16(r == 26 || r == 27 ? 0x7e40 : 0x3f90)));
-  for (int c = 1; c < kCtx; c++) init_regs(e, c, PROF_NORMAL);
+  bool chain = setup.chain_ops > 0;
+  for (int r = 0; r < kArchRegs; r++)
+    e.push(0, load(unsigned(r), splat_bf16(r == 26 || r == 27 ? setup.overflow_bf16 : 0x3f90)));
+  if (chain) {
+    // one context at a time, so that every load finds a free register in bank r mod 4
+    e.drain();
+    for (int r = 0; r < kArchRegs; r++) e.push(1, load(unsigned(r), chain_data(e, r)));
+  } else {
+    for (int c = 1; c < kCtx; c++) init_regs(e, c, PROF_NORMAL);
+  }
   e.drain();
+  for (int c = 0; chain && c < 2; c++)
+    for (int r = 0; r < kArchRegs; r++)
+      if ((e.committed_phys(c, r) & 3) != (r & 3))
+        e.error("ctx %d: v%d loaded into p%d, outside bank %d", c, r, e.committed_phys(c, r), r & 3);
+  for (int c = 0; c < kCtx; c++) e.spilled[c] = 0;
   e.set_ctrl(0, weight[0], trap, RM_RNE);
   e.core[0].cfg.replay = true;
   e.core[0].cfg.see_delay = 0;
@@ -1056,14 +1094,15 @@ void isolation_run(Env& e, const IsolationCase& setup, bool trap, std::vector<in
   int64_t start = e.cycle + 5 + setup.phase;
   unsigned total = weight[0] + weight[1] + weight[2] + weight[3];
   int64_t chain_period = int64_t(5 * total / weight[3]) / 2;
-  for (int i = 0; i < 300; i++) {
+  for (int i = 0; i < setup.stream_ops; i++) {
     PairOps p = bank_rule_pair(i);
     if (i == setup.trap_op)
       e.push(0, fmaw_vv(p.acc, 26, 27, p.acc));
     else
       e.push(0, fmaw_vv(p.acc, p.va, p.vb, p.acc));
   }
-  for (int c = 1; c < kCtx; c++) {
+  for (int i = 0; i < setup.chain_ops; i++) e.push(1, i == 0 ? at(chain_op(0), start) : chain_op(i));
+  for (int c = 1; c < kCtx && !chain; c++) {
     int period = backlogged ? 0 : int(16 * total / (weight[c] * kCtx)) * 2;
     for (int i = 0; i < (backlogged ? 300 : 60); i++) {
       PairOps p = bank_rule_pair(i);
@@ -1099,14 +1138,16 @@ void isolation_run(Env& e, const IsolationCase& setup, bool trap, std::vector<in
 
 IsolationShift tb::isolation_shift(Env& e, const IsolationCase& setup) {
   std::vector<int64_t> clean[kCtx], trapped[kCtx];
+  IsolationShift shift;
   isolation_run(e, setup, false, clean);
   int64_t clean_traps = e.traps[0];
+  for (int c = 0; c < kCtx; c++) shift.slots_clean[c] = e.fma_slots_read[c], shift.spilled_clean[c] = e.spilled[c];
   isolation_run(e, setup, true, trapped);
+  for (int c = 0; c < kCtx; c++) shift.slots_trapped[c] = e.fma_slots_read[c], shift.spilled_trapped[c] = e.spilled[c];
   int64_t record = e.flush_cycles[0].empty() ? 0 : e.flush_cycles[0].back() - e.reset_end();
   if (clean_traps != 0 || e.traps[0] != 1)
     e.error("context 0 took %lld traps without and %lld with the trap enable, expected 0 and 1", (long long)clean_traps,
             (long long)e.traps[0]);
-  IsolationShift shift;
   for (int c = 1; c < kCtx; c++) {
     if (clean[c].size() != trapped[c].size()) {
       e.error("ctx %d retired %zu ops in one run and %zu in the other", c, clean[c].size(), trapped[c].size());
@@ -1114,6 +1155,16 @@ IsolationShift tb::isolation_shift(Env& e, const IsolationCase& setup) {
     }
     for (size_t i = 0; i < clean[c].size(); i++) {
       int64_t delta = trapped[c][i] - clean[c][i];
+      if (delta != 0 && shift.moved[c]++ == 0) {
+        shift.first_moved[c] = int(i);
+        shift.first_move[c] = delta;
+        shift.first_move_at[c] = clean[c][i] - record;
+      }
+      if ((delta > 4 || delta < -4) && shift.beyond[c]++ == 0) {
+        shift.first_beyond[c] = int(i);
+        shift.first_beyond_move[c] = delta;
+        shift.first_beyond_at[c] = clean[c][i] - record;
+      }
       if (delta < shift.ctx_earliest[c]) shift.ctx_earliest[c] = delta, shift.earliest_at[c] = clean[c][i] - record;
       if (delta > shift.ctx_latest[c]) shift.ctx_latest[c] = delta, shift.latest_at[c] = clean[c][i] - record;
       shift.earliest = std::min(shift.earliest, delta);
@@ -1128,15 +1179,30 @@ namespace {
 void run_isolation(Env& e, const IsolationCase& setup) {
   const unsigned* w = setup.weight;
   IsolationShift shift = isolation_shift(e, setup);
+  const char* load = setup.chain_ops     ? "context 1's chain beside context 0"
+                     : setup.backlogged ? "all backlogged"
+                                        : "contexts 1 to 3 below their share";
   e.measure("%s, weights %u:%u:%u:%u, acknowledge %d cycles after the record, trap at context 0's op %d, phase %d: "
             "commit cycle shift of contexts 1 to 3 from %lld to %+lld",
-            setup.backlogged ? "all backlogged" : "contexts 1 to 3 below their share", w[0], w[1], w[2], w[3],
-            setup.ack_delay, setup.trap_op, setup.phase, (long long)shift.earliest, (long long)shift.latest);
+            load, w[0], w[1], w[2], w[3], setup.ack_delay, setup.trap_op, setup.phase, (long long)shift.earliest,
+            (long long)shift.latest);
   for (int c = 1; c < kCtx; c++)
     e.measure("ctx %d: worst earlier %lld cycles (op committing %+lld cycles from the trap record without the trap), "
               "worst later %lld cycles (at %+lld)",
               c, (long long)-shift.ctx_earliest[c], (long long)shift.earliest_at[c], (long long)shift.ctx_latest[c],
               (long long)shift.latest_at[c]);
+  for (int c = 1; c < kCtx; c++) {
+    if (shift.moved[c])
+      e.measure("ctx %d: %d commits moved, the first is commit %d, by %+lld cycles (at %+lld)", c, shift.moved[c],
+                shift.first_moved[c], (long long)shift.first_move[c], (long long)shift.first_move_at[c]);
+    if (shift.beyond[c])
+      e.measure("ctx %d: %d commits moved by more than 4 cycles, the first is commit %d, by %+lld cycles (at %+lld)",
+                c, shift.beyond[c], shift.first_beyond[c], (long long)shift.first_beyond_move[c],
+                (long long)shift.first_beyond_at[c]);
+    e.measure("ctx %d: FMA_SLOTS %u without the trap and %u with it; results outside bank r mod 4 %lld and %lld", c,
+              shift.slots_clean[c], shift.slots_trapped[c], (long long)shift.spilled_clean[c],
+              (long long)shift.spilled_trapped[c]);
+  }
   // the lane time the trap wastes with all four backlogged, the specification's (h + 11) x w0 / W
   if (setup.backlogged)
     e.measure("wasted time (h + 11) x w0 / W = %.1f cycles, %d in whole two-cycle turns",
@@ -1171,6 +1237,7 @@ struct IsolationScenario {
   bool weighted;
   bool backlogged;
   int ack_delay;
+  bool chain = false;
 };
 
 const IsolationScenario kIsolationScenarios[] = {
@@ -1186,6 +1253,14 @@ const IsolationScenario kIsolationScenarios[] = {
     {"trap_isolation_4211_backlog_ack2", true, true, 2},
     {"trap_isolation_4211_backlog_ack16", true, true, 16},
     {"trap_isolation_4211_backlog_ack64", true, true, 64},
+    {"trap_isolation_equal_chain_ack0", false, false, 0, true},
+    {"trap_isolation_equal_chain_ack16", false, false, 16, true},
+    {"trap_isolation_equal_chain_ack64", false, false, 64, true},
+    {"trap_isolation_equal_chain_ack140", false, false, 140, true},
+    {"trap_isolation_4211_chain_ack0", true, false, 0, true},
+    {"trap_isolation_4211_chain_ack16", true, false, 16, true},
+    {"trap_isolation_4211_chain_ack64", true, false, 64, true},
+    {"trap_isolation_4211_chain_ack140", true, false, 140, true},
 };
 
 void test_trap_isolation_scenario(Env& e) {
@@ -1194,9 +1269,16 @@ void test_trap_isolation_scenario(Env& e) {
     IsolationCase setup =
         s.weighted ? isolation_case(4, 2, 1, 1, s.backlogged) : isolation_case(1, 1, 1, 1, s.backlogged);
     setup.ack_delay = s.ack_delay;
-    setup.trap_op = 60 + int(mix_hash(e.seed, 0x7a9) % 81);
-    setup.phase = int(mix_hash(e.seed, 0x9a5e) % 16);
-    setup.paced_chain = true;
+    if (s.chain) {
+      // context 0's op 100 overflows on bf16 0x7F00 in va and vb, context 1's chain starts with context 0
+      setup.stream_ops = 400;
+      setup.overflow_bf16 = 0x7f00;
+      setup.chain_ops = 120;
+    } else {
+      setup.trap_op = 60 + int(mix_hash(e.seed, 0x7a9) % 81);
+      setup.phase = int(mix_hash(e.seed, 0x9a5e) % 16);
+      setup.paced_chain = true;
+    }
     run_isolation(e, setup);
     return;
   }
