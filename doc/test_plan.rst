@@ -168,6 +168,10 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 1
      - the same comparison with two contexts active. Context 0 writes 400 FMAW.VV on eight accumulator pairs that follow the bank rule, and its op 100 reads bf16 0x7F00 in every element of va and vb and overflows. Context 1 writes 120 ops of a dependent chain as fast as the core contract allows: FMAW.VV v0:v1 = v18 x v19 + v0:v1, CVT.N v20 = v0:v1, FMAW.VV v2:v3 = v20 x v17 + v2:v3, CVT.N v18 = v2:v3. The registers are loaded one context at a time, and the run fails unless every architectural register r then sits in bank r mod 4. The weights are 1:1:1:1 or 4:2:1:1 (``equal``, ``4211``) and the acknowledge comes 0, 16, 64 or 140 cycles after the record. Each run prints the first commit of context 1 that moves, and context 1's FMA_SLOTS and its results placed outside bank r mod 4 in both runs. Six of the eight fail the 4-cycle bound and are expected failures: at 1:1:1:1 with every delay (-7 to +3, -7 to +2, -6 to 0 and -11 to 0 cycles) and at 4:2:1:1 with 64 and 140 cycles (-9 to 0 and -14 to 0).
      - 25
+   * - ``read_port_share``
+     - 1 to 8
+     - four contexts at 1:1:1:1 with the overflow trap enabled (CTRL 0x101), every register loaded with fp32 words of exponent field 100 to 150 and about one in ten of 254, so that most CVT.N sources are predicted to overflow. Each core writes 2,000 ops in 50 to 100% of cycles: one in eight an ST of a random register, the others CVT.N from a random even pair into a random register, FMA.VV or FMAW.VV on random registers, in random rounding modes, and it acknowledges each trap 0 to 5 cycles after its record. Every committed register, store, flag and trap record is checked against the model, and the trap-latency check is off, because nearly every op has bank conflicts. Seeds 3, 4, 7 and 8 are expected failures: the scheduler checker fires (``a_first_read_claims``), and a few cycles later a CVT.N commits bf16 halves that are not the narrowing of its source.
+     -
    * - ``turn_limit``
      - 1 to 4
      - context 0 traps with a 64-cycle acknowledge while all four are backlogged at 1:1:1:1, once with TURN_LIMIT at its reset value and once with 0 (seed 1), 1023 (seed 2), 256 rewritten to 4 six cycles after the flush (seed 3) or 32 (seed 4); the commits of contexts 1 to 3 in the 88 cycles after the flush must rise by +4 to +16, +0, +3 to +16 and +2 to +12 against the reset value, a quarter of the slot for the cycles of kept turns that the limit removes, and the scheduler checker asserts that no kept turn outlasts the limit and none starts with a limit of 0

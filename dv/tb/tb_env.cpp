@@ -38,6 +38,25 @@ static int dest_count(unsigned opcode) {
   }
 }
 
+static const char* op_name(unsigned opcode) {
+  static const char* const names[16] = {"FMAW.VV", "FMAW.VF", "FMA.VV", "CVT.N", "CVT.W", "MOV",   "LD",    "ST",
+                                        "LDS.H",   "LDS.W",   "STS.H",  "STS.W", "LDX.H", "LDX.W", "STX.H", "STX.W"};
+  return opcode < 16 ? names[opcode] : "illegal";
+}
+
+// the op's name and the sources it reads
+static std::string op_text(const jv::Op& op) {
+  char text[64];
+  unsigned opcode = base_opcode(op.opcode);
+  if (opcode <= OPC_FMA_VV)
+    snprintf(text, sizeof text, "%s va v%u vb v%u vc v%u", op_name(op.opcode), op.va, op.vb, op.vc);
+  else if (opcode <= OPC_MOV || opcode == OPC_ST)
+    snprintf(text, sizeof text, "%s va v%u", op_name(op.opcode), op.va);
+  else
+    snprintf(text, sizeof text, "%s", op_name(op.opcode));
+  return text;
+}
+
 static bool is_fma(unsigned opcode) { return opcode <= OPC_FMA_VV; }
 static bool is_cvt(unsigned opcode) { return opcode >= OPC_CVT_N && opcode <= OPC_MOV; }
 
@@ -967,8 +986,8 @@ void Env::handle_retire(int c, unsigned tag, unsigned flags) {
           break;
         }
         if (phys_data_[p][i] != want.word[i]) {
-          error("ctx %d: tag %02x committed v%d (p%d) word %d = %08x, model %08x", c, tag, arch, p, i,
-                phys_data_[p][i], want.word[i]);
+          error("ctx %d: tag %02x (%s) committed v%d (p%d) word %d = %08x, model %08x", c, tag,
+                op_text(e.op).c_str(), arch, p, i, phys_data_[p][i], want.word[i]);
           break;
         }
       }
