@@ -71,7 +71,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - At 15:1:1:1 a trap in context 0 moves a weight-1 context's commit by up to 15 cycles, and the squashed work of context 0 delays the others by about 6 cycles.
      - medium
      - The arbiter keeps no round-robin credit state for a trap to shift, and a trapping context keeps its turns as empty two-slot ops until its next FMA op arrives, for at most 32 cycles. The squashed work is bounded by context 0's groups in flight. The target is measured at equal and 4:2:1:1 weights, and the shift at extreme weights is a stated limitation.
-     - Top-level tests ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog`` and ``isolation_15111`` (-25 to +12 cycles at 15:1:1:1, reported only). ``target_trap_isolation_backlog`` fails at 4:2:1:1 (+10 cycles) and is an expected failure.
+     - Top-level tests ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog_equal``, ``target_trap_isolation_backlog_4211`` and ``isolation_15111`` (-25 to +12 cycles at 15:1:1:1, reported only). ``target_trap_isolation_backlog_4211`` fails (+10 cycles) and is an expected failure.
 
 .. list-table:: Cases from a second reading of the plan
    :header-rows: 1
@@ -101,7 +101,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A lightly loaded context with a dependent chain finishes about 10 cycles earlier when context 0 traps, because small arbitration shifts add up, and the backlogged check only looked for later commits.
      - medium
      - The isolation tests check movement in both directions. Kept turns of the trapping context and a rate tier ahead of the fair order keep the other contexts' grants where they were.
-     - The three trap-isolation tests check movement in both directions. ``target_trap_isolation_backlog`` fails at 4:2:1:1 (+10 cycles) and is an expected failure.
+     - The four trap-isolation tests check movement in both directions. ``target_trap_isolation_backlog_4211`` fails (+10 cycles) and is an expected failure.
    * - 17
      - A dropped LD adds two beats to a discard count, so the next two beats, which belong to the oldest accepted LD, are discarded and every accepted LD receives its successor's data.
      - high
@@ -131,7 +131,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A context held by a mark competes with empty turns while its head op still waits for its sources, or with an empty queue, so other contexts lose slots that the trap-free run gave them (+4 and +6 cycles at 4:2:1:1).
      - medium
      - A held context keeps a turn only in the cycles in which its head op would compete without the hold, and none with an empty queue. A context whose trapping op was its last FMA op keeps no turns.
-     - Top-level tests ``target_trap_isolation_equal``, ``target_trap_isolation_4211`` and ``target_trap_isolation_backlog``, the last of which fails at 4:2:1:1 (+10 cycles) and is an expected failure; checker assertions that a held context is never granted and that an empty turn belongs to a held or kept context.
+     - Top-level tests ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog_equal`` and ``target_trap_isolation_backlog_4211``, the last of which fails (+10 cycles) and is an expected failure; checker assertions that a held context is never granted and that an empty turn belongs to a held or kept context.
    * - 21
      - A read cycle held by convert reads after the select moves the group's writeback, so a mark matched to a reservation booked at select finds no entry four cycles ahead and younger ops keep executing.
      - medium
@@ -308,4 +308,4 @@ The later changes to the arbitration (exponent summary and select hold, urgent l
      - The wasted time at 4:2:1:1 is given as 6, 7, 14 and 38 cycles in whole two-cycle turns for h = 0, 2, 16 and 64. For h = 2 the share is 13 x 4 / 8 = 6.5 cycles, which is 6 or 8 in whole turns, never 7, and the expected figures of the isolation runs are taken from this list.
      - low
      - The figures are given in cycles, 5.5, 6.5, 13.5 and 37.5, and rounded up to whole two-cycle turns, 6, 8, 14 and 38 (architecture document, Arbitration and isolation).
-     - The backlogged isolation runs report the stated figure beside their shift (``trap_isolation_*_backlog_*``, ``target_trap_isolation_backlog``).
+     - The backlogged isolation runs report the stated figure beside their shift (``trap_isolation_*_backlog_*``, ``target_trap_isolation_backlog_*``).

@@ -156,9 +156,9 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 1
      - weights changed from 1:1:1:1 to 4:2:1:1 over APB with all four contexts backlogged
      - 28
-   * - ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog``, ``isolation_15111``
+   * - ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog_equal``, ``target_trap_isolation_backlog_4211``, ``isolation_15111``
      - 1
-     - commit-cycle shift of contexts 1 to 3 when context 0 traps, below their share and backlogged; 15:1:1:1 reported only. ``target_trap_isolation_backlog`` fails at 4:2:1:1 (+10 cycles) and is an expected failure.
+     - commit-cycle shift of contexts 1 to 3 when context 0 traps, below their share and backlogged; 15:1:1:1 reported only. ``target_trap_isolation_backlog_4211`` fails (+10 cycles) and is an expected failure.
      - 12, 16, 20, 25, 29
    * - ``trap_isolation_<w>_<load>_ack<d>``
      - 1 to 4

@@ -1159,10 +1159,9 @@ void test_target_trap_isolation_equal(Env& e) { run_isolation(e, isolation_case(
 
 void test_target_trap_isolation_4211(Env& e) { run_isolation(e, isolation_case(4, 2, 1, 1, false)); }
 
-void test_target_trap_isolation_backlog(Env& e) {
-  run_isolation(e, isolation_case(1, 1, 1, 1, true));
-  run_isolation(e, isolation_case(4, 2, 1, 1, true));
-}
+void test_target_trap_isolation_backlog_equal(Env& e) { run_isolation(e, isolation_case(1, 1, 1, 1, true)); }
+
+void test_target_trap_isolation_backlog_4211(Env& e) { run_isolation(e, isolation_case(4, 2, 1, 1, true)); }
 
 // the name gives the weights, the load of contexts 1 to 3 and the acknowledge delay; the seed picks the trapping
 // op, the phase of contexts 1 to 3 and their data
@@ -1550,7 +1549,8 @@ const TestEntry kTests[] = {
     {"target_share_4211", test_target_share_4211},
     {"target_trap_isolation_equal", test_target_trap_isolation_equal},
     {"target_trap_isolation_4211", test_target_trap_isolation_4211},
-    {"target_trap_isolation_backlog", test_target_trap_isolation_backlog},
+    {"target_trap_isolation_backlog_equal", test_target_trap_isolation_backlog_equal},
+    {"target_trap_isolation_backlog_4211", test_target_trap_isolation_backlog_4211},
     {"turn_limit", test_turn_limit},
     {"target_trap_latency", test_target_trap_latency},
     {"reset_mid_traffic", test_reset_mid_traffic},

@@ -74,7 +74,7 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | FMA share at 4:2:1:1 with up to 13 load beats of context 3 landed ahead of its LDs | 50/25/12.5/12.5 plus or minus 2 | 49.60-50.40 / 24.73-25.33 / 12.26-12.77 / 12.14-12.77% (`share_early_beats`) |
 | trap isolation, contexts 1 to 3 below their share, acknowledge at once | at most 4 cycles | -1 to 0 at 1:1:1:1, 0 to 0 at 4:2:1:1 (`target_trap_isolation_equal`, `target_trap_isolation_4211`) |
 | trap isolation, contexts 1 to 3 below their share, acknowledge after 2, 16 and 64 cycles, four seeds each | at most 4 cycles | -4 to +4 in all 24 runs, -4 to +2 at 1:1:1:1 and -2 to +4 at 4:2:1:1 (`trap_isolation_*_below_*`) |
-| trap isolation, all four backlogged, acknowledge at once | at most 4 cycles | 0 at 1:1:1:1; 0 to +10 at 4:2:1:1: missed (`target_trap_isolation_backlog`) |
+| trap isolation, all four backlogged, acknowledge at once | at most 4 cycles | 0 at 1:1:1:1 (`target_trap_isolation_backlog_equal`); 0 to +10 at 4:2:1:1: missed (`target_trap_isolation_backlog_4211`) |
 | trap isolation, all four backlogged, acknowledge after 2, 16 and 64 cycles, four seeds each | at most 4 cycles | 0 to +4 in 8 of 12 runs at 1:1:1:1; +6 with 16 cycles where context 0 ends first, and -70, -168 and -340 in three runs where register placement changes after the rollback: missed; at 4:2:1:1 -8 to +10 with 2 cycles, -19 to +20 with 16 and -36 to +55 with 64: missed (`trap_isolation_*_backlog_*`) |
 | kept turns after a flush under TURN_LIMIT, all four backlogged at 1:1:1:1, 64-cycle acknowledge | more commits of contexts 1 to 3 in the 88 cycles after the flush when the turns end early, none when the limit exceeds h + 3 | +6 with 0, +6 with 256 rewritten to 4 during the turns, +3 with 32, +0 with 1023, each against the reset value 256 (`turn_limit`) |
 | trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
@@ -163,7 +163,7 @@ Coverage (`make coverage`, of the vector unit `jv_top` over its top-level tests,
 
 Failing tests stay in the suite and are listed with their reason in `dv/tb/known_failures.txt`, which the test runner reads, and failing proofs likewise in `dv/formal/known_failures.txt`. The list below is the complete known-issues list.
 
-- Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: -8 to +10 cycles with h = 0 and 2, -19 to +20 with h = 16, -36 to +55 with h = 64 (target 4, `target_trap_isolation_backlog`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the lane time that the trap wastes, (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles (6, 8, 14 and 38 in whole two-cycle turns), moves every later op of the others by up to that much, plus up to one op period (16 cycles for a weight-1 context) for the op that meets context 0's last ops; +55 at h = 64, seed 1, is 1.5 cycles above that sum and is not analysed further. No arbitration order changes the sum (specification, Arbitration and isolation). At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which a per-context spare quota per bank would fix and no arbitration rule can (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
+- Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: -8 to +10 cycles with h = 0 and 2, -19 to +20 with h = 16, -36 to +55 with h = 64 (target 4, `target_trap_isolation_backlog_4211`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the lane time that the trap wastes, (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles (6, 8, 14 and 38 in whole two-cycle turns), moves every later op of the others by up to that much, plus up to one op period (16 cycles for a weight-1 context) for the op that meets context 0's last ops; +55 at h = 64, seed 1, is 1.5 cycles above that sum and is not analysed further. No arbitration order changes the sum (specification, Arbitration and isolation). At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which a per-context spare quota per bank would fix and no arbitration rule can (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). With conflicts in every context an op can also wait behind urgent ops of two other contexts: 23 cycles with seed 16, the case the specification exempts (`target_trap_latency/16`).
 - The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 (9 traps over 20 cycles, worst 41). Context 3 (weight 1) becomes oldest in cycle 499 with an urgent lead of 2,304 built from its own executed grants, most of them won by the rate tier. The urgent lead counts rate-tier grants, a deviation from the fix as first asked for (leave out squashed ops, kept turns and rate-tier grants): with rate-tier grants left out, `share_early_beats` put the weight-1 context at 14.0 to 15.0% of the slots against 12.5 plus or minus 2. The urgent grant therefore waits until other grants lower the urgent lead below the step of 1,024, in cycle 528; the op is selected in 529 (w = 30) with k = 3 read cycles and recorded at 529 + 3 + 8 = 540.
