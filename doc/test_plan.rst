@@ -10,7 +10,7 @@ The convert-latency monitor follows the groups that enter the convert unit (``cv
 Top-level tests
 ---------------
 
-The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reason in ``dv/tb/known_failures.txt`` is reported as an expected failure. The review column names the row of the design review that the test covers.
+The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in ``dv/tb/known_failures.txt``, one line per run with three fields separated by tabs: the run (``name/seed``), an extended regular expression for the failing lines of its failure, and the reason. The failing lines of a log are the testbench's ``ERROR`` lines, Verilator's ``%Error`` and ``%Fatal`` messages (the checkers' assertions among them), and the ``error at cycle``, ``scenario not reached`` and ``not met`` lines of the cluster and load-store unit testbenches, which print their first twelve errors and then one line saying that more were not shown. A listed run is reported as an expected failure only when it exits with code 1 after its ``RESULT`` line and prints at least one failing line, every one of which matches its pattern. Every check that stops a run early (the watchdog, the hang check, the error limit, a time-out) prints a failing line of its own, so a run that did not reach its end never matches. Any other outcome of a listed run, a pass included, fails the suite. The cluster and load-store unit suites apply the same rule to their own lists. The review column names the row of the design review that the test covers.
 
 .. list-table::
    :header-rows: 1

@@ -4,7 +4,7 @@
 set -u
 source dv/results.sh
 out=build/cluster
-list=dv/cluster/tests.txt
+list=${TB_LIST:-dv/cluster/tests.txt}
 known=dv/cluster/known_failures.txt
 jobs=${JOBS:-2}
 tests=$(grep -v '^\s*#' "$list" | awk 'NF >= 2 { print $1, $2 }')
@@ -31,7 +31,7 @@ for file in dv/checkers/*.sv; do
 done
 model=(dv/model/jv_model.cpp dv/model/jv_fp.cpp dv/model/jv_lsu_model.cpp dv/models/lsu_env.cpp dv/tb/tb_core.cpp)
 mkdir -p "$out/logs"
-rm -f "$out"/logs/*.log "$out"/logs/*.rc
+rm -f "$out"/logs/*.log "$out"/logs/*.rc "$out"/logs/*.verdict
 
 if ! verilator --cc --exe --build -j "$jobs" -O2 --assert --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module jv_cluster --prefix Vjv_cluster -Mdir "$out/obj" -o tb_cluster \
@@ -53,4 +53,4 @@ run_one() {
 export -f run_one
 echo "$tests" | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2"' "$out"
 
-summarize "$out/logs" "$known" 'error at|%Error|RESULT' <<< "$tests"
+summarize "$out/logs" "$known" <<< "$tests"

@@ -380,7 +380,10 @@ void Walker::observe(const WalkIn& in, const WalkOut& out, int64_t cycle) {
 void Report::fail(int64_t cycle, const std::string& what) {
   constexpr int kShown = 12;
   ++errors_;
-  if (shown_++ < kShown) std::printf("  error at cycle %lld: %s\n", static_cast<long long>(cycle), what.c_str());
+  if (shown_ < kShown) std::printf("  error at cycle %lld: %s\n", static_cast<long long>(cycle), what.c_str());
+  // a failure past the shown ones still leaves a line, which no known-failure pattern expects
+  if (shown_ == kShown) std::printf("  error at cycle %lld: more errors, not shown\n", static_cast<long long>(cycle));
+  ++shown_;
 }
 
 std::string format(const char* fmt, va_list args) {

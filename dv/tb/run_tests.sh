@@ -17,7 +17,7 @@ for define in ${TB_DEFINES:-}; do
   c_defines+=" -D$define"
 done
 mkdir -p "$build/logs"
-rm -f "$build"/logs/*.log "$build"/logs/*.rc "$build"/logs/stop
+rm -f "$build"/logs/*.log "$build"/logs/*.rc "$build"/logs/*.verdict "$build"/logs/stop
 
 rtl=(rtl/jv_*.v)
 [ -f rtl/jv.f ] && rtl=(-f rtl/jv.f)
@@ -41,7 +41,7 @@ if [ -z "${TB_PREBUILT:-}" ] && ! verilator --cc --exe --build -j "$jobs" --asse
   exit 1
 fi
 
-# TB_STOP_AT_FAIL skips the tests not yet started once one fails that is not a known
+# TB_STOP_AT_FAIL skips the tests not yet started once one fails other than as its known
 # failure, for runs that need only the first failure (the mutants)
 run_one() {
   if [ -n "${TB_STOP_AT_FAIL:-}" ] && [ -e "$1/logs/stop" ]; then
@@ -53,13 +53,13 @@ run_one() {
     > "$1/logs/$2.$3.log" 2>&1
   local rc=$?
   echo $rc > "$1/logs/$2.$3.rc"
-  if [ -n "${TB_STOP_AT_FAIL:-}" ] && [ $rc != 0 ] &&
-    ! awk -v a="$2/$3" -v b="$2" '$1 == a || $1 == b { found = 1 } END { exit !found }' "$known"; then
-    touch "$1/logs/stop"
+  if [ -n "${TB_STOP_AT_FAIL:-}" ]; then
+    verdict "$1/logs" "$known" "$2" "$3"
+    grep -q -E '^(PASS|XFAIL) ' "$1/logs/$2.$3.verdict" || touch "$1/logs/stop"
   fi
 }
-export -f run_one
+export -f run_one verdict
 export known
 echo "$tests" | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2"' "$build"
 
-summarize "$build/logs" "$known" '^ERROR|%Error|RESULT' <<< "$tests"
+summarize "$build/logs" "$known" <<< "$tests"

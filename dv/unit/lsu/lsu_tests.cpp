@@ -144,7 +144,7 @@ Outcome finish(Bench& bench, bool extra = true, const std::string& why = "") {
   Outcome outcome;
   outcome.pass = bench.errors() == 0 && extra;
   outcome.note = summary(bench);
-  if (!extra) outcome.note += "\n  " + why;
+  if (!extra) outcome.note += "\n  not met: " + why;
   return outcome;
 }
 

@@ -3,7 +3,7 @@
 set -u
 source dv/results.sh
 out=build/lsu
-list=dv/unit/lsu/tests.txt
+list=${TB_LIST:-dv/unit/lsu/tests.txt}
 known=dv/unit/lsu/known_failures.txt
 jobs=${JOBS:-2}
 tests=$(grep -v '^\s*#' "$list" | awk 'NF >= 2 { print $1, $2 }')
@@ -21,7 +21,7 @@ rtl=(rtl/jv_lsu*.v rtl/jv_ram_1r1w.v)
 model=()
 for f in dv/model/jv_lsu_model.cpp dv/models/lsu_env.cpp; do model+=("$f"); done
 mkdir -p "$out/logs"
-rm -f "$out"/logs/*.log "$out"/logs/*.rc
+rm -f "$out"/logs/*.log "$out"/logs/*.rc "$out"/logs/*.verdict
 
 if ! verilator --cc --exe --build -j "$jobs" -O2 --assert --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module jv_lsu --prefix Vjv_lsu -Mdir "$out/obj" -o tb_lsu \
@@ -42,4 +42,4 @@ run_one() {
 export -f run_one
 echo "$tests" | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2"' "$out"
 
-summarize "$out/logs" "$known" 'error at|%Error|RESULT' <<< "$tests"
+summarize "$out/logs" "$known" <<< "$tests"
