@@ -531,7 +531,7 @@ The Murphi models of the load-store protocol (``dv/murphi``, run by ``make model
 Coverage
 --------
 
-The coverage build instruments the RTL with Verilator line coverage and the cover-point checker with user coverage. Each test writes its own database from the checker's final block, the databases of passing and expected-failing tests are merged with ``verilator_coverage``, and only points in ``rtl/`` are counted. Points of generate copies and of instances of one module are summed, so a point counts as reached when any copy reached it. Both figures must reach 90%.
+The coverage build instruments the RTL with Verilator line coverage and the cover-point checker with user coverage. Each test writes its own database from the checker's final block, the databases of passing tests and of expected failures (see Top-level tests) are merged with ``verilator_coverage``, and only points in ``rtl/`` are counted. Points of generate copies and of instances of one module are summed, so a point counts as reached when any copy reached it. Both figures must reach 90%.
 
 .. list-table::
    :header-rows: 1

@@ -87,18 +87,12 @@ def read_tests():
         fields = line.split()
         if fields and not fields[0].startswith("#") and len(fields) >= 2:
             tests.append((fields[0], fields[1]))
-    known = {}
-    if os.path.exists(KNOWN):
-        for line in open(KNOWN):
-            fields = line.split(None, 1)
-            if fields and not fields[0].startswith("#"):
-                known[fields[0]] = fields[1].strip() if len(fields) > 1 else ""
-    return tests, known
+    return tests
 
 
 def run_test(kind, name, seed):
     stem = os.path.join(run_dir(kind), f"{name}.{seed}")
-    for suffix in (".dat", ".log"):
+    for suffix in (".dat", ".log", ".rc", ".verdict"):
         if os.path.exists(stem + suffix):
             os.remove(stem + suffix)
     command = ["timeout", "900", os.path.join(model_dir(kind), "Vjv_tb"), f"+test={name}", f"+seed={seed}",
@@ -107,9 +101,14 @@ def run_test(kind, name, seed):
         command.append("+jv_cov_from_reset")
     with open(stem + ".log", "w") as log:
         status = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode
-    text = open(stem + ".log", errors="replace").read()
-    passed = status == 0 and re.search(rf"^RESULT {re.escape(name)} {re.escape(seed)} PASS", text, re.M)
-    return bool(passed), status, stem + ".dat"
+    with open(stem + ".rc", "w") as rc:
+        rc.write(f"{status}\n")
+    # the test runner's own verdict, so a listed run counts only when it failed exactly as listed
+    subprocess.run(["bash", "-c", 'source dv/results.sh && verdict "$@"', "verdict", run_dir(kind), KNOWN, name, seed],
+                   cwd=ROOT)
+    if not os.path.exists(stem + ".verdict"):
+        return f"FAIL  {name}/{seed}: no verdict", stem + ".dat"
+    return open(stem + ".verdict").read().strip(), stem + ".dat"
 
 
 def parse_dat(path, problems):
@@ -304,7 +303,7 @@ def main():
     os.makedirs(run_dir("toggle"), exist_ok=True)
     failures = []
 
-    tests, known = read_tests()
+    tests = read_tests()
     kinds = ("line", "toggle")
     if not args.report_only:
         # the line and toggle models are built side by side and every test runs on both
@@ -321,13 +320,11 @@ def main():
             results = list(pool.map(lambda run: run_test(*run), runs))
         dats = collections.defaultdict(list)
         expected = 0
-        for (kind, name, seed), (passed, status, dat) in zip(runs, results):
-            reason = known.get(f"{name}/{seed}", known.get(name))
-            expected += reason is not None and not passed
-            if passed and reason is not None:
-                failures.append(f"{name}/{seed} on the {kind} model is a known failure but passed")
-            elif not passed and reason is None:
-                failures.append(f"{name}/{seed} on the {kind} model failed (exit {status}), see {dat[:-4]}.log")
+        for (kind, name, seed), (verdict, dat) in zip(runs, results):
+            expected += verdict.startswith("XFAIL ")
+            if not verdict.startswith(("PASS ", "XFAIL ")):
+                detail = verdict.split(": ", 1)[-1]
+                failures.append(f"{name}/{seed} on the {kind} model: {detail}, see {dat[:-4]}.log")
             elif not os.path.exists(dat):
                 failures.append(f"{name}/{seed} on the {kind} model wrote no coverage data")
             else:
