@@ -33,9 +33,9 @@ done
 wait
 run_task "${alone%/*}" "${alone#*/}"
 
-# a task without a PASS verdict fails, whatever the reason, unless it is listed with its
-# reason as a known failure and ended with a verdict (FAIL, UNKNOWN or TIMEOUT); a listed
-# task that passes fails too
+# a task without a PASS verdict fails, whatever the reason, unless it is listed as a known failure
+# ("proof/task<tab>verdicts<tab>reason") and ended with one of the verdicts its entry accepts;
+# a listed task that passes fails too
 passed=0
 failed=0
 expected=0
@@ -45,21 +45,27 @@ for proof in "${proofs[@]}"; do
     seconds=$(awk '{ print $3; exit }' "$out/${proof}_$task/status" 2> /dev/null)
     mode=$(option_of "$proof" "$task" mode)
     depth=$(option_of "$proof" "$task" depth)
-    reason=$(awk -v t="$proof/$task" '$1 == t { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
+    entry=$(awk -F'\t' -v t="$proof/$task" '$1 == t { print; exit }' "$known")
+    accepted=$(cut -s -f2 <<< "$entry")
+    reason=$(cut -s -f3- <<< "$entry")
     case "$mode" in
       bmc) what="BMC at depth $depth" ;;
       prove) what="proved" ;;
       *) what="$mode" ;;
     esac
-    if [ "$verdict" = PASS ] && [ -z "$reason" ]; then
+    if [ "$verdict" = PASS ] && [ -z "$entry" ]; then
       echo "PASS  $proof/$task: $what (${seconds}s)"
       passed=$((passed + 1))
     elif [ "$verdict" = PASS ]; then
       echo "XPASS $proof/$task: listed as a known failure but passed"
       failed=$((failed + 1))
-    elif [ -n "$verdict" ] && [ -n "$reason" ]; then
+    elif [ -n "$verdict" ] && [ -n "$reason" ] && [[ " $accepted " == *" $verdict "* ]]; then
       echo "XFAIL $proof/$task: $verdict, $reason"
       expected=$((expected + 1))
+    elif [ -n "$entry" ]; then
+      echo "FAIL  $proof/$task: ${verdict:-no verdict}, not a verdict that its known-failures entry accepts (${accepted:-none}), see $out/${proof}_$task/logfile.txt"
+      grep -h -E 'failed assertion|unreached cover|ERROR' "$out/${proof}_$task/logfile.txt" 2> /dev/null | head -n 5
+      failed=$((failed + 1))
     else
       echo "FAIL  $proof/$task: ${verdict:-no verdict}, see $out/${proof}_$task/logfile.txt"
       grep -h -E 'failed assertion|unreached cover|ERROR' "$out/${proof}_$task/logfile.txt" 2> /dev/null | head -n 5

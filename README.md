@@ -161,7 +161,7 @@ Coverage (`make coverage`, of the vector unit `jv_top` over its top-level tests,
 
 ## Known issues
 
-Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` with a pattern of their failing lines and their reason, so a listed run that fails on anything else still fails (test plan, Top-level tests). Failing proofs are listed with their reason in `dv/formal/known_failures.txt`. The list below is the complete known-issues list.
+Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` with a pattern of their failing lines and their reason, so a listed run that fails on anything else still fails (test plan, Top-level tests). Failing proofs are listed in `dv/formal/known_failures.txt` with the verdicts that each may end with and its reason. The list below is the complete known-issues list.
 
 - Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: -8 to +10 cycles with h = 0 and 2, -19 to +20 with h = 16, -36 to +55 with h = 64 (target 4, `target_trap_isolation_backlog_4211`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the lane time that the trap wastes, (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles (6, 8, 14 and 38 in whole two-cycle turns), moves every later op of the others by up to that much, plus up to one op period (16 cycles for a weight-1 context) for the op that meets context 0's last ops; +55 at h = 64, seed 1, is 1.5 cycles above that sum and is not analysed further. No arbitration order changes the sum (specification, Arbitration and isolation). At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which a per-context spare quota per bank would fix and no arbitration rule can (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
@@ -185,4 +185,4 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 - An indexed op's packet starts only when every older entry of its context is done, because the memory path has no view of the scheduler's ready bits, so back-to-back LDX or STX of one context are spaced by the load-store unit's round trip of the op ahead. Strided ops and unit-stride ops are not affected.
 - The formal harness of the store path ties every store check clean and presents no index read, so the proofs of `jv_vmem_store` cover the store rule without the check gating and without index reads, which are checked in simulation only.
 - A trapping context whose handler never returns, or returns later than its TURN_LIMIT, keeps empty turns for TURN_LIMIT cycles after its flush (256 from reset), and those are lost lane time of its own share.
-- The FMA arbiter's progress proof at 4:2:1:1 (`jv_sched_fma_arb/progress_4211`) does not close. Since the urgent lead was added, the progress potential also counts each other context's urgent grants by its urgent lead, and credits each flush of another context with the urgent grants that clearing its urgent lead allows again, so the closed bound B' is 2,184 cycles at 1:1:1:1 and 2,648 to 4,136 cycles at 4:2:1:1 (it was 1,284 and 1,508 to 2,276). It grows by 36 cycles with every trap or hold start of another context, and by 360 to 1,080 more with every trap, depending on that context's weight. With this count `progress_one` is proved at 1:1:1:1 by induction at depth 4 (34 minutes), while `progress_4211` passes its base case at depth 4 and its induction step was still undecided after 50 minutes. It is listed in `dv/formal/known_failures.txt` and runs with a 15-minute time-out, and `make formal` reports a listed task that ends without a proof (FAIL, UNKNOWN or TIMEOUT) as an expected failure, never as a pass. The simulation twins of both bounds, updated to the new figures, pass in the top-level tests run with them (`random_mix` seeds 1 to 6, both share targets and nine trap-latency tests). The oldest-entry proofs (`oldest_equal`, `oldest_4211`) prove the ten-cycle wait with the urgent lead below the step.
+- The FMA arbiter's progress proof at 4:2:1:1 (`jv_sched_fma_arb/progress_4211`) does not close. Since the urgent lead was added, the progress potential also counts each other context's urgent grants by its urgent lead, and credits each flush of another context with the urgent grants that clearing its urgent lead allows again, so the closed bound B' is 2,184 cycles at 1:1:1:1 and 2,648 to 4,136 cycles at 4:2:1:1 (it was 1,284 and 1,508 to 2,276). It grows by 36 cycles with every trap or hold start of another context, and by 360 to 1,080 more with every trap, depending on that context's weight. With this count `progress_one` is proved at 1:1:1:1 by induction at depth 4 (34 minutes), while `progress_4211` passes its base case at depth 4 and its induction step was still undecided after 50 minutes. It is listed in `dv/formal/known_failures.txt` as undecided and runs with a 15-minute time-out, so `make formal` reports it as an expected failure when it ends with UNKNOWN or TIMEOUT, and as a failure when its base case finds a counterexample (FAIL) or the proof passes. The simulation twins of both bounds, updated to the new figures, pass in the top-level tests run with them (`random_mix` seeds 1 to 6, both share targets and nine trap-latency tests). The oldest-entry proofs (`oldest_equal`, `oldest_4211`) prove the ten-cycle wait with the urgent lead below the step.

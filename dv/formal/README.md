@@ -4,7 +4,7 @@ Each unit proof is a harness module (`jv_<unit>_formal.sv`) that instantiates th
 
 Ordering and ownership are checked by following one item that the solver picks: an op, a queue entry, a load, a physical register, a store read beat or a store. An item kept in a stored symbolic input is universally quantified, so a pass covers every item.
 
-A task passes only on a PASS verdict. A BMC task is reported as "BMC at depth N" and a prove task as proved. A task listed in `known_failures.txt` with its reason is reported as an expected failure while it fails with a counterexample, and the run fails if it passes or ends without a verdict.
+A BMC task is reported as "BMC at depth N" and a prove task as proved. A task listed in `known_failures.txt` is reported as an expected failure only when it ends with one of the verdicts that its entry accepts, and the run fails if it passes or ends with any other verdict. An entry is one line of three fields separated by tabs: the task (`proof/task`), the accepted verdicts separated by spaces, and the reason. An undecided proof accepts UNKNOWN and TIMEOUT only, so a counterexample (FAIL) of a listed prove task still fails the run.
 
 | task | property | method | twin |
 |---|---|---|---|
