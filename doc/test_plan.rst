@@ -10,7 +10,7 @@ The convert-latency monitor follows the groups that enter the convert unit (``cv
 Top-level tests
 ---------------
 
-The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reason in ``dv/tb/known_failures.txt`` is reported as an expected failure. The review column names the row of the design review that the test covers.
+The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in ``dv/tb/known_failures.txt``, one line per run with three fields separated by tabs: the run (``name/seed``), an extended regular expression for the failing lines of its failure, and the reason. The failing lines of a log are the testbench's ``ERROR`` lines, Verilator's ``%Error`` and ``%Fatal`` messages (the checkers' assertions among them), and the ``error at cycle``, ``scenario not reached`` and ``not met`` lines of the cluster and load-store unit testbenches, which print their first twelve errors and then one line saying that more were not shown. A listed run is reported as an expected failure only when it exits with code 1 after its ``RESULT`` line and prints at least one failing line, every one of which matches its pattern. Every check that stops a run early (the watchdog, the hang check, the error limit, a time-out) prints a failing line of its own, so a run that did not reach its end never matches. Any other outcome of a listed run, a pass included, fails the suite. The cluster and load-store unit suites apply the same rule to their own lists. The review column names the row of the design review that the test covers.
 
 .. list-table::
    :header-rows: 1
@@ -156,9 +156,9 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 1
      - weights changed from 1:1:1:1 to 4:2:1:1 over APB with all four contexts backlogged
      - 28
-   * - ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog``, ``isolation_15111``
+   * - ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog_equal``, ``target_trap_isolation_backlog_4211``, ``isolation_15111``
      - 1
-     - commit-cycle shift of contexts 1 to 3 when context 0 traps, below their share and backlogged; 15:1:1:1 reported only. ``target_trap_isolation_backlog`` fails at 4:2:1:1 (+10 cycles) and is an expected failure.
+     - commit-cycle shift of contexts 1 to 3 when context 0 traps, below their share and backlogged; 15:1:1:1 reported only. ``target_trap_isolation_backlog_4211`` fails (+10 cycles) and is an expected failure.
      - 12, 16, 20, 25, 29
    * - ``trap_isolation_<w>_<load>_ack<d>``
      - 1 to 4
@@ -539,7 +539,7 @@ The Murphi models of the load-store protocol (``dv/murphi``, run by ``make model
 Coverage
 --------
 
-The coverage build instruments the RTL with Verilator line coverage and the cover-point checker with user coverage. Each test writes its own database from the checker's final block, the databases of passing and expected-failing tests are merged with ``verilator_coverage``, and only points in ``rtl/`` are counted. Points of generate copies and of instances of one module are summed, so a point counts as reached when any copy reached it. Both figures must reach 90%.
+The coverage build instruments the RTL with Verilator line coverage and the cover-point checker with user coverage. Each test writes its own database from the checker's final block, the databases of passing tests and of expected failures (see Top-level tests) are merged with ``verilator_coverage``, and only points in ``rtl/`` are counted. Points of generate copies and of instances of one module are summed, so a point counts as reached when any copy reached it. Both figures must reach 90%.
 
 .. list-table::
    :header-rows: 1
