@@ -918,6 +918,8 @@ Requests that meet
      - all take place; each context's rollback touches only that context
    * - an FMA writeback and a convert write or load beat on one bank half
      - the FMA writes; the other waits in its buffer (see the architecture document, section Pipeline and budgets). A convert result that has waited three cycles holds new FMA selects that would write its bank off, except an urgent op's, and sends every convert result selected after that for its half into the buffer behind it. A load write that has waited eight cycles goes before a buffered convert result, and a younger one after it.
+   * - two of an FMA read, a convert read and a store or index read on one bank-half read port of the register file
+     - each reads its own register; one reads in that cycle and the other waits, in the order of the read-port meetings (see the architecture document, section Pipeline and budgets)
    * - a counter read and its increment
      - the read returns the value before the increment
    * - a load and an older store of the same context on one address, the store not yet written
