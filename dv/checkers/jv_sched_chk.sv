@@ -65,7 +65,13 @@ module jv_sched_chk (
     input wire [                         `JV_CTX_N-1:0] fma_free_grant,
     input wire [                         `JV_CTX_N-1:0] fma_head_eligible,
     input wire [              `JV_CTX_N*`JV_PORT_N-1:0] fma_head_ports,
-    input wire [                        `JV_PORT_N-1:0] cvt_rd_en_next
+    input wire [                        `JV_PORT_N-1:0] cvt_rd_en_next,
+    input wire [                        `JV_PORT_N-1:0] fma_rd_en_next,
+    input wire [                        `JV_PORT_N-1:0] st_read,
+    input wire                                          fma_issue,
+    input wire [                        `JV_PORT_N-1:0] fma_ports_a,
+    input wire [                        `JV_PORT_N-1:0] fma_ports_b,
+    input wire [                        `JV_PORT_N-1:0] fma_ports_c
 );
 
   localparam CTX_N = `JV_CTX_N;
@@ -176,11 +182,40 @@ module jv_sched_chk (
   a_st_aged_served :
   assert property (disable iff (!rst_n) st_aged_wait < AGED_BOUND);
 
+  // read requests of the cycle before, each FMA operand apart, as they reach the port mux
+  logic [PORT_N-1:0] read_a_reg;
+  logic [PORT_N-1:0] read_b_reg;
+  logic [PORT_N-1:0] read_c_reg;
+  logic [PORT_N-1:0] read_cvt_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_a_reg   <= '0;
+      read_b_reg   <= '0;
+      read_c_reg   <= '0;
+      read_cvt_reg <= '0;
+    end else begin
+      read_a_reg   <= fma_issue ? fma_ports_a : '0;
+      read_b_reg   <= fma_issue ? fma_ports_b : '0;
+      read_c_reg   <= fma_issue ? fma_ports_c : '0;
+      read_cvt_reg <= cvt_rd_en_next;
+    end
+  end
+
+  a_fma_read_ports :
+  assert property (disable iff (!rst_n) fma_rd_en_next == (fma_issue ? fma_ports_a | fma_ports_b | fma_ports_c : '0));
+
   // register-file ports
   genvar port;
   generate
     for (port = 0; port < PORT_N; port = port + 1) begin : g_port
       wire [ROW_W-1:0] read_row = vrf_rd_row[port*ROW_W+:ROW_W];
+      wire [4:0] read_requests = {
+        read_a_reg[port], read_b_reg[port], read_c_reg[port], read_cvt_reg[port], st_read[port]
+      };
+
+      a_read_port_one :
+      assert property (disable iff (!rst_n) $onehot0(read_requests))
+      else $error("read port %0d requested by %b (fma a, b, c, convert, store)", port, read_requests);
       wire [ROW_W-1:0] write_row = vrf_wr_row[port*ROW_W+:ROW_W];
       wire [CTX_W-1:0] old_ctx = buffer_ctx[port*2*CTX_W+:CTX_W];
       wire [CTX_W-1:0] young_ctx = buffer_ctx[port*2*CTX_W+CTX_W+:CTX_W];
@@ -332,7 +367,13 @@ module jv_sched_chk (
 
 endmodule
 
-bind jv_sched jv_sched_chk u_jv_sched_chk (.*);
+bind jv_sched jv_sched_chk u_jv_sched_chk (
+    .*,
+    .fma_issue  (u_fma.u_issue.issue),
+    .fma_ports_a(u_fma.u_issue.ports_a),
+    .fma_ports_b(u_fma.u_issue.ports_b),
+    .fma_ports_c(u_fma.u_issue.ports_c)
+);
 
 // exponent summary of every half written, recomputed from the written data: E190 from the even 16-bit slots, O190
 // and O254 from the odd ones, with the field in bits 14 to 7 of a slot
