@@ -121,7 +121,7 @@ module jv_sched (
   wire [BANK_N-1:0] cvt_block_wr_bank;
   wire [BANK_N-1:0] cvt_urgent_rd_bank;
   wire [BANK_N-1:0] cvt_urgent_wr_bank;
-  wire [PORT_N-1:0] fma_slot_port;
+  wire [PORT_N-1:0] fma_urgent_hold_port;
   wire [PORT_N-1:0] fma_rd_en_next;
   wire [PORT_N-1:0] fma_hold_port;
   wire [PORT_N-1:0] cvt_rd_en_next;
@@ -174,7 +174,7 @@ module jv_sched (
       .note              (cvt_write | drain | load_write),
       .note_row          (vrf_wr_row),
       .hold_port         (fma_hold_port),
-      .slot_port         (fma_slot_port),
+      .urgent_hold_port  (fma_urgent_hold_port),
       .rd_en_next        (fma_rd_en_next),
       .rd_row_next       (fma_rd_row_next),
       .rd_data           (vrf_rd_data),
@@ -236,7 +236,7 @@ module jv_sched (
       .rob_head        (rob_head),
       .rob_head_valid  (rob_head_valid),
       .hold_port       (fma_hold_port),
-      .slot_port       (fma_slot_port),
+      .urgent_hold_port(fma_urgent_hold_port),
       .block_rd_port   (st_block_port),
       .block_wr_port   (ld_block_port),
       .resv_ahead_valid(resv_valid[RESV_AHEAD]),

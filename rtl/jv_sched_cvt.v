@@ -15,7 +15,7 @@ module jv_sched_cvt (
     input  wire [               `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input  wire [                         `JV_CTX_N-1:0] rob_head_valid,
     input  wire [                        `JV_PORT_N-1:0] hold_port,
-    input  wire [                        `JV_PORT_N-1:0] slot_port,
+    input  wire [                        `JV_PORT_N-1:0] urgent_hold_port,
     input  wire [                        `JV_PORT_N-1:0] block_rd_port,
     input  wire [                        `JV_PORT_N-1:0] block_wr_port,
     input  wire                                          resv_ahead_valid,
@@ -365,12 +365,12 @@ module jv_sched_cvt (
                          buffer_full[{dest_bank, half[0]}];
       end
 
-      // an urgent group gives way only to the read cycles of an fma op in the slot that is
-      // oldest or was held back twice, and to an aged store read
+      // an urgent group gives way only to the read cycles that the slot holds, to a due op's
+      // first read cycle and to an aged store read
       eligible[cand] = src_ready[cand] & ~flush[cand] & ~|buffered &
                       (cand_bypass[cand] |
                        ~|(cand_ports[cand*PORT_N+:PORT_N] &
-                          ((urgent_reg[cand] ? slot_port : hold_port) | block_rd_port)));
+                          ((urgent_reg[cand] ? urgent_hold_port : hold_port) | block_rd_port)));
     end
 
     // an urgent group goes first, then a group in the last cycle of its bypass window, then

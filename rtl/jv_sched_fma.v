@@ -28,7 +28,7 @@ module jv_sched_fma (
     input  wire [                        `JV_PORT_N-1:0] note,
     input  wire [              `JV_PORT_N*`JV_ROW_W-1:0] note_row,
     output wire [                        `JV_PORT_N-1:0] hold_port,
-    output wire [                        `JV_PORT_N-1:0] slot_port,
+    output wire [                        `JV_PORT_N-1:0] urgent_hold_port,
     output wire [                        `JV_PORT_N-1:0] rd_en_next,
     output wire [              `JV_PORT_N*`JV_ROW_W-1:0] rd_row_next,
     input  wire [             `JV_PORT_N*`JV_HALF_W-1:0] rd_data,
@@ -303,8 +303,8 @@ module jv_sched_fma (
 
   assign hold_port = slot_hold_port | first_hold_ports | urgent_ports;
 
-  // an urgent convert group keeps off only the slot's own ports
-  assign slot_port = slot_hold_port;
+  // an urgent convert group keeps off only the slot's own ports and a due op's first ports
+  assign urgent_hold_port = slot_hold_port | first_hold_ports;
 
   jv_sched_fma_arb u_arb (
       .clk            (clk),
