@@ -147,7 +147,7 @@ A widening FMA issues one element group per cycle. Per cycle it reads 512 bits o
 
 An FMA op wins the slot in its select cycle S and issues its first read cycle there. It holds the slot for its k read cycles, two without bank conflicts and up to six with them, in consecutive cycles unless convert reads hold one back (see below). The last read cycle of a group, issued in cycle L, reads the register file in L+1. The group is presented on ``fma_in`` in L+2, sits in the lanes' first-stage registers in L+3, where its overflow mark reaches the scheduler, and is written back with its done report in L+7. The reorder entry is done from the cycle after the writeback of its last group. In that cycle it commits or, as the oldest entry, traps, and the retire pulse, or the flush and the trap record, follow one cycle later. For an op whose last read cycle is S+k-1 the last writeback is in S+k+6, the commit or trap in S+k+7 and the trap record in S+k+8, which is ten cycles after the select of a conflict-free op.
 
-Each FMA group books its writeback in a per-bank reservation table in its last read cycle L, for cycle L+7, with its context, destination register and the op's trap enable. A read cycle that convert reads hold back books nothing until it issues. A convert group is selected without regard to its write slot. Its result enters a two-entry write buffer per bank half and is written in the first cycle that no FMA writeback holds that bank half, and that write sets its ready bits. A result that has waited three cycles in a buffer sends every convert result selected after that for its bank half into the buffer too, and holds new FMA selects that would write its bank off, except an urgent op, until it is written, so a newer convert result can pass a parked one only while it is young. The scheduler checker fails a result that waits 64 cycles. The convert stalls only when a buffer it needs could be full. A chained convert reads its source from a bypass of the recent FMA results, so it needs no register-file read port. A convert that misses the bypass reads the register file ahead of the FMA, because a late convert would break the two-cycle chaining bound, and an FMA read cycle held up this way waits at most two cycles before converts keep off its ports. This holds for the read cycles of the op in the slot and for the first read cycle of the op at the head of each context's FMA queue, whether the convert group is urgent or not. A head op counts the cycles in which the FMA arbitration would have selected it but for a convert read of one of its first ports, and the count is cleared only when the op is selected or its context is flushed. At two the op is due. A due op that no aged load, store or convert blocks is selected as soon as the slot is free, ahead of the arbitration and of an op that has waited eight cycles as the oldest entry, and every convert group, urgent or not, keeps off its first ports in that cycle. When several ops are due, the lowest-numbered context goes first. Load beats and store reads take the slots left over. A load write that has waited eight cycles blocks new FMA selects that would write its bank and convert writes to its bank half, and a store or index read that has waited eight cycles blocks new FMA selects that would read its bank and convert reads of its bank half, until it is served, so neither can be starved. A convert group stuck at the head of its queue for eight cycles likewise blocks new FMA selects that would write its bank.
+Each FMA group books its writeback in a per-bank reservation table in its last read cycle L, for cycle L+7, with its context, destination register and the op's trap enable. A read cycle that convert reads hold back books nothing until it issues. A convert group is selected without regard to its write slot. Its result enters a two-entry write buffer per bank half and is written in the first cycle that no FMA writeback holds that bank half, and that write sets its ready bits. A result that has waited three cycles in a buffer sends every convert result selected after that for its bank half into the buffer too, and holds new FMA selects that would write its bank off, except an urgent op, until it is written, so a newer convert result can pass a parked one only while it is young. The scheduler checker fails a result that waits 64 cycles. The convert stalls only when a buffer it needs could be full. A chained convert reads its source from a bypass of the recent FMA results, so it needs no register-file read port. A convert that misses the bypass reads the register file ahead of the FMA, because a late convert would break the two-cycle chaining bound, and an FMA read cycle held up this way waits at most two cycles before converts keep off its ports. This holds for the read cycles of the op in the slot and for the first read cycle of the op at the head of each context's FMA queue. A head op counts the cycles in which the FMA arbitration would have selected it but for a convert read of one of its first ports, and the count is cleared only when the op is selected or its context is flushed. At two the op is due. A due op that no aged load, store or convert blocks is selected as soon as the slot is free, ahead of the arbitration and of an op that has waited eight cycles as the oldest entry, and every convert group, urgent or not, keeps off its first ports in that cycle. When several ops are due, the lowest-numbered context goes first. Load beats and store reads take the slots left over. A load write that has waited eight cycles blocks new FMA selects that would write its bank and convert writes to its bank half, and a store or index read that has waited eight cycles blocks new FMA selects that would read its bank and convert reads of its bank half, until it is served, so neither can be starved. A convert group stuck at the head of its queue for eight cycles likewise blocks new FMA selects that would write its bank.
 
 Each bank half has one read port, which reads one register per cycle. Four kinds of request can meet on it: a read cycle of the op in the FMA slot, the first read cycle of an FMA op selected in that cycle, a convert group that misses the bypass, and a store or index read of the memory path. When two meet, the table gives the one that reads, and the other waits at least a cycle. No other pair meets, because an FMA op is selected only into a free slot, one convert group is selected per cycle, store and index reads take turns at the memory path's one request register, and a load beat only writes.
 
@@ -160,10 +160,10 @@ Each bank half has one read port, which reads one register per cycle. Four kinds
      - the read cycle when the op in the slot is its context's oldest entry, another context's oldest op is near urgent (see Trap latency) or convert reads have already held this read cycle twice, and the convert group otherwise
    * - the first read cycle of a due op and a convert group, urgent or not
      - the due op
-   * - the first read cycle of the urgent op that goes first (see Trap latency), in a cycle in which the slot is free and no op is due, and a convert group that is not urgent
+   * - the first read cycle of the urgent op that goes first (see Trap latency), in a cycle in which the slot is free and no due op is selected, and a convert group that is not urgent
      - the urgent op
    * - the first read cycle of any other FMA op that would be selected, and a convert group, and the first read cycle of the urgent op that goes first and an urgent convert group
-     - the convert group, and the FMA op is not selected in that cycle
+     - the convert group. The FMA op is not selected in that cycle, and another op may be selected in its place
    * - a store or index read and an FMA or convert read
      - the FMA or convert read, because a store or index read is granted only in a cycle in which nothing else reads its port
 
@@ -275,7 +275,7 @@ The cases left out miss the wait by the cycles stated:
 
 - each due or urgent op of another context that goes first adds its read cycles, two to six; several urgent ops go in the order of the rest of the arbitration (rate, lead, ready order), so with two conflict-free urgent ops the second is selected at a wait of 11 and traps at 21 cycles;
 - a context a whole step ahead waits until other grants lower its urgent lead below its step;
-- an urgent convert op (see Convert ops below) whose source or destination banks meet the op's banks keeps the op from being selected until it turns urgent, and urgent convert groups may then take the op's first ports in two cycles at most, because those two cycles make the op due and a due op's first read cycle goes before every convert group, so the op is selected by a wait of 12 however many such convert ops there are;
+- an urgent convert op (see Convert ops below) whose source or destination banks meet the op's banks keeps the op from being selected until it turns urgent, and urgent convert groups may then take the op's first ports in two cycles at most, because those two cycles make the op due and a due op's first read cycle goes before every convert group. In each of those two cycles another op may take the free slot and hold it for up to six read cycles, so the op is selected by a wait of 21 (the slot free by 9, then two such ops of six read cycles) however many such convert ops there are;
 - an aged load write or store read on the op's banks delays it until that request is served, at most 16 cycles after it turned aged.
 
 Keeping converts off these ports does not break the convert's two-cycle chaining bound. A chained convert selected within two cycles of its producer's writeback reads its source from the bypass, not from the register file, so the rule delays only converts that read the register file, whose source came from a load, a convert or an older FMA result. Such a convert waits at most for the remaining read cycles of the op in the slot and the first read cycle of the urgent op.
@@ -292,13 +292,13 @@ A CVT.N that traps has both groups to select when it becomes the oldest entry in
 A convert op is urgent from O+1 while it is the oldest entry of its context, its captured trap enable is set and it is predicted to overflow (see Exponent summary). CVT.W and MOV are never urgent. The convert queue entry carries the captured trap enable for this. An urgent group goes first in the convert pick, ahead of a group in the last cycle of its bypass window. Among urgent groups that can be selected in the same cycle the round-robin pointer decides, and the pointer stays on an op after its group 0, so group 1 follows as soon as it can be selected. An urgent op whose next group cannot be selected in a cycle, because its write buffer is full or a port is taken, does not keep the unit, and another urgent op goes in that cycle. While an op is urgent:
 
 - no new FMA op is granted that writes the bank of its destination, nor, while its next group has its source ready, one whose read cycles use a bank that its remaining groups read. Neither claim holds an urgent FMA op, due or not, and a due op that is not urgent is held like any other;
-- its register-file reads meet FMA and memory reads as the read-port meetings of Pipeline and budgets give. Because of the claim, a new FMA op whose first read cycle takes its ports is an urgent op that is due.
+- its register-file reads meet FMA and memory reads as the read-port meetings of Pipeline and budgets give. Because of the claim, a new FMA op that reads its source banks is an urgent op, and when its first read cycle meets one of its groups, the op goes first only once it is due.
 
 From O+1 the op's next group is selected in every cycle except one in which an FMA read cycle takes one of its source ports, another urgent group is selected, or a case left out below applies. The FMA read cycles on those ports after O belong to the op selected in O or holding the slot then, which has at most five read cycles left, and to urgent FMA ops of other contexts selected after O, because the claim holds every other op that reads the banks of the remaining groups, from O+1 on, since every source of the oldest entry is ready. An urgent FMA op is its context's oldest entry, so its read cycles go first, up to six, its first read cycle included when it is due. With u such urgent FMA ops and the groups of v urgent convert ops of other contexts selected ahead of the op's, group 1 is selected by O + 7 + 6u + 2v and the record appears by O + 13 + 6u + 2v. That is O+13 with neither, O+19 with one urgent FMA op or with urgent convert ops in all four contexts, and O+25 with an urgent FMA op ahead of three other urgent convert ops. The bound of 20 cycles therefore holds while 6u + 2v is at most 7.
 
 The cases left out miss that bound by the cycles stated:
 
-- a full write buffer on a destination half holds a group until one entry is written. New FMA selects that write the bank are held from O+1, except those of urgent FMA ops, so the last FMA writeback booked before then passes by O+12, and group 1 is selected by O+13 and recorded by O+19 when no other convert op and no urgent FMA op is selected after O. Each urgent FMA op selected after O adds up to six read cycles when it reads the op's source banks, as above, and the two cycles of its writebacks when it writes that bank;
+- a full write buffer on a destination half holds a group until one entry is written. New FMA selects that write the bank are held from O+1, except those of urgent FMA ops, so the last FMA writeback booked before then passes by O+12, and group 1 is selected by O+13 and recorded by O+19 when no other convert op and no urgent FMA op is selected after O. Each urgent FMA op selected after O adds up to six read cycles when it reads the op's source banks, as above, and the two cycles of its writebacks when it writes that bank. Each load write to the destination half that has waited eight cycles adds up to two cycles, one for its own write and one because the drain booked in its grant cycle still gives way to it;
 - an aged store or index read on a source port delays the group until it is served.
 
 The urgent groups cost the other contexts little. A chained group of another context that an urgent group passes waits a cycle, or reads the register file if its bypass window has closed, and counts as waiting for a busy unit in the convert-latency check. An FMA op whose banks meet an urgent convert op waits for its two groups. Ops whose data stay below 2^127 are never urgent.
@@ -330,7 +330,7 @@ A held context keeps its turns. In each cycle of a hold it competes with an empt
 
 The kept turns stay at full length although every write now gives its notice. The notices protect a context within its rate, whichever context holds the slot. They do not protect a context above its rate, which shares the slots that the rate tier leaves with the trapping context by lead. Each turn of the trapping context that is handed to such a context moves its ops earlier, and a chained stream carries the gain on to every later op. In the below-share isolation case at 4:2:1:1, context 3 runs a dependent chain that asks for about 22% of the slots at weight 1. In the top-level isolation tests with h = 0 (see below) and the mark computed by the test above, it moved by -14 to +6 cycles without kept turns, by -29 to +5 with one-cycle empty turns, and by -22 to +2 with kept turns after the flush only, against 0 to 0 with the kept turns specified here.
 
-The convert is granted round robin among ready groups, after the FMA pick, except that an urgent group (see Trap latency) goes first, then a group in the last cycle of its bypass window, and group 1 of an op follows its group 0.
+The convert is granted round robin among ready groups, except that an urgent group (see Trap latency) goes first, then a group in the last cycle of its bypass window, and group 1 of an op follows its group 0. Its register-file reads take their ports as the read-port meetings of Pipeline and budgets give.
 
 A flooding context is held back in four places. Rename is round robin, so it waits at most three cycles for another context. The register rule keeps every other context's reserve. The FMA arbitration limits its share to its weight and puts it behind every context within its rate. Its load beats wait in its own part of the landing RAM, so they never block the shared load stream. A trapping context releases its resources in one cycle and touches no other context's state.
 
