@@ -309,3 +309,48 @@ The later changes to the arbitration (exponent summary and select hold, urgent l
      - low
      - The figures are given in cycles, 5.5, 6.5, 13.5 and 37.5, and rounded up to whole two-cycle turns, 6, 8, 14 and 38 (architecture document, Arbitration and isolation).
      - The backlogged isolation runs report the stated figure beside their shift (``trap_isolation_*_backlog_*``, ``target_trap_isolation_backlog``).
+
+Register-file read ports
+------------------------
+
+The rule for every meeting of two requests on one register-file read port, with the convert and FMA trap-latency arithmetic redone from it, was reviewed against the whole architecture document and the requirements. Row 37 is the fault that led to the rule, and rows 38 to 42 were found in its review. The fixes are in the specification and, for row 37, in the RTL.
+
+.. list-table:: Review of the read-port rule
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 37
+     - Four trap-enabled contexts at 1:1:1:1 with CVT.N sources predicted to overflow. Context A's oldest FMA op is urgent and, after convert reads held its first read cycle twice, due. Context B's oldest op is an urgent CVT.N whose next group reads a bank half of A's first read cycle. The slot is free, the due rule selects A and the convert pick selects B's group, so both enable one read port. The port reads A's register, B narrows another context's register, and wrong bf16 halves are committed and stored. Pipeline and budgets held a due op's first ports against the convert, while Convert ops said that an urgent convert's reads do not give way to them.
+     - high
+     - Pipeline and budgets gives one table of read-port meetings. A due op's first read cycle goes before every convert group, urgent or not, and urgent groups keep off a due op's first ports in ``jv_sched_fma``. Because the urgent convert's claim holds every other op on its banks, such a due op is urgent, and the convert bound becomes O + 13 + 6u + 2v with u urgent FMA ops and v other urgent convert ops (architecture document, Convert ops).
+     - Top-level test ``read_port_share``, seeds 1 to 8, and the scheduler checker's ``a_read_port_one`` (no read port requested by two requesters in one cycle) in every top-level test. On the RTL before the fix ``a_read_port_one`` fires in seeds 3, 4, 7 and 8.
+   * - 38
+     - Context 0's FMAW X (k = 2) is oldest at O and urgent from O+5, because context 3's head op has five read cycles. Urgent CVT.N groups of contexts 1 and 2 take X's first ports in O+7 and O+12, and in each of those cycles context 3's five-cycle op takes the free slot. X is due and selected in O+17 and recorded in O+27, where the document gave a wait of 12.
+     - medium
+     - The case left out of the ten-cycle wait states a wait of 9 + 6 + 6 = 21: in each of the two cycles that make the op due, another op may take the free slot for up to six read cycles (architecture document, Trap latency). No RTL change: leaving the slot empty in those cycles would lower the wait to 12, but the record would still come after the bound, at 12 + k + 8 cycles, and the empty cycles would have to be added to the proved progress bound of the FMA arbiter.
+     - The trap-latency monitor in every top-level test. No directed test reaches this case.
+   * - 39
+     - Row 3 of the read-port meetings applied only when no op was due. Context 1's head op is due but held by an urgent convert's claim, so it takes no slot, and two MOVs of context 3 that read bank 1 from the register file take the first ports of context 0's urgent FMA.VV in O+9 and O+10, so it is recorded in O+21.
+     - low
+     - Row 3 applies when no due op is selected, which is what the RTL does: a due op is selected only when nothing blocks it, and only a selected due op's first ports are held.
+     - The scheduler checker's ten-cycle wait (``a_oldest_granted``) in every top-level test, which counts only a selected due op as going first.
+   * - 40
+     - A convert group that misses its bypass reads bank 2, and in the same cycle the arbitration picks an op that is neither due nor urgent and reads bank 2 half 0. Arbitration and isolation granted the convert after the FMA pick, so a model written from it selects the FMA op, while the read-port meetings select the convert group.
+     - low
+     - The convert grant in Arbitration and isolation no longer says that it follows the FMA pick and refers to the read-port meetings.
+     - ``a_first_read_claims`` and ``a_free_pick_granted`` in the scheduler checker, which fail an op that the arbitration would pick unless a convert read took its first ports.
+   * - 41
+     - Convert ops said that a new FMA op whose first read cycle takes an urgent convert op's ports is due. With the convert's group 0 waiting for a full write buffer, an urgent FMA op that is not due is selected and reads that group's source port, with no meeting.
+     - low
+     - Convert ops says that a new FMA op on the urgent convert's source banks is urgent, and that when its first read cycle meets one of the convert's groups it goes first only once it is due.
+     - The convert bound that follows, in ``corner_convert_trap_latency``, ``trap_latency_urgent_convert_bank`` and ``trap_latency_two_urgent_converts`` and the trap-latency monitor in every top-level test.
+   * - 42
+     - Group 1's destination half has a full write buffer, and a load write to that half has waited eight cycles. The last FMA writeback passes in O+12, the load write takes O+13, the drain booked in that cycle still gives way to it, and group 1 is selected after O+13, where the full-buffer case gave O+13 and a record by O+19.
+     - low
+     - The full-buffer case adds up to two cycles for each load write to the destination half that has waited eight cycles (architecture document, Convert ops).
+     - Not covered by a directed test. The aged load write's own bound is asserted by ``a_ld_aged_served`` in every top-level test.
