@@ -705,6 +705,14 @@ void Env::process() {
     unsigned was_head = (prev_head_ >> (4 * c)) & 0xf;
     if (valid != was_valid || head != was_head) oldest_since_[c] = cycle;
   }
+  HeadSeen& seen = head_seen_[cycle & 63];
+  seen.cycle = cycle;
+  for (int c = 0; c < kCtx; c++) {
+    seen.rob[c] = int((head_ >> (4 * c)) & 0xf);
+    seen.valid[c] = ((head_valid_ >> c) & 1) && rob_[c][seen.rob[c]].live;
+    seen.seq[c] = rob_[c][seen.rob[c]].seq;
+    seen.since[c] = oldest_since_[c];
+  }
   prev_head_ = head_;
   prev_head_valid_ = head_valid_;
 
@@ -814,6 +822,7 @@ void Env::resolve_writes() {
       r.op = p.op;
       r.rm = p.op.op.rm == RM_DYN ? p.rm_csr : p.op.op.rm;
       r.ldseq = p.ldseq;
+      r.trap_en = p.trap_en;
       if (is_load_op(p.op.op.opcode))
         for (int b = 0; b < 2; b++) std::memcpy(r.ld_data[b], p.beat[b].word, sizeof r.ld_data[b]);
       renamable_[c].push_back(r);
@@ -1161,6 +1170,7 @@ void Env::handle_disp(const Disp& d) {
   e.src[4] = d.pc1;
   e.disp_cycle = cycle;
   e.dump = r.op.dump;
+  e.trap_en = r.trap_en;
   e.seq = ++disp_seq_;
   std::memcpy(e.ld_data, r.ld_data, sizeof e.ld_data);
   rob_order_[c].push_back(d.rob);
@@ -1284,6 +1294,13 @@ void Env::handle_xtag(const Xtag& x) {
       mark_want_ = expected_mark(e, x.group);
       mark_tag_ = int(e.op.tag & 0xff);
     }
+    if (x.group == 0 && e.fma_start < 0) {
+      e.fma_start = cycle;
+      const HeadSeen& seen = head_seen_[(cycle - 2) & 63];
+      if (seen.cycle == cycle - 2 && seen.valid[x.ctx] && seen.rob[x.ctx] == x.rob && seen.seq[x.ctx] == e.seq &&
+          cycle - 2 - seen.since[x.ctx] >= 8)
+        urgent_fma_ops++;
+    }
     if (fma_in_first < 0) fma_in_first = cycle;
     fma_in_last = cycle;
     fma_slots[x.ctx] += slots;
@@ -1294,6 +1311,7 @@ void Env::handle_xtag(const Xtag& x) {
   } else {
     cvt_in_count[x.ctx]++;
     int64_t select = cycle - 2;
+    if (opc == OPC_CVT_N) count_urgent_meet(e, x.ctx, x.rob, x.group, select);
     int64_t previous = last_cvt_select_[x.ctx];
     last_cvt_select_[x.ctx] = select;
 
@@ -1339,6 +1357,39 @@ void Env::handle_xtag(const Xtag& x) {
                 x.ctx, e.op.tag & 0xff, x.group, latency);
         if (!missed) cvt_excused++;
       }
+    }
+  }
+}
+
+void Env::count_urgent_meet(const RobEntry& e, int c, int rob, int group, int64_t select) {
+  const HeadSeen& seen = head_seen_[select & 63];
+  if (seen.cycle != select || !seen.valid[c] || seen.rob[c] != rob || seen.seq[c] != e.seq) return;
+  if (!e.trap_en || seen.since[c] >= select) return;
+
+  // O254 from the words written since allocation, an unwritten word counting as set like the reset summary
+  bool predicted = false;
+  for (int k = 0; k < 2 && !predicted; k++) {
+    int p = e.src[k];
+    if (p < 0 || p >= kPhysRegs) continue;
+    for (int i = 0; i < 16 && !predicted; i++)
+      predicted = !((phys_written_[p] >> i) & 1) || ((phys_data_[p][i] >> 23) & 0xff) >= 254;
+  }
+  if (!predicted) return;
+  urgent_cvt_groups++;
+
+  int bank = e.src[group] & 3;
+  for (int a = 0; a < kCtx; a++) {
+    if (a == c || !seen.valid[a] || select - seen.since[a] < 8) continue;
+    const RobEntry& f = rob_[a][seen.rob[a]];
+    if (!f.live || f.seq != seen.seq[a] || !is_fma(f.op.opcode)) continue;
+    if (f.fma_start >= 0 && f.fma_start < select + 2) continue;
+    unsigned fields = f.op.opcode == OPC_FMAW_VV ? 0x1du : f.op.opcode == OPC_FMAW_VF ? 0x19u : 0x0du;
+    bool meets = false;
+    for (int k = 0; k < 5; k++)
+      meets = meets || (((fields >> k) & 1) && f.src[k] >= 0 && f.src[k] < kPhysRegs && (f.src[k] & 3) == bank);
+    if (meets) {
+      urgent_cvt_meets++;
+      return;
     }
   }
 }

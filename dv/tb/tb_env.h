@@ -99,6 +99,8 @@ struct RobEntry {
   int64_t disp_cycle = -1;
   int64_t last_done = -1;
   int64_t last_beat = -1;
+  int64_t fma_start = -1;  // group 0 on fma_in
+  bool trap_en = false;
   bool dump = false;
   uint64_t seq = 0;
   uint32_t ld_data[2][8] = {};
@@ -112,6 +114,7 @@ struct Renamable {
   ScriptOp op;
   unsigned rm = 0;
   unsigned ldseq = 0;
+  bool trap_en = false;
   uint32_t ld_data[2][8] = {};
 };
 
@@ -216,6 +219,12 @@ class Env {
   int64_t mark_undecided = 0;    // a source word the mirror has not seen, and no known lane marked
   int64_t mark_flushed = 0;      // the group's context flushed in the mark cycle
   int64_t committed_words = 0;   // destination words of committed ops compared with the model
+  // convert groups of an urgent CVT.N (oldest entry, trap enabled, O254 in a source word), and of those the ones
+  // selected while another context's oldest FMA op, not yet issued, had been oldest for eight cycles and reads the
+  // bank of the group's source
+  int64_t urgent_cvt_groups = 0;
+  int64_t urgent_cvt_meets = 0;
+  int64_t urgent_fma_ops = 0;  // FMA ops that had been oldest for eight cycles when group 0 was read
   std::vector<std::pair<int64_t, int>> slot_events;  // cycle, context; one per slot
   int64_t last_fma_in[kCtx];
   int64_t late_writes = 0;
@@ -412,6 +421,15 @@ class Env {
   unsigned prev_head_valid_ = 0;
   int64_t oldest_since_[kCtx] = {};
   int64_t prev_oldest_since_[kCtx] = {};
+  struct HeadSeen {
+    int64_t cycle = -1;
+    bool valid[kCtx] = {};
+    int rob[kCtx] = {};
+    uint64_t seq[kCtx] = {};
+    int64_t since[kCtx] = {};
+  };
+  HeadSeen head_seen_[64];
+  void count_urgent_meet(const RobEntry& e, int ctx, int rob, int group, int64_t select);
   bool state_seen_ = false;
 
   // writes waiting one cycle for the flush that would squash them
