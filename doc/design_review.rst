@@ -328,7 +328,7 @@ The rule for every meeting of two requests on one register-file read port, with 
      - Four trap-enabled contexts at 1:1:1:1 with CVT.N sources predicted to overflow. Context A's oldest FMA op is urgent and, after convert reads held its first read cycle twice, due. Context B's oldest op is an urgent CVT.N whose next group reads a bank half of A's first read cycle. The slot is free, the due rule selects A and the convert pick selects B's group, so both enable one read port. The port reads A's register, B narrows another context's register, and wrong bf16 halves are committed and stored. Pipeline and budgets held a due op's first ports against the convert, while Convert ops said that an urgent convert's reads do not give way to them.
      - high
      - Pipeline and budgets gives one table of read-port meetings. A due op's first read cycle goes before every convert group, urgent or not, and urgent groups keep off a due op's first ports in ``jv_sched_fma``. Because the urgent convert's claim holds every other op on its banks, such a due op is urgent, and the convert bound becomes O + 13 + 6u + 2v with u urgent FMA ops and v other urgent convert ops (architecture document, Convert ops).
-     - Top-level test ``read_port_share``, seeds 1 to 8, and the scheduler checker's ``a_read_port_one`` (no read port requested by two requesters in one cycle) in every top-level test. On the RTL before the fix ``a_read_port_one`` fires in seeds 3, 4, 7 and 8.
+     - Top-level tests ``read_port_share``, seeds 1 to 8, ``read_port_share_4211``, seeds 1 to 4, and ``read_port_urgent_fma`` and ``read_port_urgent_fma_4211``, in which urgent FMA ops meet urgent CVT.N groups, store reads and index reads, and the scheduler checker's ``a_read_port_one`` (no read port requested by two requesters in one cycle) in every top-level test. On the RTL before the fix ``a_read_port_one`` fires in ``read_port_share`` seeds 3, 4, 7 and 8, in ``read_port_share_4211`` seeds 2 and 4, and in every listed seed of the two urgent tests.
    * - 38
      - Context 0's FMAW X (k = 2) is oldest at O and urgent from O+5, because context 3's head op has five read cycles. Urgent CVT.N groups of contexts 1 and 2 take X's first ports in O+7 and O+12, and in each of those cycles context 3's five-cycle op takes the free slot. X is due and selected in O+17 and recorded in O+27, where the document gave a wait of 12.
      - medium

@@ -170,15 +170,15 @@ The list and its seeds are in ``dv/tb/tests.txt``. A test that fails with a reas
      - 25
    * - ``read_port_share``
      - 1 to 8
-     - four contexts at 1:1:1:1 with the overflow trap enabled (CTRL 0x101), every register loaded with fp32 words of exponent field 100 to 150 and about one in ten of 254, so that most CVT.N sources are predicted to overflow. Each core writes 2,000 ops in 50 to 100% of cycles: one in eight an ST of a random register, the others CVT.N from a random even pair into a random register, FMA.VV or FMAW.VV on random registers, in random rounding modes, and it acknowledges each trap 0 to 5 cycles after its record. Every committed register, store, flag and trap record is checked against the model, and the trap-latency check is off, because nearly every op has bank conflicts. Seeds 3, 4, 7 and 8 are expected failures: the scheduler checker fires (``a_first_read_claims``), and a few cycles later a CVT.N commits bf16 halves that are not the narrowing of its source.
+     - four contexts at 1:1:1:1 with the overflow trap enabled (CTRL 0x101), every register loaded with fp32 words of exponent field 100 to 150 and about one in ten of 254, so that most CVT.N sources are predicted to overflow. Each core writes 2,000 ops in 50 to 100% of cycles: one in eight an ST of a random register, the others CVT.N from a random even pair into a random register, FMA.VV or FMAW.VV on random registers, in random rounding modes, and it acknowledges each trap 0 to 5 cycles after its record. Every committed register, store, flag and trap record is checked against the model, and the trap-latency check is off, because nearly every op has bank conflicts.
      -
    * - ``read_port_share_4211``
      - 1 to 4
-     - the stimulus of ``read_port_share`` with the same seeds at weights 4:2:1:1. Seeds 2 and 4 are expected failures: the scheduler checker fires (``a_first_read_claims``), and a few cycles later a CVT.N of another context commits bf16 halves that are not the narrowing of its source.
+     - the stimulus of ``read_port_share`` with the same seeds at weights 4:2:1:1.
      -
    * - ``read_port_urgent_fma``, ``read_port_urgent_fma_4211``
      - 1, 3, 5, 7 and 7, 10, 12, 14
-     - urgent FMA ops against urgent CVT.N groups on the same banks, with the overflow trap enabled in every context, at 1:1:1:1 (two FMA contexts picked by the seed) and at 4:2:1:1 (contexts 2 and 3, of weight 1, are the FMA contexts). Each FMA context writes 500 ops as fast as the core contract allows, on product operands of fields 100 to 150 in either format and on accumulators with about one word in ten of field 254, so that every op is predicted to overflow and most are marked; one FMA op in sixteen takes an accumulator as a product operand and mostly traps. Each convert context writes 1,000 ops, mostly CVT.N from pairs that only loads write, so that every convert reads the register file, with about one source word in twelve at 0x7F7F8000 or above in magnitude, so that many of them trap and the handler's next CVT.N becomes the oldest entry of an empty reorder buffer and is urgent. FMA operands, convert sources and convert results sit in banks 0 and 1. Both kinds of context also write STs, LDX and STX with random index registers, and one op in eight of a convert context is an FMA.VV with all three sources in one bank. The run prints the urgent convert groups, those selected while another context's oldest FMA op, not yet issued, had waited eight cycles on their bank, and the FMA ops that had been oldest for eight cycles at their first group, and it fails when it sees no urgent convert group, no such FMA op or no compared index packet. Data are checked as in ``read_port_share``. The seeds are the first four of each test with which the scheduler checker fires, and they are expected failures: in every one the checker fires (``a_first_read_claims``) in a cycle in which another context's oldest FMA op is selected and an urgent CVT.N, the first after a trap of its context, selects a group, and in six of the eight a wrong retire, converted word or trap record follows.
+     - urgent FMA ops against urgent CVT.N groups on the same banks, with the overflow trap enabled in every context, at 1:1:1:1 (two FMA contexts picked by the seed) and at 4:2:1:1 (contexts 2 and 3, of weight 1, are the FMA contexts). Each FMA context writes 500 ops as fast as the core contract allows, on product operands of fields 100 to 150 in either format and on accumulators with about one word in ten of field 254, so that every op is predicted to overflow and most are marked. One FMA op in sixteen takes an accumulator as a product operand and mostly traps. Each convert context writes 1,000 ops, mostly CVT.N from pairs that only loads write, so that every convert reads the register file, with about one source word in twelve at 0x7F7F8000 or above in magnitude, so that many of them trap and the handler's next CVT.N becomes the oldest entry of an empty reorder buffer and is urgent. FMA operands, convert sources and convert results sit in banks 0 and 1. Both kinds of context also write STs, LDX and STX with random index registers, and one op in eight of a convert context is an FMA.VV with all three sources in one bank. The run prints the urgent convert groups, those selected while another context's oldest FMA op, not yet issued, had waited eight cycles on their bank, and the FMA ops that had been oldest for eight cycles at their first group, and it fails when it sees no urgent convert group, no such FMA op or no compared index packet. Data are checked as in ``read_port_share``. The seeds are the first four of each test at which two requesters met on a read port in a scheduler without the read-port meetings of Pipeline and budgets.
      -
    * - ``turn_limit``
      - 1 to 4

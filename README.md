@@ -165,7 +165,6 @@ Failing tests stay in the suite and are listed with their reason in `dv/tb/known
 
 - Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: -8 to +10 cycles with h = 0 and 2, -19 to +20 with h = 16, -36 to +55 with h = 64 (target 4, `target_trap_isolation_backlog`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the lane time that the trap wastes, (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles (6, 8, 14 and 38 in whole two-cycle turns), moves every later op of the others by up to that much, plus up to one op period (16 cycles for a weight-1 context) for the op that meets context 0's last ops; +55 at h = 64, seed 1, is 1.5 cycles above that sum and is not analysed further. No arbitration order changes the sum (specification, Arbitration and isolation). At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which a per-context spare quota per bank would fix and no arbitration rule can (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
 - Trap isolation of a dependent chain is missed with two contexts active (`trap_isolation_*_chain_*`). Context 1 runs an FMAW.VV/CVT.N chain beside context 0's FMAW stream, and context 0's trap moves context 1's commits by -7 to +3 cycles at 1:1:1:1 with h = 0, -7 to +2 with h = 16, -6 to 0 with h = 64 and -11 to 0 with h = 140, and by -9 to 0 and -14 to 0 at 4:2:1:1 with h = 64 and 140 (target 4). At 4:2:1:1 with h = 0 and 16 it stays within -2 to +3. Context 1's FMA_SLOTS differ between the two runs (150 and 139 at 1:1:1:1 with h = 0), and so do its results placed outside bank r mod 4 (38 and 22), but the cause has not been traced.
-- Wrong data is committed in `read_port_share` seeds 3, 4, 7 and 8 and `read_port_share_4211` seeds 2 and 4. A CVT.N commits bf16 halves that are not the narrowing of its source, and later ops that read them give wrong stores and trap records. The scheduler checker's `a_first_read_claims` fires 6 to 9 cycles before each first wrong commit. The case traced in the scheduler is a due FMA op and an urgent CVT.N group of another context that enable one register-file read port in one cycle, where the port reads the FMA op's register and the convert narrows it in place of its own source. The architecture states both that a due op's first ports are held against the convert (Pipeline and budgets) and that an urgent convert's reads do not give way to them (Convert ops). In `read_port_urgent_fma` seeds 1, 3, 5 and 7 and `read_port_urgent_fma_4211` seeds 7, 10, 12 and 14 the same checker fires in a cycle in which another context's oldest FMA op is selected and an urgent CVT.N, the first after a trap of its context, selects a group, and six of the eight runs then give a wrong retire, converted word or trap record.
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). With conflicts in every context an op can also wait behind urgent ops of two other contexts: 23 cycles with seed 16, the case the specification exempts (`target_trap_latency/16`).
 - The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 (9 traps over 20 cycles, worst 41). Context 3 (weight 1) becomes oldest in cycle 499 with an urgent lead of 2,304 built from its own executed grants, most of them won by the rate tier. The urgent lead counts rate-tier grants, a deviation from the fix as first asked for (leave out squashed ops, kept turns and rate-tier grants): with rate-tier grants left out, `share_early_beats` put the weight-1 context at 14.0 to 15.0% of the slots against 12.5 plus or minus 2. The urgent grant therefore waits until other grants lower the urgent lead below the step of 1,024, in cycle 528; the op is selected in 529 (w = 30) with k = 3 read cycles and recorded at 529 + 3 + 8 = 540.
