@@ -131,6 +131,10 @@ module jv_sched_fma (
   wire [CTX_N-1:0] head_blocked;
   wire [CTX_N*SLOTS_W-1:0] head_slots;
   wire [PORT_N*CTX_N-1:0] first_ports;
+  wire [4*CTX_N-1:0] first_plan;
+  wire [PORT_N*CTX_N-1:0] first_ports_a;
+  wire [PORT_N*CTX_N-1:0] first_ports_b;
+  wire [PORT_N*CTX_N-1:0] first_ports_c;
   wire [CTX_N-1:0] first_claimed;
   wire [CTX_N-1:0] mark_hold;
   wire [CTX_N-1:0] op_urgent;
@@ -183,6 +187,10 @@ module jv_sched_fma (
           .held_eligible     (held_eligible[gctx]),
           .slots             (head_slots[gctx*SLOTS_W+:SLOTS_W]),
           .first_ports       (first_ports[gctx*PORT_N+:PORT_N]),
+          .first_plan        (first_plan[gctx*4+:4]),
+          .first_ports_a     (first_ports_a[gctx*PORT_N+:PORT_N]),
+          .first_ports_b     (first_ports_b[gctx*PORT_N+:PORT_N]),
+          .first_ports_c     (first_ports_c[gctx*PORT_N+:PORT_N]),
           .first_claimed     (first_claimed[gctx]),
           .predict           (predict[gctx])
       );
@@ -338,7 +346,10 @@ module jv_sched_fma (
       .op_ready      (op_ready),
       .predict       (predict),
       .head_entry    (head_entry),
-      .first_ports   (first_ports),
+      .first_plan    (first_plan),
+      .first_ports_a (first_ports_a),
+      .first_ports_b (first_ports_b),
+      .first_ports_c (first_ports_c),
       .claim_port    (claim_port),
       .fma_mark      (fma_mark),
       .slot_keep     (slot_keep),

@@ -251,28 +251,46 @@ module jv_sched_fma_arb (
     end
     advance = {LEAD_W{1'b0}};
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
-      if (lowest[ctx] && |grant) begin
+      if (lowest[ctx]) begin
         advance = lead_reg[ctx];
       end
     end
   end
 
-  // lead, allowance and wait updates
+  // allowance between four ops owed and one op in hand
+  function automatic signed [ALLOW_W-1:0] allow_clamp;
+    input signed [ALLOW_W-1:0] value;
+    input signed [ALLOW_W-1:0] ceiling;
+    input signed [ALLOW_W-1:0] floor;
+    begin
+      if (value > ceiling) begin
+        allow_clamp = ceiling;
+      end else if (value < floor) begin
+        allow_clamp = floor;
+      end else begin
+        allow_clamp = value;
+      end
+    end
+  endfunction
+
+  // lead, allowance and wait updates. Each is worked out both with and without a grant, and
+  // the grant only picks one, because it comes late in the cycle.
   reg [LEAD_W-1:0] lowered;
   reg [LEAD_W:0] raised;
   reg signed [ALLOW_W-1:0] allow_sum;
+  reg signed [ALLOW_W-1:0] allow_paid;
   integer update;
 
   always @* begin
     for (update = 0; update < CTX_N; update = update + 1) begin
       lowered = lead_reg[update] > advance ? lead_reg[update] - advance : {LEAD_W{1'b0}};
       raised  = {1'b0, lowered} + {1'b0, step[update]};
-      if (!grant[update]) begin
+      if (grant[update]) begin
+        lead_next[update] = raised[LEAD_W] ? {LEAD_W{1'b1}} : raised[LEAD_W-1:0];
+      end else if (|grant) begin
         lead_next[update] = lowered;
-      end else if (raised[LEAD_W]) begin
-        lead_next[update] = {LEAD_W{1'b1}};
       end else begin
-        lead_next[update] = raised[LEAD_W-1:0];
+        lead_next[update] = lead_reg[update];
       end
 
       lowered = urgent_lead_reg[update] > advance ?
@@ -280,23 +298,18 @@ module jv_sched_fma_arb (
       raised = {1'b0, lowered} + {1'b0, step[update]};
       if (flush[update]) begin
         urgent_lead_next[update] = {LEAD_W{1'b0}};
-      end else if (!grant[update] || empty_turn[update]) begin
+      end else if (grant[update] && !empty_turn[update]) begin
+        urgent_lead_next[update] = raised[LEAD_W] ? {LEAD_W{1'b1}} : raised[LEAD_W-1:0];
+      end else if (|grant) begin
         urgent_lead_next[update] = lowered;
-      end else if (raised[LEAD_W]) begin
-        urgent_lead_next[update] = {LEAD_W{1'b1}};
       end else begin
-        urgent_lead_next[update] = raised[LEAD_W-1:0];
+        urgent_lead_next[update] = urgent_lead_reg[update];
       end
 
-      // allowance between four ops owed and one op in hand
-      allow_sum = allow_reg[update] + earned[update] - (grant[update] ? op_price : {ALLOW_W{1'b0}});
-      if (allow_sum > op_price) begin
-        allow_next[update] = op_price;
-      end else if (allow_sum < allow_floor) begin
-        allow_next[update] = allow_floor;
-      end else begin
-        allow_next[update] = allow_sum;
-      end
+      allow_sum = allow_reg[update] + earned[update];
+      allow_paid = allow_sum - op_price;
+      allow_next[update] = grant[update] ? allow_clamp(allow_paid, op_price, allow_floor) :
+          allow_clamp(allow_sum, op_price, allow_floor);
 
       // cycles spent oldest and unselected
       if (flush[update] || grant[update] || !op_oldest[update]) begin

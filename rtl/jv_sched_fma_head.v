@@ -36,6 +36,10 @@ module jv_sched_fma_head (
     output reg                               held_eligible,
     output reg  [           `JV_SLOTS_W-1:0] slots,
     output wire [            `JV_PORT_N-1:0] first_ports,
+    output wire [                       3:0] first_plan,
+    output wire [            `JV_PORT_N-1:0] first_ports_a,
+    output wire [            `JV_PORT_N-1:0] first_ports_b,
+    output wire [            `JV_PORT_N-1:0] first_ports_c,
     output wire                              first_claimed,
     output reg                               predict
 );
@@ -104,9 +108,9 @@ module jv_sched_fma_head (
   wire [`JV_PORT_N-1:0] ports_a;
   wire [`JV_PORT_N-1:0] ports_b;
   wire [`JV_PORT_N-1:0] ports_c;
-  // the first read cycle needs only its ports, and group 1 only its last phase
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [           3:0] plan0;
+  // group 1 needs only its last phase
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [           3:0] plan1;
   wire [`JV_PORT_N-1:0] ports1_a;
   wire [`JV_PORT_N-1:0] ports1_b;
@@ -142,6 +146,10 @@ module jv_sched_fma_head (
   );
 
   assign first_ports   = ports_a | ports_b | ports_c;
+  assign first_plan    = plan0;
+  assign first_ports_a = ports_a;
+  assign first_ports_b = ports_b;
+  assign first_ports_c = ports_c;
 
   // a new op whose first read cycle meets the convert's ports waits a cycle
   assign first_claimed = |(first_ports & claim_port);

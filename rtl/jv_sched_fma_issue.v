@@ -9,7 +9,10 @@ module jv_sched_fma_issue (
     input  wire [            `JV_CTX_N-1:0] op_ready,
     input  wire [            `JV_CTX_N-1:0] predict,
     input  wire [   `JV_CTX_N*`JV_FQ_W-1:0] head_entry,
-    input  wire [ `JV_CTX_N*`JV_PORT_N-1:0] first_ports,
+    input  wire [          4*`JV_CTX_N-1:0] first_plan,
+    input  wire [ `JV_CTX_N*`JV_PORT_N-1:0] first_ports_a,
+    input  wire [ `JV_CTX_N*`JV_PORT_N-1:0] first_ports_b,
+    input  wire [ `JV_CTX_N*`JV_PORT_N-1:0] first_ports_c,
     input  wire [           `JV_PORT_N-1:0] claim_port,
     input  wire                             fma_mark,
     input  wire                             slot_keep,
@@ -80,9 +83,9 @@ module jv_sched_fma_issue (
   reg [STALL_W-1:0] stall_next;
   wire [ BANK_W-1:0] slot_bank_c = slot_group_reg ? slot_entry_reg[`JV_FQ_PC1+:BANK_W] :
                                                     slot_entry_reg[`JV_FQ_PC0+:BANK_W];
-  // the slot's ports are all that is needed of its plan here
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [3:0] slot_plan;
+  // the plan's own last phase is not needed once its plan is known
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PHASE_W-1:0] slot_last_phase;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PORT_N-1:0] slot_ports_a;
@@ -165,7 +168,10 @@ module jv_sched_fma_issue (
   // issue of one read cycle
   reg     [      ENTRY_W-1:0] grant_entry;
   reg     [        CTX_W-1:0] grant_ctx;
-  reg     [       PORT_N-1:0] grant_ports;
+  reg     [              3:0] grant_plan;
+  reg     [       PORT_N-1:0] grant_ports_a;
+  reg     [       PORT_N-1:0] grant_ports_b;
+  reg     [       PORT_N-1:0] grant_ports_c;
   reg     [      ENTRY_W-1:0] cur;
   reg     [        CTX_W-1:0] cur_ctx;
   reg                         cur_group;
@@ -174,14 +180,10 @@ module jv_sched_fma_issue (
   reg                         cur_fmaw;
   reg     [       PREG_W-1:0] cur_pc;
   reg     [       PREG_W-1:0] cur_pd;
-  wire    [              3:0] cur_plan;
-  // the op's own last phase is not needed once its plan is known
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [      PHASE_W-1:0] cur_last_phase;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire    [       PORT_N-1:0] ports_a;
-  wire    [       PORT_N-1:0] ports_b;
-  wire    [       PORT_N-1:0] ports_c;
+  reg     [              3:0] cur_plan;
+  reg     [       PORT_N-1:0] ports_a;
+  reg     [       PORT_N-1:0] ports_b;
+  reg     [       PORT_N-1:0] ports_c;
   integer                     port;
   integer                     offset;
   integer                     picked;
@@ -200,15 +202,22 @@ module jv_sched_fma_issue (
   reg     [        CTX_N-1:0] slot_event_reg;
   reg     [        CTX_N-1:0] lost_event_reg;
 
+  // a granted op's first read cycle is planned at the head, so the grant only selects its plan
   always @* begin
-    grant_entry = {ENTRY_W{1'b0}};
-    grant_ctx   = {CTX_W{1'b0}};
-    grant_ports = {PORT_N{1'b0}};
+    grant_entry   = {ENTRY_W{1'b0}};
+    grant_ctx     = {CTX_W{1'b0}};
+    grant_plan    = 4'd0;
+    grant_ports_a = {PORT_N{1'b0}};
+    grant_ports_b = {PORT_N{1'b0}};
+    grant_ports_c = {PORT_N{1'b0}};
     for (picked = 0; picked < CTX_N; picked = picked + 1) begin
       if (op_grant[picked]) begin
-        grant_entry = grant_entry | head_entry[picked*ENTRY_W+:ENTRY_W];
-        grant_ctx   = grant_ctx | picked[CTX_W-1:0];
-        grant_ports = grant_ports | first_ports[picked*PORT_N+:PORT_N];
+        grant_entry   = grant_entry | head_entry[picked*ENTRY_W+:ENTRY_W];
+        grant_ctx     = grant_ctx | picked[CTX_W-1:0];
+        grant_plan    = grant_plan | first_plan[picked*4+:4];
+        grant_ports_a = grant_ports_a | first_ports_a[picked*PORT_N+:PORT_N];
+        grant_ports_b = grant_ports_b | first_ports_b[picked*PORT_N+:PORT_N];
+        grant_ports_c = grant_ports_c | first_ports_c[picked*PORT_N+:PORT_N];
       end
     end
 
@@ -221,30 +230,19 @@ module jv_sched_fma_issue (
     cur_fmaw = cur_kind != KIND_FMA_VV;
     cur_pc = cur_group ? cur[`JV_FQ_PC1+:PREG_W] : cur[`JV_FQ_PC0+:PREG_W];
     cur_pd = cur_group ? cur[`JV_FQ_PD1+:PREG_W] : cur[`JV_FQ_PD0+:PREG_W];
+    cur_plan = slot_go ? slot_plan : grant_plan;
+    ports_a = slot_go ? slot_ports_a : grant_ports_a;
+    ports_b = slot_go ? slot_ports_b : grant_ports_b;
+    ports_c = slot_go ? slot_ports_c : grant_ports_c;
   end
 
-  jv_sched_fma_plan u_cur_plan (
-      .kind      (cur_kind),
-      .bank_a    (cur[`JV_FQ_PA0+:BANK_W]),
-      .bank_b    (cur[`JV_FQ_PB+:BANK_W]),
-      .bank_c    (cur_pc[BANK_W-1:0]),
-      .group     (cur_group),
-      .phase     (cur_phase),
-      .plan      (cur_plan),
-      .last_phase(cur_last_phase),
-      .ports_a   (ports_a),
-      .ports_b   (ports_b),
-      .ports_c   (ports_c)
-  );
-
   always @* begin
-    // a granted op's first ports come from the per-context copy, ahead of the grant mux
     if (!issue) begin
       rd_en_next = {PORT_N{1'b0}};
     end else if (slot_go) begin
       rd_en_next = ports_a | ports_b | ports_c;
     end else begin
-      rd_en_next = grant_ports;
+      rd_en_next = grant_ports_a | grant_ports_b | grant_ports_c;
     end
     for (port = 0; port < PORT_N; port = port + 1) begin
       if (ports_a[port]) begin
