@@ -231,7 +231,7 @@ module jv_sched (
       .disp_valid      (disp_valid),
       .disp_bus        (disp_bus),
       .cvt_room        (cvt_room),
-      .ready           (ready_reg),
+      .ready_next      (ready_next),
       .summary         (summary_reg),
       .rob_head        (rob_head),
       .rob_head_valid  (rob_head_valid),

@@ -10,7 +10,7 @@ module jv_sched_cvt (
     input  wire [                        `JV_DISP_W-1:0] disp_bus,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [                         `JV_CTX_N-1:0] cvt_room,
-    input  wire [                      2*`JV_PREG_N-1:0] ready,
+    input  wire [                      2*`JV_PREG_N-1:0] ready_next,
     input  wire [            `JV_SUM_W*2*`JV_PREG_N-1:0] summary,
     input  wire [               `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input  wire [                         `JV_CTX_N-1:0] rob_head_valid,
@@ -151,6 +151,7 @@ module jv_sched_cvt (
 
   wire [CTX_N-1:0] head_valid;
   wire [CTX_N*ENTRY_W-1:0] head_entry;
+  wire [CTX_N*ENTRY_W-1:0] follow_entry;
   wire [CTX_N-1:0] pop;
   reg [CTX_N-1:0] select;
 
@@ -159,16 +160,17 @@ module jv_sched_cvt (
       .WIDTH(ENTRY_W),
       .DEPTH(DEPTH)
   ) u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (flush),
-      .push      (disp_cvt ? ({{(CTX_N - 1) {1'b0}}, 1'b1} << disp_ctx) : {CTX_N{1'b0}}),
-      .push_entry(disp_entry),
-      .pop       (pop),
-      .head_valid(head_valid),
-      .head_entry(head_entry),
-      .room      (cvt_room),
-      .count     (queue_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (flush),
+      .push        (disp_cvt ? ({{(CTX_N - 1) {1'b0}}, 1'b1} << disp_ctx) : {CTX_N{1'b0}}),
+      .push_entry  (disp_entry),
+      .pop         (pop),
+      .head_valid  (head_valid),
+      .head_entry  (head_entry),
+      .follow_entry(follow_entry),
+      .room        (cvt_room),
+      .count       (queue_count)
   );
 
   // recent fma writebacks, newest first
@@ -180,6 +182,11 @@ module jv_sched_cvt (
   // per-context group and wait state
   reg     [       CTX_N-1:0] group_reg;
   reg     [       CTX_N-1:0] group_next;
+
+  // ready halves of the source of each head group, looked up a cycle ahead for the head and
+  // group that the context has then, because the pick feeds the fma grant
+  reg     [     CTX_N*2-1:0] src_halves_reg;
+  reg     [     CTX_N*2-1:0] src_halves_next;
 
   // an oldest trap-enabled narrowing op that may overflow goes first, from the cycle after
   // it turns oldest
@@ -318,7 +325,7 @@ module jv_sched_cvt (
         cand_halves[ctx*2+:2] = 2'b11;
       end
       cand_last[ctx] = (head_kind == `JV_CVTK_MOVE) | head_group;
-      src_ready[ctx] = head_valid[ctx] & ((halves_ready(ready, head_src) & head_need) == head_need);
+      src_ready[ctx] = head_valid[ctx] & ((src_halves_reg[ctx*2+:2] & head_need) == head_need);
 
       // source from the bypass, or from read ports the fma leaves free
       hit_new = fwd_valid_reg[0] & (fwd_pd_reg[0+:PREG_W] == head_src);
@@ -412,6 +419,30 @@ module jv_sched_cvt (
 
   assign pop = select & cand_last;
 
+  // the next group's source: group 1 of the head after its group 0 goes, the next entry's
+  // group 0 after a pop or a push into the empty queue, otherwise the same
+  integer next_ctx;
+  reg next_narrow;
+  reg [1:0] next_pa0;
+  reg [1:0] next_pa1;
+  reg [1:0] next_follow;
+
+  always @* begin
+    for (next_ctx = 0; next_ctx < CTX_N; next_ctx = next_ctx + 1) begin
+      next_narrow = head_entry[next_ctx*ENTRY_W+E_KIND+:KIND_W] == `JV_CVTK_NARROW;
+      next_pa0 = halves_ready(ready_next, head_entry[next_ctx*ENTRY_W+E_PA0+:PREG_W]);
+      next_pa1 = halves_ready(ready_next, head_entry[next_ctx*ENTRY_W+E_PA1+:PREG_W]);
+      next_follow = halves_ready(ready_next, follow_entry[next_ctx*ENTRY_W+E_PA0+:PREG_W]);
+      if (select[next_ctx] && !cand_last[next_ctx]) begin
+        src_halves_next[next_ctx*2+:2] = next_narrow ? next_pa1 : next_pa0;
+      end else if (pop[next_ctx] || !head_valid[next_ctx]) begin
+        src_halves_next[next_ctx*2+:2] = next_follow;
+      end else begin
+        src_halves_next[next_ctx*2+:2] = (next_narrow && group_reg[next_ctx]) ? next_pa1 : next_pa0;
+      end
+    end
+  end
+
   integer urgent_ctx;
   reg [ENTRY_W-1:0] urgent_head;
 
@@ -481,6 +512,7 @@ module jv_sched_cvt (
       fwd_pd_reg      <= {(FWD_N * PREG_W) {1'b0}};
       fwd_ctx_reg     <= {(FWD_N * CTX_W) {1'b0}};
       group_reg       <= {CTX_N{1'b0}};
+      src_halves_reg  <= {(CTX_N * 2) {1'b0}};
       urgent_reg      <= {CTX_N{1'b0}};
       wait_reg        <= {(CTX_N * WAIT_W) {1'b0}};
       pointer_reg     <= {CTX_W{1'b0}};
@@ -516,6 +548,7 @@ module jv_sched_cvt (
       end
 
       group_reg       <= group_next;
+      src_halves_reg  <= src_halves_next;
       urgent_reg      <= urgent_next;
       wait_reg        <= wait_next;
       pointer_reg     <= pointer_next;

@@ -12,6 +12,7 @@ module jv_sched_shared_queue #(
     input  wire [                  `JV_CTX_N-1:0] pop,
     output wire [                  `JV_CTX_N-1:0] head_valid,
     output wire [            `JV_CTX_N*WIDTH-1:0] head_entry,
+    output reg  [            `JV_CTX_N*WIDTH-1:0] follow_entry,
     output wire [                  `JV_CTX_N-1:0] room,
     output wire [`JV_CTX_N*($clog2(DEPTH)+1)-1:0] count
 );
@@ -93,6 +94,9 @@ module jv_sched_shared_queue #(
       give = pop[ctx] & (held != {CNT_W{1'b0}});
       arrive = fetch_valid_reg & (fetch_ctx_reg == ctx[CTX_W-1:0]);
       second_entry = second_valid_reg[ctx] ? second_reg[ctx*WIDTH+:WIDTH] : fetch_data[WIDTH-1:0];
+
+      // the entry that a pop, or a push into the empty queue, makes the head
+      follow_entry[ctx*WIDTH+:WIDTH] = (held > ONE) ? second_entry : push_entry;
 
       read_ptr_next[ctx*PTR_W+:PTR_W] = read_ptr;
       write_ptr_next[ctx*PTR_W+:PTR_W] = write_ptr;

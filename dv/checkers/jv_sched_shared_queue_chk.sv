@@ -12,6 +12,7 @@ module jv_sched_shared_queue_chk #(
     input wire [                  `JV_CTX_N-1:0] pop,
     input wire [                  `JV_CTX_N-1:0] head_valid,
     input wire [            `JV_CTX_N*WIDTH-1:0] head_entry,
+    input wire [            `JV_CTX_N*WIDTH-1:0] follow_entry,
     input wire [                  `JV_CTX_N-1:0] room,
     input wire [`JV_CTX_N*($clog2(DEPTH)+1)-1:0] count,
     input wire [                  `JV_CTX_N-1:0] second_valid_reg,
@@ -68,6 +69,10 @@ module jv_sched_shared_queue_chk #(
       a_second_ready :
       assert property (@(posedge clk) disable iff (!rst_n)
           count_reg > 1 |-> second_valid_reg[gctx] != arrive);
+      // the entry that a pop, or a push into the empty queue, makes the head
+      a_follow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          follow_entry[gctx*WIDTH+:WIDTH] == (count_reg > 1 ? queue_entry[1] : push_entry));
     end
   endgenerate
 
@@ -85,6 +90,7 @@ bind jv_sched_shared_queue jv_sched_shared_queue_chk #(
     .pop             (pop),
     .head_valid      (head_valid),
     .head_entry      (head_entry),
+    .follow_entry    (follow_entry),
     .room            (room),
     .count           (count),
     .second_valid_reg(second_valid_reg),

@@ -26,6 +26,7 @@ module jv_sched_shared_queue_formal #(
   wire [      CTX_N-1:0] pop = pop_any ? ({{(CTX_N - 1) {1'b0}}, 1'b1} << pop_ctx) : '0;
   wire [      CTX_N-1:0] head_valid;
   wire [CTX_N*WIDTH-1:0] head_entry;
+  wire [CTX_N*WIDTH-1:0] follow_entry;
   wire [      CTX_N-1:0] room;
   wire [CTX_N*CNT_W-1:0] count;
 
@@ -41,6 +42,7 @@ module jv_sched_shared_queue_formal #(
       .pop       (pop),
       .head_valid(head_valid),
       .head_entry(head_entry),
+      .follow_entry(follow_entry),
       .room      (room),
       .count     (count)
   );
@@ -78,6 +80,19 @@ module jv_sched_shared_queue_formal #(
 
   a_count :
   assert property (@(posedge clk) init_reg || count == count_reg);
+
+  // the follow entry is the head after a pop, or after a push into the empty queue
+  reg [      CTX_N-1:0] follow_due_reg;
+  reg [CTX_N*WIDTH-1:0] follow_reg;
+  integer               follow_ctx;
+
+  always @(posedge clk) begin
+    for (follow_ctx = 0; follow_ctx < CTX_N; follow_ctx = follow_ctx + 1) begin
+      follow_due_reg[follow_ctx] <= rst_n && !clear[follow_ctx] &&
+          (pop[follow_ctx] || count_reg[follow_ctx*CNT_W+:CNT_W] == {CNT_W{1'b0}});
+    end
+    follow_reg <= follow_entry;
+  end
 
   // one entry of one context, both chosen by the solver, followed from its push to its pop
   reg              track_active_reg;
@@ -142,6 +157,9 @@ module jv_sched_shared_queue_formal #(
 
       a_valid :
       assert property (@(posedge clk) init_reg || head_valid[gctx] == (held != '0));
+      a_follow :
+      assert property (@(posedge clk) init_reg || !follow_due_reg[gctx] || !head_valid[gctx] ||
+                       head_entry[gctx*WIDTH+:WIDTH] == follow_reg[gctx*WIDTH+:WIDTH]);
       a_room :
       assert property (@(posedge clk) init_reg || room[gctx] == (held != FULL));
       a_count_bound :
