@@ -180,15 +180,14 @@ module jv_sched_fma_arb (
     end
   end
 
-  reg     [ CTX_N-1:0] urgent_now;
-  reg     [ CTX_N-1:0] urgent_free;
-  reg     [ CTX_N-1:0] withheld;
-  reg     [ CTX_N-1:0] candidate;
-  reg     [ CTX_N-1:0] candidate_free;
-  reg     [ CTX_N-1:0] lowest;
-  reg     [LEAD_W-1:0] advance;
-  integer              ctx;
-  integer              other;
+  reg     [CTX_N-1:0] urgent_now;
+  reg     [CTX_N-1:0] urgent_free;
+  reg     [CTX_N-1:0] withheld;
+  reg     [CTX_N-1:0] candidate;
+  reg     [CTX_N-1:0] candidate_free;
+  reg     [CTX_N-1:0] lowest;
+  integer             ctx;
+  integer             other;
 
   always @* begin
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
@@ -249,13 +248,26 @@ module jv_sched_fma_arb (
         end
       end
     end
-    advance = {LEAD_W{1'b0}};
-    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
-      if (lowest[ctx]) begin
-        advance = lead_reg[ctx];
-      end
-    end
   end
+
+  // a lead lowered by another lead, down to zero, and a lead raised by a step, up to the top
+  function automatic [LEAD_W-1:0] lead_less;
+    input [LEAD_W-1:0] lead;
+    input [LEAD_W-1:0] base;
+    begin
+      lead_less = lead > base ? lead - base : {LEAD_W{1'b0}};
+    end
+  endfunction
+
+  function automatic [LEAD_W-1:0] lead_plus;
+    input [LEAD_W-1:0] lead;
+    input [LEAD_W-1:0] raise;
+    reg [LEAD_W:0] sum;
+    begin
+      sum = {1'b0, lead} + {1'b0, raise};
+      lead_plus = sum[LEAD_W] ? {LEAD_W{1'b1}} : sum[LEAD_W-1:0];
+    end
+  endfunction
 
   // allowance between four ops owed and one op in hand
   function automatic signed [ALLOW_W-1:0] allow_clamp;
@@ -273,35 +285,55 @@ module jv_sched_fma_arb (
     end
   endfunction
 
-  // lead, allowance and wait updates. Each is worked out both with and without a grant, and
-  // the grant only picks one, because it comes late in the cycle.
+  // lead, allowance and wait updates. The leads are worked out for every context that could
+  // set the advance, and the allowances with and without a grant, so that the ready bits and
+  // the grant, which come late in the cycle, only select among them.
   reg [LEAD_W-1:0] lowered;
-  reg [LEAD_W:0] raised;
+  reg [LEAD_W-1:0] raised;
+  reg [LEAD_W-1:0] urgent_lowered;
+  reg [LEAD_W-1:0] urgent_raised;
   reg signed [ALLOW_W-1:0] allow_sum;
   reg signed [ALLOW_W-1:0] allow_paid;
   integer update;
+  integer base;
 
   always @* begin
     for (update = 0; update < CTX_N; update = update + 1) begin
-      lowered = lead_reg[update] > advance ? lead_reg[update] - advance : {LEAD_W{1'b0}};
-      raised  = {1'b0, lowered} + {1'b0, step[update]};
+      lowered = lead_reg[update];
+      raised = lead_plus(lead_reg[update], step[update]);
+      urgent_lowered = urgent_lead_reg[update];
+      urgent_raised = lead_plus(urgent_lead_reg[update], step[update]);
+      if (|lowest) begin
+        lowered = {LEAD_W{1'b0}};
+        raised = {LEAD_W{1'b0}};
+        urgent_lowered = {LEAD_W{1'b0}};
+        urgent_raised = {LEAD_W{1'b0}};
+        for (base = 0; base < CTX_N; base = base + 1) begin
+          // contexts tied for the lowest lead give the same values
+          if (lowest[base]) begin
+            lowered = lowered | lead_less(lead_reg[update], lead_reg[base]);
+            raised = raised | lead_plus(lead_less(lead_reg[update], lead_reg[base]), step[update]);
+            urgent_lowered = urgent_lowered | lead_less(urgent_lead_reg[update], lead_reg[base]);
+            urgent_raised = urgent_raised |
+                lead_plus(lead_less(urgent_lead_reg[update], lead_reg[base]), step[update]);
+          end
+        end
+      end
+
       if (grant[update]) begin
-        lead_next[update] = raised[LEAD_W] ? {LEAD_W{1'b1}} : raised[LEAD_W-1:0];
+        lead_next[update] = raised;
       end else if (|grant) begin
         lead_next[update] = lowered;
       end else begin
         lead_next[update] = lead_reg[update];
       end
 
-      lowered = urgent_lead_reg[update] > advance ?
-          urgent_lead_reg[update] - advance : {LEAD_W{1'b0}};
-      raised = {1'b0, lowered} + {1'b0, step[update]};
       if (flush[update]) begin
         urgent_lead_next[update] = {LEAD_W{1'b0}};
       end else if (grant[update] && !empty_turn[update]) begin
-        urgent_lead_next[update] = raised[LEAD_W] ? {LEAD_W{1'b1}} : raised[LEAD_W-1:0];
+        urgent_lead_next[update] = urgent_raised;
       end else if (|grant) begin
-        urgent_lead_next[update] = lowered;
+        urgent_lead_next[update] = urgent_lowered;
       end else begin
         urgent_lead_next[update] = urgent_lead_reg[update];
       end
