@@ -15,10 +15,9 @@ oldest_equal: depth 12
 oldest_4211: mode prove
 oldest_4211: depth 12
 progress_one: mode prove
-progress_one: depth 4
+progress_one: depth 2
 progress_4211: mode prove
-progress_4211: depth 4
-progress_4211: timeout 900
+progress_4211: depth 2
 reach: mode cover
 reach: depth 16
 progress_reach: mode cover

@@ -58,7 +58,7 @@ module jv_sched_fma_arb_formal (
       .free_grant (free_grant)
   );
 
-  // start in reset, weights fixed after it
+  // start in reset, weights fixed after it and the tracked context from the first cycle
   // the solver starts from this value, and the harness is never synthesized
   /* verilator lint_off PROCASSINIT */
   reg                      init_reg = 1'b1;
@@ -168,7 +168,8 @@ module jv_sched_fma_arb_formal (
   always @* begin
     if (init_reg) assume (!rst_n);
     if (!rst_n) assume (flush == {CTX_N{1'b0}});
-    if (!init_reg) assume (csr_weight == weight_reg && track_ctx == track_ctx_reg);
+    if (!init_reg) assume (csr_weight == weight_reg);
+    assume (track_ctx == track_ctx_reg);
     assume ((flush & flush_reg) == {CTX_N{1'b0}});
     assume ((op_eligible & ~op_free) == {CTX_N{1'b0}});
     assume ((op_free & ~op_ready) == {CTX_N{1'b0}});
@@ -340,6 +341,8 @@ module jv_sched_fma_arb_formal (
   reg     [  CTX_N-1:0] urgent_ref;
   reg     [SLOTS_W-1:0] overrun;
   reg     [   LEAD_W:0] raised      [0:CTX_N-1];
+  reg     [ LEAD_W-1:0] lead_ref_next[0:CTX_N-1];
+  reg     [ LEAD_W-1:0] urgent_ref_next[0:CTX_N-1];
   integer               other;
   integer               third;
 
@@ -371,6 +374,10 @@ module jv_sched_fma_arb_formal (
       urgent_raised[ctx] = {1'b0, (urgent_lead_ref_reg[ctx] > advance) ?
           urgent_lead_ref_reg[ctx] - advance : {LEAD_W{1'b0}}} +
           ((grant[ctx] && !held[ctx] && !turn_empty) ? {1'b0, step_ref[ctx]} : {(LEAD_W + 1) {1'b0}});
+      lead_ref_next[ctx] = raised[ctx][LEAD_W] ? {LEAD_W{1'b1}} : raised[ctx][LEAD_W-1:0];
+      if (flush[ctx]) urgent_ref_next[ctx] = {LEAD_W{1'b0}};
+      else if (urgent_raised[ctx][LEAD_W]) urgent_ref_next[ctx] = {LEAD_W{1'b1}};
+      else urgent_ref_next[ctx] = urgent_raised[ctx][LEAD_W-1:0];
     end
   end
 
@@ -378,14 +385,10 @@ module jv_sched_fma_arb_formal (
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       if (!rst_n) begin
         lead_ref_reg[ctx] <= {LEAD_W{1'b0}};
-      end else begin
-        lead_ref_reg[ctx] <= raised[ctx][LEAD_W] ? {LEAD_W{1'b1}} : raised[ctx][LEAD_W-1:0];
-      end
-      if (!rst_n || flush[ctx]) begin
         urgent_lead_ref_reg[ctx] <= {LEAD_W{1'b0}};
       end else begin
-        urgent_lead_ref_reg[ctx] <= urgent_raised[ctx][LEAD_W] ?
-            {LEAD_W{1'b1}} : urgent_raised[ctx][LEAD_W-1:0];
+        lead_ref_reg[ctx] <= lead_ref_next[ctx];
+        urgent_lead_ref_reg[ctx] <= urgent_ref_next[ctx];
       end
       if (!rst_n || flush[ctx] || grant[ctx] || !op_oldest[ctx]) begin
         waited_reg[ctx] <= 4'd0;
@@ -568,15 +571,21 @@ module jv_sched_fma_arb_formal (
     end
   endfunction
 
+  // the grants of each other context that the wait still pays for, counted by the harness:
+  // those taken while it is less than a step ahead of the tracked context by lead, those
+  // while it is less than a step ahead by urgent lead, and one for a place ahead in the
+  // ready order
+  localparam COUNT_W = 5;
+  reg [COUNT_W-1:0] lead_count_reg  [0:CTX_N-1];
+  reg [COUNT_W-1:0] urgent_count_reg[0:CTX_N-1];
+  reg [  CTX_N-1:0] order_count_reg;
+
   reg [BUDGET_W-1:0] bound;
   reg [BUDGET_W-1:0] cost_left;
   reg [BUDGET_W-1:0] climb;
   reg [BUDGET_W-1:0] grants_left;
   reg [BUDGET_W-1:0] dues_left;
   reg [BUDGET_W-1:0] slot_left;
-  reg signed [LEAD_W+2:0] gap;
-  reg signed [LEAD_W+2:0] urgent_gap;
-  reg [LEAD_W+1:0] short;
   reg [ALLOW_W:0] owed;
   wire [WEIGHT_W-1:0] track_weight = csr_weight[track*WEIGHT_W+:WEIGHT_W];
 
@@ -594,26 +603,10 @@ module jv_sched_fma_arb_formal (
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       if (ctx[CTX_W-1:0] != track) begin
         bound = bound + GRANT_COST * (2 * grants_most(step_ref[ctx]) + 1'b1);
-        gap   = $signed({3'b000, lead_ref_reg[ctx]}) - $signed({3'b000, lead_ref_reg[track]});
-        if (gap < $signed({3'b000, step_ref[ctx]})) begin
-          short = $unsigned($signed({3'b000, step_ref[ctx]}) - gap) + {2'b00, step_ref[ctx]} - 1'b1;
-          grants_left = grants_left +
-              ({{(BUDGET_W - LEAD_W - 2) {1'b0}}, short} >> step_shift(step_ref[ctx]));
-        end
-        // an op issued raises the urgent lead by a step, which only the context's flush clears
-        urgent_gap = $signed({3'b000, urgent_lead_ref_reg[ctx]}) -
-            $signed({3'b000, lead_ref_reg[track]});
-        if (urgent_gap < $signed({3'b000, step_ref[ctx]})) begin
-          short = $unsigned($signed({3'b000, step_ref[ctx]}) - urgent_gap) +
-              {2'b00, step_ref[ctx]} - 1'b1;
-          grants_left = grants_left +
-              ({{(BUDGET_W - LEAD_W - 2) {1'b0}}, short} >> step_shift(step_ref[ctx]));
-        end
+        grants_left = grants_left + {{(BUDGET_W - COUNT_W) {1'b0}}, lead_count_reg[ctx]} +
+            {{(BUDGET_W - COUNT_W) {1'b0}}, urgent_count_reg[ctx]} +
+            {{(BUDGET_W - 1) {1'b0}}, order_count_reg[ctx]};
         dues_left = dues_left + {{(BUDGET_W - 2) {1'b0}}, blocked_reg[2*ctx+:2]};
-
-        // a grant at equal leads that saturates the lead leaves the gap short of a step, but
-        // puts the tracked op first in the ready order
-        if (u_arb.ahead[ctx*CTX_N+track]) grants_left = grants_left + 1'b1;
       end
     end
     if (!busy_reg) slot_left = {BUDGET_W{1'b0}};
@@ -666,6 +659,78 @@ module jv_sched_fma_arb_formal (
       budget_reg <= budget_sum > $signed({2'b00, BUDGET_MAX}) ?
           $signed({1'b0, BUDGET_MAX}) : budget_sum[BUDGET_W:0];
       track_wait_reg <= track_wait_reg + (track_wait_reg != BUDGET_MAX);
+    end
+  end
+
+  // each count covers its lead: with n grants counted, the context's lead (or urgent lead)
+  // plus n steps is at least a step above the tracked context's lead. A grant of the context
+  // uses up a count whose relation still holds after it and its place in the ready order, and
+  // its flush renews its urgent count, which the reopen credit pays for. The counts start at
+  // the largest figures of the bound, and so the potential only needs linear relations of
+  // the leads.
+  localparam SPAN_W = LEAD_W + 6;
+  reg signed [SPAN_W-1:0] lead_span       [0:CTX_N-1];
+  reg signed [SPAN_W-1:0] urgent_span     [0:CTX_N-1];
+  reg signed [SPAN_W-1:0] lead_span_used  [0:CTX_N-1];
+  reg signed [SPAN_W-1:0] urgent_span_used[0:CTX_N-1];
+
+  function automatic signed [SPAN_W-1:0] span;
+    input [LEAD_W-1:0] lead;
+    input [LEAD_W-1:0] track_lead;
+    input [COUNT_W-1:0] count;
+    input [LEAD_W-1:0] step;
+    begin
+      span = $signed({{(SPAN_W - LEAD_W) {1'b0}}, lead}) -
+          $signed({{(SPAN_W - LEAD_W) {1'b0}}, track_lead}) +
+          $signed({{(SPAN_W - COUNT_W) {1'b0}}, count} << step_shift(step)) -
+          $signed({{(SPAN_W - LEAD_W) {1'b0}}, step});
+    end
+  endfunction
+
+  always @* begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      lead_span[ctx] = span(lead_ref_reg[ctx], lead_ref_reg[track], lead_count_reg[ctx],
+                            step_ref[ctx]);
+      urgent_span[ctx] = span(urgent_lead_ref_reg[ctx], lead_ref_reg[track],
+                              urgent_count_reg[ctx], step_ref[ctx]);
+      lead_span_used[ctx] = span(lead_ref_next[ctx], lead_ref_next[track],
+                                 lead_count_reg[ctx] - 1'b1, step_ref[ctx]);
+      urgent_span_used[ctx] = span(urgent_ref_next[ctx], lead_ref_next[track],
+                                   urgent_count_reg[ctx] - 1'b1, step_ref[ctx]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      if (!rst_n || !track_on || track_grant) begin
+        lead_count_reg[ctx]   <= grants_most(step_ref[ctx]);
+        urgent_count_reg[ctx] <= grants_most(step_ref[ctx]);
+        order_count_reg[ctx]  <= 1'b1;
+      end else begin
+        if (grant[ctx] && lead_count_reg[ctx] != 0 && lead_span_used[ctx] >= 0)
+          lead_count_reg[ctx] <= lead_count_reg[ctx] - 1'b1;
+        if (flush[ctx]) urgent_count_reg[ctx] <= grants_most(step_ref[ctx]);
+        else if (grant[ctx] && urgent_count_reg[ctx] != 0 && urgent_span_used[ctx] >= 0)
+          urgent_count_reg[ctx] <= urgent_count_reg[ctx] - 1'b1;
+        if (grant[ctx]) order_count_reg[ctx] <= 1'b0;
+      end
+    end
+  end
+
+  // the tracked op waits in the ready order from its second cycle, where a context behind it
+  // never moves ahead
+  always @* begin
+    if (!init_reg) assert (track_wait_reg <= BUDGET_MAX);
+    if (track_on) begin
+      if (track_wait_reg != 0) assert (u_arb.waiting_reg[track]);
+      for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+        if (ctx[CTX_W-1:0] != track) begin
+          assert (lead_span[ctx] >= 0 && urgent_span[ctx] >= 0);
+          assert (lead_count_reg[ctx] <= grants_most(step_ref[ctx]) &&
+                  urgent_count_reg[ctx] <= grants_most(step_ref[ctx]));
+          if (u_arb.ahead[ctx*CTX_N+track] || track_wait_reg == 0) assert (order_count_reg[ctx]);
+        end
+      end
     end
   end
 

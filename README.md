@@ -174,7 +174,7 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 - `make pnr` has not passed for two units. `jv_vrf`, with its macros placed by hand and its ports timed from the clock of the macro each reaches (15d4ded), met setup (+1,280.2 ps) and hold (+20.0 ps) at global route with no overflow, and its detailed route had 503 violations left after the first pass and 436 after the second, when it was stopped unfinished. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route (bcb9fde, and again on d03f9ab), and its detailed route, at 80% of its first pass with 7,026 violations, was stopped unfinished too. Neither has finished a detailed route, and the scheduler changes since d03f9ab have not been laid out. The next attempt for `jv_sched` lowers `PLACE_DENSITY` together with the utilization, because the layers above M3 are 15% used or less and the violations are in the pin access of M2 and M3. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 - Synthesis of the whole block has not been run since the scheduler changes that followed commit d03f9ab. `jv_sched` alone (`syn/run_synth.sh jv_sched`) now has 163,999 cells and a worst register-to-register setup slack of -400.4 ps, against +175.7 ps at d03f9ab, so it misses 400 MHz, on the path from the convert queue head through the convert pick and the FMA grant to the FMA arbiter's leads. Its worst paths from input ports, which are internal wires of the block, are -396.4 ps (`ld_wr_pd`) and -79.5 ps (`fma_mark`).
 - The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks.
-- The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry was proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context, and its induction no longer closes with the urgent lead (see below). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
+- The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context and by 360 to 1,080 more with every trap, depending on that context's weight. The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
 - Two of the 25 load-store mutants drawn so far survive their unit tests, and both are proved equivalent by SymbiYosys miters with k-induction (`dv/mutants/equivalent.tsv`, `dv/mutants/equiv/run.sh 38` and `46`). Mutant 38 sets the default of the request decode to ones, which every field of the request then overwrites, and its miter closes at depth 4 at full size. Mutant 46 sets the reset value of the TLB's drop bits to ones, which are read only while a slot walks and are written when the walk starts. Its miter closes at depth 2 with all four contexts and eight walk slots but four TLB entries, because at 32 entries the induction step was still undecided when the script's 15-minute limit stopped it. The other 23 are killed (`dv/mutants/run.sh jv_lsu_req jv_lsu_tlb jv_lsu_load jv_lsu_csr`). The five rows of access generation and the store unit are not drawn yet.
@@ -186,4 +186,3 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 - An indexed op's packet starts only when every older entry of its context is done, because the memory path has no view of the scheduler's ready bits, so back-to-back LDX or STX of one context are spaced by the load-store unit's round trip of the op ahead. Strided ops and unit-stride ops are not affected.
 - The formal harness of the store path ties every store check clean and presents no index read, so the proofs of `jv_vmem_store` cover the store rule without the check gating and without index reads, which are checked in simulation only.
 - A trapping context whose handler never returns, or returns later than its TURN_LIMIT, keeps empty turns for TURN_LIMIT cycles after its flush (256 from reset), and those are lost lane time of its own share.
-- The FMA arbiter's progress proof at 4:2:1:1 (`jv_sched_fma_arb/progress_4211`) does not close. Since the urgent lead was added, the progress potential also counts each other context's urgent grants by its urgent lead, and credits each flush of another context with the urgent grants that clearing its urgent lead allows again, so the closed bound B' is 2,184 cycles at 1:1:1:1 and 2,648 to 4,136 cycles at 4:2:1:1 (it was 1,284 and 1,508 to 2,276). It grows by 36 cycles with every trap or hold start of another context, and by 360 to 1,080 more with every trap, depending on that context's weight. With this count `progress_one` is proved at 1:1:1:1 by induction at depth 4 (34 minutes), while `progress_4211` passes its base case at depth 4 and its induction step was still undecided after 50 minutes. It is listed in `dv/formal/known_failures.txt` as undecided and runs with a 15-minute time-out, so `make formal` reports it as an expected failure when it ends with UNKNOWN or TIMEOUT, and as a failure when its base case finds a counterexample (FAIL) or the proof passes. The simulation twins of both bounds, updated to the new figures, pass in the top-level tests run with them (`random_mix` seeds 1 to 6, both share targets and nine trap-latency tests). The oldest-entry proofs (`oldest_equal`, `oldest_4211`) prove the ten-cycle wait with the urgent lead below the step.

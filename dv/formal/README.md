@@ -24,7 +24,7 @@ A BMC task is reported as "BMC at depth N" and a prove task as proved. A task li
 | `jv_vmem_store/drain` | with the sink always ready and every read granted at once, a store reads its second half at most 9 cycles after it becomes eligible (oldest, or behind a store that has read both halves) and each beat leaves 2 cycles after its read; an eligible store is never squashed | k-induction at depth 2, unbounded | `a_store_drained`, `a_beat_drained` in `jv_vmem_store_twin` |
 | `jv_sched_fma_arb/reference` | the arbiter's leads, urgent leads, allowances and oldest-entry waits follow the documented rules recomputed from its ports, the urgent lead never exceeds the lead, the ready order of the waiting contexts is a strict total order, and the slot keeps within its read cycles, at any fixed weights | k-induction at depth 2, unbounded | `a_lead_rule`, `a_allow_rule`, `a_wait_rule` in `jv_sched_fma_arb_twin` |
 | `jv_sched_fma_arb/oldest_equal`, `oldest_4211` | a conflict-free FMA op that is its context's oldest entry is granted at most 10 cycles after it becomes oldest, at equal and at 4:2:1:1 weights, while its context's urgent lead is below its step and no other context has a due or urgent op | k-induction at depth 12, unbounded, with the relations of the `reference` task assumed | `a_oldest_wait` in `jv_sched_fma_arb_twin` |
-| `jv_sched_fma_arb/progress_one`, `progress_4211` | a continuously eligible FMA head op is granted within B cycles plus 12 for every withheld cycle once its context is within its rate and a term for every flush of another context, and within B' cycles plus the terms for the flushes and hold starts of the other contexts in that time (see FMA progress bound), at 1:1:1:1 and at 4:2:1:1; a context gives at most three notices between two grants of its ops, flushes or hold starts | k-induction at depth 4, unbounded, for `progress_one`; for `progress_4211` the base case passes at depth 4 and the induction step is undecided (see Limits) | `a_progress`, `a_progress_quiet`, `a_notice_most` in `jv_sched_fma_arb_twin` |
+| `jv_sched_fma_arb/progress_one`, `progress_4211` | a continuously eligible FMA head op is granted within B cycles plus 12 for every withheld cycle once its context is within its rate and a term for every flush of another context, and within B' cycles plus the terms for the flushes and hold starts of the other contexts in that time (see FMA progress bound), at 1:1:1:1 and at 4:2:1:1; a context gives at most three notices between two grants of its ops, flushes or hold starts | k-induction at depth 2, unbounded | `a_progress`, `a_progress_quiet`, `a_notice_most` in `jv_sched_fma_arb_twin` |
 | `jv_lsu_req/queue` | per-context request queues at full size: the count stays within the depth and equals the writes stored less the pops, almost-full is high exactly from three free entries and full exactly at the depth, a write while full is not stored and leaves every entry as it was, and each request reaches the head in write order with its tag, base and stride, its live bit cleared by a kill | k-induction at depth 4, unbounded | `a_model_count`, `a_order` in `jv_lsu_req_chk` |
 | `jv_lsu_tlb/walks` | at two contexts and four entries: at most one walk per context and port outstanding, a fill writes the page that its own tag walked and never follows an invalidation of its context (and page) that met the walk from its request to its response or a walk with no mapping, no two valid entries hold one context and page, and a hit on a page returns its cached translation, the held answer of the lookup's own context and port, or that walk's response in the lookup cycle | k-induction at depth 3, unbounded | `a_walk_single`, `a_fill_page`, `a_fill_fresh`, `a_unique`, `a_hit_mapping` in `jv_lsu_tlb_chk` |
 | `jv_lsu_load/stream` | at two contexts, four rows per context and four lanes: the rows in use per context never exceed its reduced count and match `ld_room`, a read address leaves only while its context holds two rows, RREADY is high outside reset, and each context's beats leave half 0 then half 1, only for closed ops, each op's pair after those of the ops opened before it, a dead op's with zero data and no fault, and a faulty op's with its lowest fault slot flagged | BMC at depth 19 (the reset cycle and 18 more) | `a_rows_held`, `a_read_address_rows`, `a_rready`, `a_beat_order`, `a_beat_closed`, `a_beat_dead`, `a_beat_fault` in `jv_lsu_load_chk` |
@@ -57,7 +57,7 @@ An FMA op is continuously eligible from the first cycle in which the arbiter see
 - A grant holds the slot for at most 16 cycles, six read cycles with two convert waits on each after the first. A pick of a blocked op in the same cycle can add one to that op's due count, and a due grant needs two, so every grant is charged 24 cycles, and a grant in flight with the due counts outstanding when c enters its rate 63.
 - Once c is within its rate, a cycle in which the slot is free and a notice of a context that goes first withholds c can hand the slot to a two-slot op of a context behind c and add a due count, so it is charged 12 cycles. Before that, the allowance term pays for every cycle.
 
-The bound is B = 8W/w + 1 + 63 + 24 × (2 × ceil((4095 + s)/s) + 1) summed over the other contexts. That is 888 cycles at 1:1:1:1, and 1064, 1464, 1688 and 1688 cycles for contexts 0 to 3 at 4:2:1:1. Each flush of another context j in the wait adds 24 × (ceil((4095 + s)/s) + 1) cycles, which is 144 at a step of 1024, 240 at 512 and 432 at 256. The proof is a potential argument checked by induction: the cycles that these terms still allow never exceed B less the cycles waited plus 12 per withheld cycle and the flush terms, and every waited cycle lowers them by at least one. The bound is larger than a count of lead grants alone, because it also covers urgent, due and saturated grants and the due counts.
+The bound is B = 8W/w + 1 + 63 + 24 × (2 × ceil((4095 + s)/s) + 1) summed over the other contexts. That is 888 cycles at 1:1:1:1, and 1064, 1464, 1688 and 1688 cycles for contexts 0 to 3 at 4:2:1:1. Each flush of another context j in the wait adds 24 × (ceil((4095 + s)/s) + 1) cycles, which is 144 at a step of 1024, 240 at 512 and 432 at 256. The proof is a potential argument checked by induction. For each other context the harness counts the grants that the wait still pays for: grants by lead, grants by urgent lead and one for a place ahead in the ready order, each set to its term of B when the wait starts. Each count is tied to the leads by an asserted relation. With n grants left by lead, the context's lead plus n steps is at least one step above the lead of the waiting context, the same holds for the urgent lead, and a context ahead of the waiting op in the ready order still has its place counted. A grant of the context uses up each count whose relation still holds after it, and its flush renews the urgent count. The cycles that the counts, the slot, the allowance and the due counts still allow never exceed B less the cycles waited plus 12 per withheld cycle and the flush terms, and every waited cycle lowers them by at least one. The bound is larger than a count of lead grants alone, because it also covers urgent, due and saturated grants and the due counts.
 
 Notices are bounded as well. Between two grants of its ops, its flushes or the starts of its holds, a context gives at most three notices: one for a dispatch that leaves the op not ready, then at most two before the op is ready, after which it stays ready. Charging three notices of 12 cycles to every grant, and to the entry term for each other context, gives the closed bound B' = 8W/w + 1 + 171 + 60 × (2 × ceil((4095 + s)/s) + 1) summed over the other contexts, with no credit for withheld cycles. A flush or hold start of another context renews its notices and adds 36 cycles, and a flush of j also adds 60 × (ceil((4095 + s)/s) + 1) cycles for the urgent grants it allows again. B' is 2184 cycles at 1:1:1:1, and 2648, 3624, 4136 and 4136 cycles for contexts 0 to 3 at 4:2:1:1, so the op is granted within B' cycles while no other context traps or is held.
 
@@ -65,7 +65,7 @@ Notices are bounded as well. Between two grants of its ops, its flushes or the s
 
 The oldest-entry tasks need induction at depth 12, because a path has to reach back to the grant that holds the slot when the op becomes oldest, and at depths 8 to 11 the step fails. Their base case takes the relations of the `reference` task as assumptions, because with them asserted it did not get past step 8 in five minutes, having to show two differently built lead updates equal. The arbiter raises its near-urgent flag a cycle ahead from the read cycles announced for the next cycle, which are the current head op's unless an op is dispatched into an empty queue, so an op granted with six read cycles while the waiting op is near urgent keeps its read cycles protected in the cycle after its grant, when it no longer counts in the overrun, and the cover task reaches a grant at exactly the ten-cycle wait.
 
-The closed progress bound still grows with every flush and hold start of another context, because each lets that context give new notices, and both bounds grow with every flush of another context, because it clears that context's urgent lead. No proof limits how often the other contexts trap or are held. With the urgent grants counted and the flushes credited as above, `progress_one` closes by induction at depth 4 in 34 minutes of bitwuzla. `progress_4211` passes its base case at depth 4, but its induction step was still undecided after 50 minutes with three cycles unrolled, so it is listed as a known failure and the bounds at 4:2:1:1 are checked in simulation only. Both bounds are loose, since each grant is charged its longest slot time and a due count, and they are stated at 1:1:1:1 and 4:2:1:1 only, because the steps and the allowance range change with the weights. The twin checks them only while one of these weightings holds.
+The closed progress bound still grows with every flush and hold start of another context, because each lets that context give new notices, and both bounds grow with every flush of another context, because it clears that context's urgent lead. No proof limits how often the other contexts trap or are held. Both progress tasks close by induction at depth 2, `progress_one` in about 6 minutes and `progress_4211` in about 10 minutes of bitwuzla. The counts of grants keep the potential linear in the leads. The same potential computed from the leads by rounded division left the induction step at 4:2:1:1 undecided after 50 minutes. Both bounds are loose, since each grant is charged its longest slot time and a due count, and they are stated at 1:1:1:1 and 4:2:1:1 only, because the steps and the allowance range change with the weights. The twin checks them only while one of these weightings holds.
 
 The rename proofs are bounded. For the rename partition the harness records, in two registers per written half and per architectural register, which writer each written half of a reorder entry follows and which writer of each name is the youngest, so the chain invariants compare fixed pairs of entries and never search the buffer. With every invariant of the chain task asserted, the induction step at the reduced size was still undecided after 28 minutes of yices. A 16-minute bitwuzla run with the done bits and the share test cut to free values, and a 20-minute yices run with four-entry reorder buffers, did not decide it either. The reorder-buffer invariants alone (window, head verdicts, payload row, writer chain and speculative map), which need nothing from the free list, were still undecided after 19 minutes of yices. At full size bitwuzla needed more than 3 GB by the fifth cycle of the chain invariants, so the chain task runs at the reduced size, where five cycles take about three minutes and the sixth took more than five. Six cycles after reset cover renames, completions, commits, the reuse of a freed register and traps with rollback in several contexts at once, but not a full reorder buffer or an empty free list.
 
