@@ -340,7 +340,7 @@ The 8 cycles do not cover a load or store whose bank half another context's conv
 
 Isolation. The isolation target is measured with a handler of fixed behaviour in the trapping context's core. It sees the trap record in its first cycle and pulses ``trap_ack`` h cycles later (h is the acknowledge delay, a parameter of the test). From the cycle after the acknowledge it writes again, in order, every op that it had written after the trapping op, and it does not write the trapping op again. The trap-free run writes the same ops with trapping disabled.
 
-A trap moves no commit of a context that stays within its rate, except by an op granted two or more cycles before that context turned ready on a convert or load write, or by a kept turn after the flush where the trapping context would not have competed. A context above its rate sees the trapping context's kept turns where its ops would have competed during the hold, and as a ready two-slot op after the flush. The lane time that the trap wastes is what the trap run spends on the FMA slot beyond the trap-free run: the read cycles of younger FMA groups that executed, were squashed and are written again by the handler, plus the empty cycles of kept turns. The trapping op's own read cycles are spent in both runs, because the handler does not write it again, so they are not counted. A handler that wrote it again would add them. When the lanes are busy every cycle and the trapping context ends its stream first, the others' last commits move later by exactly the wasted time, because the same work then finishes that much later. No arbitration order changes this sum, so it comes down only by wasting less lane time. Handing the turns to the others instead does not move backlogged contexts earlier for long, because the trapping context's allowance grows while it is away, up to one op, and puts it ahead again when it returns, so it takes those slots back. A context above its rate that runs a chain is moved earlier instead, by up to 14 cycles in the below-share case at 4:2:1:1 with h = 0, which is why the turns are kept.
+A trap moves no commit of a context that stays within its rate, except by an op granted two or more cycles before that context turned ready on a convert or load write, by a kept turn after the flush where the trapping context would not have competed, or by the changes of register placement and of register-write cycles described at the end of this section. A context above its rate sees the trapping context's kept turns where its ops would have competed during the hold, and as a ready two-slot op after the flush. The lane time that the trap wastes is what the trap run spends on the FMA slot beyond the trap-free run: the read cycles of younger FMA groups that executed, were squashed and are written again by the handler, plus the empty cycles of kept turns. The trapping op's own read cycles are spent in both runs, because the handler does not write it again, so they are not counted. A handler that wrote it again would add them. When the lanes are busy every cycle and the trapping context ends its stream first, the others' last commits move later by exactly the wasted time, because the same work then finishes that much later. No arbitration order changes this sum, so it comes down only by wasting less lane time. Handing the turns to the others instead does not move backlogged contexts earlier for long, because the trapping context's allowance grows while it is away, up to one op, and puts it ahead again when it returns, so it takes those slots back. A context above its rate that runs a chain is moved earlier instead, by up to 14 cycles in the below-share case at 4:2:1:1 with h = 0, which is why the turns are kept.
 
 Neither the mark nor the select hold shortens the wasted time, because the turns that they empty are still kept. The trapping context owns its share of the slot from the cycle after the trapping op's last read cycle, L1+1, until its handler's next FMA op is captured. With the trapping op the oldest entry at its writeback, the flush and the trap record come in L1+9, the acknowledge in L1+9+h, the first op written again in L1+10+h, renamed in L1+11+h and captured at its end, so the kept turns after the flush last h+3 cycles. With all four contexts backlogged the wasted time is the trapping context's share of the slot from L1+1 through L1+11+h, about (h + 11) x w0 / W cycles: 5.5, 6.5, 13.5 and 37.5 cycles for h = 0, 2, 16 and 64 at 4:2:1:1, where context 0 has half the slot, or 6, 8, 14 and 38 cycles rounded up to whole two-cycle turns. Before the select hold, a younger op that slipped past the mark spent part of the same turns on read cycles that were squashed, so the sum was the same.
 
@@ -354,7 +354,7 @@ The bound on the shifts follows from where the wasted time falls:
    * - case
      - shift of contexts 1 to 3, h + 3 within TURN_LIMIT
    * - contexts 1 to 3 below their share, either weight set
-     - none from the trap itself, because the lanes have idle cycles and the others find context 0's turns where its ops were. The grant effects named above remain: an op granted two or more cycles before a context turned ready, and a kept two-cycle turn after the flush where context 0 would not have competed or where its op had more read cycles.
+     - none from the trap itself, because the lanes have idle cycles and the others find context 0's turns where its ops were. The grant effects named above remain: an op granted two or more cycles before a context turned ready, and a kept two-cycle turn after the flush where context 0 would not have competed or where its op had more read cycles. A context that holds its whole register share can also see its registers placed in other banks and its convert results written in other cycles, as described below.
    * - all four backlogged, context 0's stream ends last
      - none from the arbitration, because the wasted time falls on context 0's own last ops.
    * - all four backlogged, context 0's stream ends first
@@ -362,7 +362,15 @@ The bound on the shifts follows from where the wasted time falls:
 
 At 4:2:1:1 context 0 has half the slot and ends first, so the isolation target of 4 cycles cannot be met with all four backlogged for any handler. The lane time that context 0 cannot use between L1+1 and its handler's return either goes to the others, which moves them earlier while it is away, or stays empty, which moves them later once context 0 ends first, and it is at least (0 + 11) / 2 = 5.5 cycles, six in whole turns. At 1:1:1:1 context 0 ends first when its ops have fewer read cycles than the others', and the wasted time of (h + 11) / 4 cycles then exceeds 4 cycles from h = 6 on. The turns are kept because handing them over moves the contexts above their rate earlier for the rest of the run, which the below-share cases do not allow.
 
-A trap can also change the work of the other contexts. Rename places a result in bank r mod 4 only while that bank has a free register, and otherwise in the lowest bank that has one. The rollback returns every register of the trapping context at once, and its handler takes registers again later, so with all four backlogged the free registers per bank differ between the two runs, other contexts' results land in other banks, and their ops have a different number of bank-conflict read cycles. In ``trap_isolation_equal_backlog_ack16`` and ``trap_isolation_equal_backlog_ack64`` with seed 2 (1:1:1:1, all four backlogged), contexts 1 to 3 issued the same 300 FMAW.VV each in 2,286 read cycles in the trap-free run and in 2,178 after a trap with h = 16, and in 1,940 with h = 64, and their last commits moved up to 70 and 347 cycles earlier. No arbitration rule changes this. The placement rule would have to keep each context's spills independent of the others', for example by a per-context quota of spare registers in each bank, which changes the allocation rule and is not part of this design.
+A trap can also change the work of the other contexts. Rename places a result in bank r mod 4 only while that bank has a free register, and otherwise in the lowest bank that has one. When the active contexts together hold every shared register, only the reserves of the idle contexts stay free, and a bank runs out whenever the results in flight crowd it. The rollback returns every register of the trapping context at once, and its handler takes registers again later, so the free registers per bank differ between the two runs, other contexts' results land in other banks, and their ops have a different number of bank-conflict read cycles. A dependent chain carries every such read cycle on to its later ops.
+
+With all four backlogged this changes the work by much more than the wasted time. In ``trap_isolation_equal_backlog_ack16`` and ``trap_isolation_equal_backlog_ack64`` with seed 2 (1:1:1:1), contexts 1 to 3 issued the same 300 FMAW.VV each in 2,286 read cycles in the trap-free run and in 2,178 after a trap with h = 16, and in 1,940 with h = 64, and their last commits moved up to 70 and 347 cycles earlier.
+
+It also moves a context below its FMA share. In the ``trap_isolation_*_chain_*`` tests only contexts 0 and 1 are active, each holds its register share (14 and 14 registers at 1:1:1:1, 18 and 10 at 4:2:1:1), and the four free registers are those kept for contexts 2 and 3. Context 1 runs the chain FMAW.VV v0:v1 = v18 x v19 + v0:v1, CVT.N v20 = v0:v1, FMAW.VV v2:v3 = v20 x v17 + v2:v3, CVT.N v18 = v2:v3, which places two of every six results in bank 0 and two in bank 2, while context 0's results fill all four banks alike. Banks 0 and 2 therefore run out. A spilled convert result always lands in a bank that its consumer reads in the same read cycle, and a spilled accumulator often does, which costs one more read cycle. At 1:1:1:1 with h = 0, context 1 placed 38 results outside their bank in the trap-free run and 22 after the trap, its FMA ops took 150 and 139 read cycles, and its commits moved by -7 to +3 cycles. At 4:2:1:1 with h = 64 the read cycles were 149 and 152, but they fell on other ops, and the commits moved by -9 to 0 cycles. No arbitration rule changes this.
+
+Two placement rules that keep each context's banks apart from the others' were measured and not kept. With no spill, where an op waits for a free register in bank r mod 4, the chain took 120 read cycles in both runs and moved by 0 to -2 cycles for h up to 64, but a context alone that writes every convert into bank 0 kept its lanes busy in only 70.7% of cycles, and the below-share isolation runs at 1:1:1:1 moved by up to +9 and -7 cycles. An op then waits while another context holds the spare registers of its bank. With each bank's spare registers divided among the active contexts by weight, where an op waits while its context's part of its bank is full, the chain also moved by 0 to -2 cycles, but a weight-1 context beside a weight-4 flooding context at 4:2:1:1 gets one register of each bank and took up to 29 cycles longer than alone, against the flooding bound of 8.
+
+The kept turns stand for the trapping context's grants, not for its register writes. A convert result whose write meets an FMA writeback in its bank half waits a cycle in the write buffer and sets its ready bits a cycle later. While the trapping context is away its writebacks are missing, so a convert result of another context that met one of them in the trap-free run is written a cycle earlier, and a chain that reads it moves earlier by that cycle. In the chain tests with h = 140, context 1 had four such meetings at 1:1:1:1 and three at 4:2:1:1 in the 151 cycles from the trap, and none in the trap run. With either placement rule above, the chain still moved by -5 cycles at h = 140, and with the no-spill rule at 1:1:1:1 that was exactly its five meetings in those cycles.
 
 Memory path
 -----------

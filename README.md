@@ -77,6 +77,7 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | trap isolation, all four backlogged, acknowledge at once | at most 4 cycles | 0 at 1:1:1:1 (`target_trap_isolation_backlog_equal`); 0 to +10 at 4:2:1:1: missed (`target_trap_isolation_backlog_4211`) |
 | trap isolation, all four backlogged, acknowledge after 2, 16 and 64 cycles, four seeds each | at most 4 cycles | 0 to +4 in 8 of 12 runs at 1:1:1:1; +6 with 16 cycles where context 0 ends first, and -70, -168 and -340 in three runs where register placement changes after the rollback: missed; at 4:2:1:1 -8 to +10 with 2 cycles, -19 to +20 with 16 and -36 to +55 with 64: missed (`trap_isolation_*_backlog_*`) |
 | kept turns after a flush under TURN_LIMIT, all four backlogged at 1:1:1:1, 64-cycle acknowledge | more commits of contexts 1 to 3 in the 88 cycles after the flush when the turns end early, none when the limit exceeds h + 3 | +6 with 0, +6 with 256 rewritten to 4 during the turns, +3 with 32, +0 with 1023, each against the reset value 256 (`turn_limit`) |
+| trap isolation, context 1's dependent FMAW.VV/CVT.N chain beside context 0's FMAW.VV stream, two contexts active, acknowledge after 0, 16, 64 and 140 cycles | at most 4 cycles | -2 to +3 and -1 to +1 at 4:2:1:1 with 0 and 16 cycles; -9 to 0 with 64 and -14 to 0 with 140: missed; at 1:1:1:1 -7 to +3, -7 to +2, -6 to 0 and -11 to 0: missed (`trap_isolation_*_chain_*`) |
 | trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
 | trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 20 with bank conflicts, 16 at 4:2:1:1, 20 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 20 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 8 to 9 for a CVT.N overflow on a register-file source behind three streaming contexts (`corner_convert_trap_latency`); 15 and 10 with an urgent convert beside an urgent FMAW or a second urgent convert (`trap_latency_urgent_convert_bank`, `trap_latency_two_urgent_converts`); 20 in `corner_trap_ack` and `random_mix/197`; 23 with conflicts in every context, seed 16: missed, the exempt case (`target_trap_latency/16`); 22 and 41 in two random mixes: missed (`random_mix/581`, `random_mix/254`); 21 and 22 for bank-conflicting ops with traps in several contexts: missed (`corner_multi_trap/3`, `corner_multi_trap/12`, `corner_chain_memory/10`) |
 | select of a conflict-free FMA op after it becomes its context's oldest entry, under the conditions of the specification (Trap latency) | at most 10 cycles | asserted by the scheduler's wait checker in every top-level test, no failure, including `random_mix/572`, `/704` and `/885`, `corner_load_fault_mix/60`, `corner_chain_memory/239`, `stress_backpressure/194` and `/218`, `stress_apb/24`, `stress_contract/31` and `stress_reset_random/35`, where an op dispatched into an empty queue raises the overrun in the cycle the wait runs out |
@@ -163,8 +164,8 @@ Coverage (`make coverage`, of the vector unit `jv_top` over its top-level tests,
 
 Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` with a pattern of their failing lines and their reason, so a listed run that fails on anything else still fails (test plan, Top-level tests). Failing proofs are listed in `dv/formal/known_failures.txt` with the verdicts that each may end with and its reason. The list below is the complete known-issues list.
 
-- Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: -8 to +10 cycles with h = 0 and 2, -19 to +20 with h = 16, -36 to +55 with h = 64 (target 4, `target_trap_isolation_backlog_4211`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the lane time that the trap wastes, (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles (6, 8, 14 and 38 in whole two-cycle turns), moves every later op of the others by up to that much, plus up to one op period (16 cycles for a weight-1 context) for the op that meets context 0's last ops; +55 at h = 64, seed 1, is 1.5 cycles above that sum and is not analysed further. No arbitration order changes the sum (specification, Arbitration and isolation). At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which a per-context spare quota per bank would fix and no arbitration rule can (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
-- Trap isolation of a dependent chain is missed with two contexts active (`trap_isolation_*_chain_*`). Context 1 runs an FMAW.VV/CVT.N chain beside context 0's FMAW stream, and context 0's trap moves context 1's commits by -7 to +3 cycles at 1:1:1:1 with h = 0, -7 to +2 with h = 16, -6 to 0 with h = 64 and -11 to 0 with h = 140, and by -9 to 0 and -14 to 0 at 4:2:1:1 with h = 64 and 140 (target 4). At 4:2:1:1 with h = 0 and 16 it stays within -2 to +3. Context 1's FMA_SLOTS differ between the two runs (150 and 139 at 1:1:1:1 with h = 0), and so do its results placed outside bank r mod 4 (38 and 22), but the cause has not been traced.
+- Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: -8 to +10 cycles with h = 0 and 2, -19 to +20 with h = 16, -36 to +55 with h = 64 (target 4, `target_trap_isolation_backlog_4211`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the lane time that the trap wastes, (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles (6, 8, 14 and 38 in whole two-cycle turns), moves every later op of the others by up to that much, plus up to one op period (16 cycles for a weight-1 context) for the op that meets context 0's last ops; +55 at h = 64, seed 1, is 1.5 cycles above that sum and is not analysed further. No arbitration order changes the sum (specification, Arbitration and isolation). At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which no arbitration rule can change; dividing each bank's spare registers among the active contexts by weight, tried in the RTL, brought two of those three runs within the target (seed 1 with h = 64 moved 0 to +8) but missed the flooding bound (see the chain entry below) (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
+- Trap isolation of a dependent chain is missed with two contexts active (`trap_isolation_*_chain_*`). Context 1 runs an FMAW.VV/CVT.N chain beside context 0's FMAW.VV stream, and context 0's trap moves context 1's commits by -7 to +3 cycles at 1:1:1:1 with h = 0, -7 to +2 with h = 16, -6 to 0 with h = 64 and -11 to 0 with h = 140, and by -9 to 0 and -14 to 0 at 4:2:1:1 with h = 64 and 140 (target 4). At 4:2:1:1 with h = 0 and 16 it stays within -2 to +3. Both contexts hold their register share (14 and 14 registers at 1:1:1:1, 18 and 10 at 4:2:1:1), so only the four registers kept for the idle contexts' reserves are free. The chain places two of every six results in bank 0 and two in bank 2, those banks run out, and the rename spill rule places the result in the lowest bank with a free register, where its consumer reads another operand in the same read cycle. After the rollback context 0 holds fewer registers, so context 1's spills fall elsewhere: at 1:1:1:1 with h = 0, 38 of its results are placed outside their bank in the trap-free run and 22 in the trap run, its ops take 150 and 139 read cycles, and each read cycle moves every later op of the chain. Cycle by cycle with the trap in cycle T: context 1's FMAW.VV v0:v1 renamed in T+4 gets p149 and p58 (banks 1 and 2, bank 0 empty) in the trap-free run and p0 and p61 in the trap run, and the next FMAW.VV on v0:v1 reads p58 with v18 in bank 2 and needs three read cycles against two. At 4:2:1:1 with h = 64, CVT.N v18 renamed in T+26 goes to p128 (bank 0, bank 2 empty) against p38, and the FMAW.VV that reads it with its accumulator in bank 0 takes three read cycles against two. Before that, context 1 gains a cycle where context 0's op with a bank conflict, granted two cycles before context 1 turned ready on a convert write, held the slot in the trap-free run while a two-cycle kept turn stood for it in the trap run (specification, Arbitration and isolation). With h = 140, four (1:1:1:1) and three (4:2:1:1) of context 1's convert results met a writeback of context 0 in their bank half during the 151 cycles after the trap in the trap-free run and waited a cycle in the write buffer, and none did in the trap run. Two placement rules were tried in the RTL and not kept: with no spill the chain moved 0 to -2 cycles up to h = 64 and -5 at h = 140, but one-bank converts kept the lanes busy in only 70.7% of cycles and the below-share runs at 1:1:1:1 moved up to +9 and -7; with each bank's spare registers divided among the active contexts by weight the chain moved the same, but the flooding bound was missed by a weight-1 victim at 4:2:1:1 (+29 and +16 against 8) (specification, Arbitration and isolation).
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). With conflicts in every context an op can also wait behind urgent ops of two other contexts: 23 cycles with seed 16, the case the specification exempts (`target_trap_latency/16`).
 - The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 (9 traps over 20 cycles, worst 41). Context 3 (weight 1) becomes oldest in cycle 499 with an urgent lead of 2,304 built from its own executed grants, most of them won by the rate tier. The urgent lead counts rate-tier grants, a deviation from the fix as first asked for (leave out squashed ops, kept turns and rate-tier grants): with rate-tier grants left out, `share_early_beats` put the weight-1 context at 14.0 to 15.0% of the slots against 12.5 plus or minus 2. The urgent grant therefore waits until other grants lower the urgent lead below the step of 1,024, in cycle 528; the op is selected in 529 (w = 30) with k = 3 read cycles and recorded at 529 + 3 + 8 = 540.
