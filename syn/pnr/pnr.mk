@@ -1,9 +1,9 @@
-# layout of each unit by the stock flow; jv_fma runs as one of its sixteen
-# identical lanes, and jv_sched and jv_rename (make pnr PNR_UNITS=...) at the
-# reduced size of PNR_REDUCED_DEFINES
+# layout of every unit of the vector unit by the stock flow; jv_fma runs as one
+# of its sixteen identical lanes, and jv_sched and jv_rename at the reduced size
+# of PNR_REDUCED_DEFINES
 .PHONY: pnr pnr-report
 
-PNR_UNITS   ?= jv_vmem jv_vrf jv_issue jv_fma_lane jv_csr jv_cvt
+PNR_UNITS   ?= jv_issue jv_rename jv_sched jv_vrf jv_fma_lane jv_cvt jv_vmem jv_csr
 PNR_BUILD   := $(abspath $(BUILD))/pnr
 PNR_CORES   ?= 4
 PNR_REDUCED_DEFINES ?= -D JV_CTX_N=2 -D JV_PREG_N=96 -D JV_LANE_N=4

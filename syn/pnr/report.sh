@@ -5,6 +5,8 @@
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
+[ "$#" -gt 0 ] || { echo "no unit given"; exit 1; }
+
 status=0
 fail() {
   echo "$unit: $1"
