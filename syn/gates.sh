@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# the synthesized jv_top netlist in simulation: it leaves reset with known control
-# outputs when started from x in icarus, and passes the top-level smoke and
-# trap_rollback tests in verilator with the testbench's port-level checks
+# the synthesized jv_top netlist in simulation: started from x in icarus it leaves
+# reset with every output known and STATUS and ERROR at their reset values, and it
+# passes the top-level smoke and trap_rollback tests in verilator with the
+# testbench's port-level checks
 # usage: syn/gates.sh   environment: NETLIST (default build/synth/jv_top/jv_top.v), JOBS
 set -uo pipefail
 cd "$(dirname "$0")/.."
@@ -18,6 +19,18 @@ for tool in iverilog vvp verilator; do
 done
 mkdir -p "$out"
 status=0
+
+# the reset testbench must drive every input of jv_top, because icarus leaves an
+# unconnected port floating and says nothing
+rtl=($(grep -v '^+' rtl/jv.f))
+if verilator --lint-only -Wno-lint -Wno-style -Wwarn-PINMISSING -Irtl syn/jv_top_reset_tb.v \
+    "${rtl[@]}" dv/models/fakeregfile_64x64.v --top-module jv_top_reset_tb > "$out/reset_ports.log" 2>&1; then
+  echo "PASS reset testbench connects every port"
+else
+  grep -m 5 PINMISSING "$out/reset_ports.log"
+  echo "FAIL reset testbench ports, see $out/reset_ports.log"
+  status=1
+fi
 
 # reset from x in icarus
 start=$SECONDS
