@@ -125,7 +125,7 @@ The three largest structures of `jv_rename` sit in its own module: the physical-
 
 Gate-level simulation (`make gates`) of that netlist: started from X in Icarus with the ASAP7 cell models, it leaves reset with every control output known (81 s), and it passes the top-level `smoke` test in Verilator (20 minutes to build, under a second to run). `make gates` now also runs `trap_rollback` on the netlist, eight overflow traps of one context rolled back beside a streaming context, whose checks need only the ports. On the RTL built without the bound checkers and run with `+jv_ports_only`, `smoke` and `trap_rollback` pass. On the netlist of commit d03f9ab, `make gates` passed the reset check from X (152 s), `smoke` and `trap_rollback` (6 s), after a Verilator build of 79 minutes on a shared machine. The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
 
-Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast corner BC, one configuration `syn/pnr/config.mk` and the constraints `syn/jv.sdc` with separate minimum and maximum delays on every port): each unit is laid out alone, `jv_fma` as one of its sixteen identical lanes, and `jv_sched` and `jv_rename` at the reduced size of the layout build (specification, Configuration). The port delays of `syn/jv.sdc` count from the clock at one of the unit's own registers, because the logic on the far side of every port sits on the same clock tree. The write and read ports of `jv_vrf` count from the clock pin of the macro that each one reaches, because with 32 macros the skew inside the unit's own tree is larger than the macros' hold time, and a single reference made it a hold violation at every port behind a later clock pin (after the clock tree of the run below the macro clock pins are reached from 206 to 324 ps at the fast corner, and the old reference fails 187 write-data pins by up to 24 ps where the new one fails none). Their minimum input delay stays at the 50 ps of every input. In the netlist of `make synth`, timed with the fast-corner libraries, the earliest write data reaches a register-file macro 71.6 ps after the clock (a register's clock-to-output and one AO21 of the port select, with no wire), and the rows and enables 102 ps or later. A unit input gets 900 ps of input delay, or 400 ps where it leaves a register of its driving unit through a few gates (the SDC lists those ports with the reason). `jv_vrf` is not sized by utilization: `syn/pnr/jv_vrf_place.tcl` places its macros in one row per bank, in pairs that face each other across a routing channel on their pin edge (every signal pin of the macro is on one edge), and puts the ports of banks 0 and 1 on the bottom edge and those of banks 2 and 3 on the top, each pair's ports across the end of its own channel. The whole-block synthesis above times these paths end to end. The reset is timed from placement on. `syn/pnr/report.sh` prints one line per unit from the flow's reports and fails on a missing report or a missed unit.
+Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast corner BC, one configuration `syn/pnr/config.mk` and the constraints `syn/jv.sdc` with separate minimum and maximum delays on every port): each unit is laid out alone, `jv_fma` as one of its sixteen identical lanes, and `jv_sched` and `jv_rename` at the reduced size of the layout build (specification, Configuration). The ports of the block itself get 900 ps of input and output delay, with a minimum of 50 ps at the inputs and 0 ps at the outputs. Every net between two units has one budget in `syn/jv.sdc`, the latest and the earliest arrival at the driving unit's port. The driving unit is held to both by its output delay, and every receiving unit assumes both as its input delay with 100 ps of wire added to the latest, so that driver, wire and receiver share the 2,500 ps cycle. Register outputs arrive by 200 ps (150 ps for `flush`), outputs behind a few gates by 400 to 650 ps, and outputs that follow the unit's own inputs (dispatch, operands, grants, completion, register-file ports) by 800 to 1,500 ps. The earliest arrival is 25 ps, below a register's clock-to-output at the fast corner, except on nets that reach a macro, whose hold time is 50 ps: 50 ps at the register file's inputs, 40 ps for the results that reach it through one gate of the write-port select, 60 ps for `iq_uop` and `disp_bus`, and 150 ps for the register file's read data, which leaves its macros 218 ps after the clock. Six unit outputs that are gated by `rst_n` (`iq_valid` and the valid, flags and overflow outputs of `jv_fma` and `jv_cvt`) have a false path from the reset, with its reason in the SDC. The port delays count from the clock at one of the unit's own registers, because the logic on the far side of every port sits on the same clock tree. The ports of `jv_vrf` count from the clock pin of the macro that each one reaches or leaves, because with 32 macros the skew inside the unit's own tree is larger than the macros' hold time, and a single reference made it a hold violation at every port behind a later clock pin (after the clock tree of the run below the macro clock pins are reached from 206 to 324 ps at the fast corner, and the old reference fails 187 write-data pins by up to 24 ps where the new one fails none). `jv_vrf` is not sized by utilization: `syn/pnr/jv_vrf_place.tcl` places its macros in one row per bank, in pairs that face each other across a routing channel on their pin edge (every signal pin of the macro is on one edge), and puts the ports of banks 0 and 1 on the bottom edge and those of banks 2 and 3 on the top, each pair's ports across the end of its own channel. The whole-block synthesis above times these paths end to end. The reset is timed from placement on. `syn/pnr/report.sh` prints one line per unit from the flow's reports and fails on a missing report or a missed unit.
 
 | unit | cells | macros | utilization | routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | commit |
 |---|---|---|---|---|---|---|---|---|
