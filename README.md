@@ -171,6 +171,7 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 - The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 (9 traps over 20 cycles, worst 41). Context 3 (weight 1) becomes oldest in cycle 499 with an urgent lead of 2,304 built from its own executed grants, most of them won by the rate tier. The urgent lead counts rate-tier grants, a deviation from the fix as first asked for (leave out squashed ops, kept turns and rate-tier grants): with rate-tier grants left out, `share_early_beats` put the weight-1 context at 14.0 to 15.0% of the slots against 12.5 plus or minus 2. The urgent grant therefore waits until other grants lower the urgent lead below the step of 1,024, in cycle 528; the op is selected in 529 (w = 30) with k = 3 read cycles and recorded at 529 + 3 + 8 = 540.
 - The trap-latency bound is missed by one or two cycles for ops with bank conflicts when other work meets the ten-cycle wait. In `random_mix/581` (2:2:2:2, worst 22) an op with three read cycles, oldest in 3094, turns urgent in 3101, a due op of another context takes the free slot in 3102, and the op is selected in 3105 (w = 11) and recorded at 3116. In `corner_multi_trap/12` (21) and `corner_chain_memory/10` (22) ops with four and five read cycles are selected within the ten-cycle wait (w = 9), which leaves only 20 - 8 - k cycles. In `corner_multi_trap/3` (21), which passed before the per-context kept-turn limit, an op with four read cycles waits w = 9 behind two empty turns that context 0 still keeps 51 cycles after its flush (TURN_LIMIT 256, formerly a fixed 32), convert reads on its first ports, one of them an urgent CVT.N of another context, and another context's four-read-cycle op granted within its rate. Each case's arithmetic is in `dv/tb/known_failures.txt`.
 - `corner_multi_trap/14` passed in release 1.0 and with the scheduler changes alone, and fails since they were merged with the memory-op changes: context 2's overflow trap is recorded 21 cycles after its op became oldest (bound 20). It has not been analysed cycle by cycle, so its cause is not known. With `corner_multi_trap/3` (see above) it is one of two runs that passed before and now fail.
+- The trap-latency bound of 20 cycles is not met in two cases that the specification leaves out (Trap latency and Convert ops), both found by working the read-port rule through by hand. An urgent convert op of another context whose banks meet an FMA op's banks holds that op until it is urgent, and its groups may then take the op's first ports in two cycles, in each of which another op may take the free slot for up to six read cycles, so the op is selected by a wait of 21 and a conflict-free op is recorded up to 31 cycles after it became oldest. A CVT.N that traps is recorded by O + 13 + 6u + 2v, where u counts urgent FMA ops of other contexts on its source ports and v other urgent convert ops, which passes 20 when 6u + 2v is more than 7. No directed test reaches the FMA case.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles.
 - `make pnr` has not passed for two units. `jv_vrf`, with its macros placed by hand and its ports timed from the clock of the macro each reaches (15d4ded), met setup (+1,280.2 ps) and hold (+20.0 ps) at global route with no overflow, and its detailed route had 503 violations left after the first pass and 436 after the second, when it was stopped unfinished. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route (bcb9fde, and again on d03f9ab), and its detailed route, at 80% of its first pass with 7,026 violations, was stopped unfinished too. Neither has finished a detailed route, and the scheduler changes since d03f9ab have not been laid out. The next attempt for `jv_sched` lowers `PLACE_DENSITY` together with the utilization, because the layers above M3 are 15% used or less and the violations are in the pin access of M2 and M3. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 - Synthesis of the whole block has not been run since the scheduler changes that followed commit d03f9ab. `jv_sched` alone (`syn/run_synth.sh jv_sched`) now has 163,999 cells and a worst register-to-register setup slack of -400.4 ps, against +175.7 ps at d03f9ab, so it misses 400 MHz, on the path from the convert queue head through the convert pick and the FMA grant to the FMA arbiter's leads. Its worst paths from input ports, which are internal wires of the block, are -396.4 ps (`ld_wr_pd`) and -79.5 ps (`fma_mark`).
