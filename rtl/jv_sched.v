@@ -125,6 +125,8 @@ module jv_sched (
   wire [PORT_N-1:0] fma_rd_en_next;
   wire [PORT_N-1:0] fma_hold_port;
   wire [PORT_N-1:0] cvt_rd_en_next;
+  wire [CTX_N-1:0] cvt_grant;
+  wire [CTX_N*PORT_N-1:0] cvt_claim_ports;
   wire [PORT_N*ROW_W-1:0] fma_rd_row_next;
   wire [RESV_N-1:0] resv_valid;
   // the state below is read only by the bound checker
@@ -168,7 +170,8 @@ module jv_sched (
       .cvt_wr_bank       (cvt_block_wr_bank),
       .cvt_urgent_rd_bank(cvt_urgent_rd_bank),
       .cvt_urgent_wr_bank(cvt_urgent_wr_bank),
-      .claim_port        (cvt_rd_en_next),
+      .claim_select      (cvt_grant),
+      .claim_ports       (cvt_claim_ports),
       .fma_mark          (fma_mark),
       .wb_overflow       (fma_out_valid & fma_out_ovf),
       .note              (cvt_write | drain | load_write),
@@ -219,7 +222,6 @@ module jv_sched (
   // the state below is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ CTX_N*CNT_W-1:0] cvt_queue_count;
-  wire [       CTX_N-1:0] cvt_grant;
   wire [             3:0] cvt_pipe_valid;
   wire [     4*CTX_W-1:0] cvt_pipe_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -249,6 +251,7 @@ module jv_sched (
       .wb_result       (fma_out_result),
       .rd_data         (vrf_rd_data),
       .rd_en_next      (cvt_rd_en_next),
+      .claim_ports     (cvt_claim_ports),
       .rd_row_next     (cvt_rd_row_next),
       .cvt_in_valid    (cvt_in_valid),
       .cvt_in_tag      (cvt_in_tag),

@@ -28,6 +28,7 @@ module jv_sched_cvt (
     input  wire [                          `JV_VLEN-1:0] wb_result,
     input  wire [             `JV_PORT_N*`JV_HALF_W-1:0] rd_data,
     output reg  [                        `JV_PORT_N-1:0] rd_en_next,
+    output reg  [              `JV_CTX_N*`JV_PORT_N-1:0] claim_ports,
     output reg  [              `JV_PORT_N*`JV_ROW_W-1:0] rd_row_next,
     output wire                                          cvt_in_valid,
     output wire [                        `JV_XTAG_W-1:0] cvt_in_tag,
@@ -333,6 +334,8 @@ module jv_sched_cvt (
       cand_bypass[ctx] = hit_new | hit_old;
       cand_bypass_old[ctx] = ~hit_new;
       cand_ports[ctx*PORT_N+:PORT_N] = bank_ports(head_src[BANK_W-1:0], head_need);
+      claim_ports[ctx*PORT_N+:PORT_N] = cand_bypass[ctx] ? {PORT_N{1'b0}} :
+                                                          cand_ports[ctx*PORT_N+:PORT_N];
 
       // an urgent op keeps new fma ops off its destination bank, and off the source banks of
       // its remaining groups while the next one has its source ready

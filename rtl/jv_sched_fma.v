@@ -22,7 +22,8 @@ module jv_sched_fma (
     input  wire [                        `JV_BANK_N-1:0] cvt_wr_bank,
     input  wire [                        `JV_BANK_N-1:0] cvt_urgent_rd_bank,
     input  wire [                        `JV_BANK_N-1:0] cvt_urgent_wr_bank,
-    input  wire [                        `JV_PORT_N-1:0] claim_port,
+    input  wire [                         `JV_CTX_N-1:0] claim_select,
+    input  wire [              `JV_CTX_N*`JV_PORT_N-1:0] claim_ports,
     input  wire                                          fma_mark,
     input  wire                                          wb_overflow,
     input  wire [                        `JV_PORT_N-1:0] note,
@@ -62,6 +63,7 @@ module jv_sched_fma (
   localparam ROB_W = `JV_ROB_W;
   localparam PREG_W = `JV_PREG_W;
   localparam PORT_N = `JV_PORT_N;
+  localparam ROW_W = `JV_ROW_W;
   localparam DEPTH = `JV_UQ_DEPTH;
   localparam CNT_W = $clog2(DEPTH) + 1;
   localparam ENTRY_W = `JV_FQ_W;
@@ -135,6 +137,7 @@ module jv_sched_fma (
   wire [PORT_N*CTX_N-1:0] first_ports_a;
   wire [PORT_N*CTX_N-1:0] first_ports_b;
   wire [PORT_N*CTX_N-1:0] first_ports_c;
+  wire [PORT_N*ROW_W*CTX_N-1:0] first_rows;
   wire [CTX_N-1:0] first_claimed;
   wire [CTX_N-1:0] mark_hold;
   wire [CTX_N-1:0] op_urgent;
@@ -173,7 +176,8 @@ module jv_sched_fma (
           .cvt_urgent_rd_bank(cvt_urgent_rd_bank),
           .cvt_urgent_wr_bank(cvt_urgent_wr_bank),
           .urgent            (op_urgent[gctx]),
-          .claim_port        (claim_port),
+          .claim_select      (claim_select),
+          .claim_ports       (claim_ports),
           .rob_head          (rob_head[gctx*ROB_W+:ROB_W]),
           .rob_head_valid    (rob_head_valid[gctx]),
           .op_ready          (op_ready[gctx]),
@@ -191,6 +195,7 @@ module jv_sched_fma (
           .first_ports_a     (first_ports_a[gctx*PORT_N+:PORT_N]),
           .first_ports_b     (first_ports_b[gctx*PORT_N+:PORT_N]),
           .first_ports_c     (first_ports_c[gctx*PORT_N+:PORT_N]),
+          .first_rows        (first_rows[gctx*PORT_N*ROW_W+:PORT_N*ROW_W]),
           .first_claimed     (first_claimed[gctx]),
           .predict           (predict[gctx])
       );
@@ -350,7 +355,9 @@ module jv_sched_fma (
       .first_ports_a (first_ports_a),
       .first_ports_b (first_ports_b),
       .first_ports_c (first_ports_c),
-      .claim_port    (claim_port),
+      .first_rows    (first_rows),
+      .claim_select  (claim_select),
+      .claim_ports   (claim_ports),
       .fma_mark      (fma_mark),
       .slot_keep     (slot_keep),
       .wb_overflow   (wb_overflow),

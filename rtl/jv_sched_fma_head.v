@@ -22,7 +22,8 @@ module jv_sched_fma_head (
     input  wire [            `JV_BANK_N-1:0] cvt_urgent_rd_bank,
     input  wire [            `JV_BANK_N-1:0] cvt_urgent_wr_bank,
     input  wire                              urgent,
-    input  wire [            `JV_PORT_N-1:0] claim_port,
+    input  wire [             `JV_CTX_N-1:0] claim_select,
+    input  wire [  `JV_CTX_N*`JV_PORT_N-1:0] claim_ports,
     input  wire [             `JV_ROB_W-1:0] rob_head,
     input  wire                              rob_head_valid,
     output reg                               op_ready,
@@ -40,6 +41,7 @@ module jv_sched_fma_head (
     output wire [            `JV_PORT_N-1:0] first_ports_a,
     output wire [            `JV_PORT_N-1:0] first_ports_b,
     output wire [            `JV_PORT_N-1:0] first_ports_c,
+    output reg  [  `JV_PORT_N*`JV_ROW_W-1:0] first_rows,
     output wire                              first_claimed,
     output reg                               predict
 );
@@ -151,8 +153,33 @@ module jv_sched_fma_head (
   assign first_ports_b = ports_b;
   assign first_ports_c = ports_c;
 
-  // a new op whose first read cycle meets the convert's ports waits a cycle
-  assign first_claimed = |(first_ports & claim_port);
+  // rows of the first read cycle on each port
+  integer row_port;
+
+  always @* begin
+    for (row_port = 0; row_port < `JV_PORT_N; row_port = row_port + 1) begin
+      if (ports_a[row_port]) begin
+        first_rows[row_port*`JV_ROW_W+:`JV_ROW_W] = pa0[PREG_W-1:BANK_W];
+      end else if (ports_b[row_port]) begin
+        first_rows[row_port*`JV_ROW_W+:`JV_ROW_W] = pb[PREG_W-1:BANK_W];
+      end else begin
+        first_rows[row_port*`JV_ROW_W+:`JV_ROW_W] = pc0[PREG_W-1:BANK_W];
+      end
+    end
+  end
+
+  // a new op whose first read cycle meets the convert's ports waits a cycle. The ports of
+  // every convert head are met here, so the convert pick only selects one.
+  reg [`JV_CTX_N-1:0] claim_meets;
+  integer claimer;
+
+  always @* begin
+    for (claimer = 0; claimer < `JV_CTX_N; claimer = claimer + 1) begin
+      claim_meets[claimer] = |(first_ports & claim_ports[claimer*`JV_PORT_N+:`JV_PORT_N]);
+    end
+  end
+
+  assign first_claimed = |(claim_select & claim_meets);
 
   reg sources_ready;
   reg cvt_blocked;

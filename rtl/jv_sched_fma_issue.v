@@ -2,46 +2,48 @@
 `include "jv_sched_fma.vh"
 
 module jv_sched_fma_issue (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire [            `JV_CTX_N-1:0] flush,
-    input  wire [            `JV_CTX_N-1:0] op_grant,
-    input  wire [            `JV_CTX_N-1:0] op_ready,
-    input  wire [            `JV_CTX_N-1:0] predict,
-    input  wire [   `JV_CTX_N*`JV_FQ_W-1:0] head_entry,
-    input  wire [          4*`JV_CTX_N-1:0] first_plan,
-    input  wire [ `JV_CTX_N*`JV_PORT_N-1:0] first_ports_a,
-    input  wire [ `JV_CTX_N*`JV_PORT_N-1:0] first_ports_b,
-    input  wire [ `JV_CTX_N*`JV_PORT_N-1:0] first_ports_c,
-    input  wire [           `JV_PORT_N-1:0] claim_port,
-    input  wire                             fma_mark,
-    input  wire                             slot_keep,
-    input  wire                             wb_overflow,
-    output reg  [            `JV_CTX_N-1:0] mark_hold,
-    output wire [            `JV_CTX_N-1:0] trap_hold,
-    output wire [            `JV_CTX_N-1:0] select_hold,
-    output wire                             slot_go,
-    output wire                             slot_busy,
-    output wire [            `JV_CTX_W-1:0] slot_ctx,
-    output wire [            `JV_ROB_W-1:0] slot_rob,
-    output wire [           `JV_PORT_N-1:0] slot_hold_port,
-    output reg  [           `JV_PORT_N-1:0] rd_en_next,
-    output reg  [ `JV_PORT_N*`JV_ROW_W-1:0] rd_row_next,
-    input  wire [`JV_PORT_N*`JV_HALF_W-1:0] rd_data,
-    output wire                             fma_in_valid,
-    output wire [           `JV_XTAG_W-1:0] fma_in_tag,
-    output wire [             `JV_RM_W-1:0] fma_in_rm,
-    output wire [             `JV_VLEN-1:0] fma_in_a,
-    output wire [             `JV_VLEN-1:0] fma_in_b,
-    output wire [             `JV_VLEN-1:0] fma_in_c,
-    output wire [                      6:0] resv_valid,
-    output wire [         7*`JV_BANK_W-1:0] resv_bank,
-    output wire [          7*`JV_CTX_W-1:0] resv_ctx,
-    output wire [         2*`JV_PREG_W-1:0] resv_pd,
-    output wire [                      1:0] pipe_valid,
-    output wire [          2*`JV_CTX_W-1:0] pipe_ctx,
-    output wire [            `JV_CTX_N-1:0] ev_fma_slot,
-    output wire [            `JV_CTX_N-1:0] ev_fma_lost
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire [                     `JV_CTX_N-1:0] flush,
+    input  wire [                     `JV_CTX_N-1:0] op_grant,
+    input  wire [                     `JV_CTX_N-1:0] op_ready,
+    input  wire [                     `JV_CTX_N-1:0] predict,
+    input  wire [            `JV_CTX_N*`JV_FQ_W-1:0] head_entry,
+    input  wire [                   4*`JV_CTX_N-1:0] first_plan,
+    input  wire [          `JV_CTX_N*`JV_PORT_N-1:0] first_ports_a,
+    input  wire [          `JV_CTX_N*`JV_PORT_N-1:0] first_ports_b,
+    input  wire [          `JV_CTX_N*`JV_PORT_N-1:0] first_ports_c,
+    input  wire [`JV_CTX_N*`JV_PORT_N*`JV_ROW_W-1:0] first_rows,
+    input  wire [                     `JV_CTX_N-1:0] claim_select,
+    input  wire [          `JV_CTX_N*`JV_PORT_N-1:0] claim_ports,
+    input  wire                                      fma_mark,
+    input  wire                                      slot_keep,
+    input  wire                                      wb_overflow,
+    output reg  [                     `JV_CTX_N-1:0] mark_hold,
+    output wire [                     `JV_CTX_N-1:0] trap_hold,
+    output wire [                     `JV_CTX_N-1:0] select_hold,
+    output wire                                      slot_go,
+    output wire                                      slot_busy,
+    output wire [                     `JV_CTX_W-1:0] slot_ctx,
+    output wire [                     `JV_ROB_W-1:0] slot_rob,
+    output wire [                    `JV_PORT_N-1:0] slot_hold_port,
+    output reg  [                    `JV_PORT_N-1:0] rd_en_next,
+    output reg  [          `JV_PORT_N*`JV_ROW_W-1:0] rd_row_next,
+    input  wire [         `JV_PORT_N*`JV_HALF_W-1:0] rd_data,
+    output wire                                      fma_in_valid,
+    output wire [                    `JV_XTAG_W-1:0] fma_in_tag,
+    output wire [                      `JV_RM_W-1:0] fma_in_rm,
+    output wire [                      `JV_VLEN-1:0] fma_in_a,
+    output wire [                      `JV_VLEN-1:0] fma_in_b,
+    output wire [                      `JV_VLEN-1:0] fma_in_c,
+    output wire [                               6:0] resv_valid,
+    output wire [                  7*`JV_BANK_W-1:0] resv_bank,
+    output wire [                   7*`JV_CTX_W-1:0] resv_ctx,
+    output wire [                  2*`JV_PREG_W-1:0] resv_pd,
+    output wire [                               1:0] pipe_valid,
+    output wire [                   2*`JV_CTX_W-1:0] pipe_ctx,
+    output wire [                     `JV_CTX_N-1:0] ev_fma_slot,
+    output wire [                     `JV_CTX_N-1:0] ev_fma_lost
 );
 
   localparam CTX_N = `JV_CTX_N;
@@ -107,7 +109,18 @@ module jv_sched_fma_issue (
   );
 
   wire [PORT_N-1:0] slot_ports = slot_ports_a | slot_ports_b | slot_ports_c;
-  wire slot_clear = ~|(slot_ports & claim_port);
+
+  // the slot's ports are met with every convert head's, and the convert pick only selects
+  reg [CTX_N-1:0] slot_claims;
+  integer claimer;
+
+  always @* begin
+    for (claimer = 0; claimer < CTX_N; claimer = claimer + 1) begin
+      slot_claims[claimer] = |(slot_ports & claim_ports[claimer*PORT_N+:PORT_N]);
+    end
+  end
+
+  wire slot_clear = ~|(claim_select & slot_claims);
 
   // converts keep off the slot's ports after two held cycles, and at once while the op in the
   // slot is its context's oldest entry or another context's oldest op is near urgent
@@ -172,13 +185,14 @@ module jv_sched_fma_issue (
   reg     [       PORT_N-1:0] grant_ports_a;
   reg     [       PORT_N-1:0] grant_ports_b;
   reg     [       PORT_N-1:0] grant_ports_c;
+  reg     [ PORT_N*ROW_W-1:0] grant_rows;
   reg     [      ENTRY_W-1:0] cur;
   reg     [        CTX_W-1:0] cur_ctx;
   reg                         cur_group;
   reg     [      PHASE_W-1:0] cur_phase;
   reg     [       KIND_W-1:0] cur_kind;
   reg                         cur_fmaw;
-  reg     [       PREG_W-1:0] cur_pc;
+  reg     [       BANK_W-1:0] cur_bank_c;
   reg     [       PREG_W-1:0] cur_pd;
   reg     [              3:0] cur_plan;
   reg     [       PORT_N-1:0] ports_a;
@@ -210,6 +224,7 @@ module jv_sched_fma_issue (
     grant_ports_a = {PORT_N{1'b0}};
     grant_ports_b = {PORT_N{1'b0}};
     grant_ports_c = {PORT_N{1'b0}};
+    grant_rows    = {(PORT_N * ROW_W) {1'b0}};
     for (picked = 0; picked < CTX_N; picked = picked + 1) begin
       if (op_grant[picked]) begin
         grant_entry   = grant_entry | head_entry[picked*ENTRY_W+:ENTRY_W];
@@ -218,6 +233,7 @@ module jv_sched_fma_issue (
         grant_ports_a = grant_ports_a | first_ports_a[picked*PORT_N+:PORT_N];
         grant_ports_b = grant_ports_b | first_ports_b[picked*PORT_N+:PORT_N];
         grant_ports_c = grant_ports_c | first_ports_c[picked*PORT_N+:PORT_N];
+        grant_rows    = grant_rows | first_rows[picked*PORT_N*ROW_W+:PORT_N*ROW_W];
       end
     end
 
@@ -228,7 +244,7 @@ module jv_sched_fma_issue (
     cur_phase = slot_go ? slot_phase_reg : {PHASE_W{1'b0}};
     cur_kind = cur[`JV_FQ_KIND+:KIND_W];
     cur_fmaw = cur_kind != KIND_FMA_VV;
-    cur_pc = cur_group ? cur[`JV_FQ_PC1+:PREG_W] : cur[`JV_FQ_PC0+:PREG_W];
+    cur_bank_c = cur_group ? cur[`JV_FQ_PC1+:BANK_W] : cur[`JV_FQ_PC0+:BANK_W];
     cur_pd = cur_group ? cur[`JV_FQ_PD1+:PREG_W] : cur[`JV_FQ_PD0+:PREG_W];
     cur_plan = slot_go ? slot_plan : grant_plan;
     ports_a = slot_go ? slot_ports_a : grant_ports_a;
@@ -245,12 +261,15 @@ module jv_sched_fma_issue (
       rd_en_next = grant_ports_a | grant_ports_b | grant_ports_c;
     end
     for (port = 0; port < PORT_N; port = port + 1) begin
-      if (ports_a[port]) begin
-        rd_row_next[port*ROW_W+:ROW_W] = cur[`JV_FQ_PA0+BANK_W+:ROW_W];
-      end else if (ports_b[port]) begin
-        rd_row_next[port*ROW_W+:ROW_W] = cur[`JV_FQ_PB+BANK_W+:ROW_W];
+      if (!slot_go) begin
+        rd_row_next[port*ROW_W+:ROW_W] = grant_rows[port*ROW_W+:ROW_W];
+      end else if (slot_ports_a[port]) begin
+        rd_row_next[port*ROW_W+:ROW_W] = slot_entry_reg[`JV_FQ_PA0+BANK_W+:ROW_W];
+      end else if (slot_ports_b[port]) begin
+        rd_row_next[port*ROW_W+:ROW_W] = slot_entry_reg[`JV_FQ_PB+BANK_W+:ROW_W];
       end else begin
-        rd_row_next[port*ROW_W+:ROW_W] = cur_pc[PREG_W-1:BANK_W];
+        rd_row_next[port*ROW_W+:ROW_W] = slot_group_reg ? slot_entry_reg[`JV_FQ_PC1+BANK_W+:ROW_W] :
+                                                          slot_entry_reg[`JV_FQ_PC0+BANK_W+:ROW_W];
       end
     end
 
@@ -404,7 +423,7 @@ module jv_sched_fma_issue (
     read_scalar_reg <= cur[`JV_FQ_SCALAR+:SCALAR_W];
     read_bank_a_reg <= cur[`JV_FQ_PA0+:BANK_W];
     read_bank_b_reg <= cur[`JV_FQ_PB+:BANK_W];
-    read_bank_c_reg <= cur_pc[BANK_W-1:0];
+    read_bank_c_reg <= cur_bank_c;
     read_arrive_reg <= cur_plan[2:0];
     read_last_reg   <= cur_plan[`JV_PLAN_LAST];
 
