@@ -174,7 +174,7 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 - The trap-latency bound of 20 cycles is not met in two cases that the specification leaves out (Trap latency and Convert ops), both found by working the read-port rule through by hand. An urgent convert op of another context whose banks meet an FMA op's banks holds that op until it is urgent, and its groups may then take the op's first ports in two cycles, in each of which another op may take the free slot for up to six read cycles, so the op is selected by a wait of 21 and a conflict-free op is recorded up to 31 cycles after it became oldest. A CVT.N that traps is recorded by O + 13 + 6u + 2v, where u counts urgent FMA ops of other contexts on its source ports and v other urgent convert ops, which passes 20 when 6u + 2v is more than 7. No directed test reaches the FMA case.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles.
 - `make pnr` has not passed for two units. `jv_vrf`, with its macros placed by hand and its ports timed from the clock of the macro each reaches (15d4ded), met setup (+1,280.2 ps) and hold (+20.0 ps) at global route with no overflow, and its detailed route had 503 violations left after the first pass and 436 after the second, when it was stopped unfinished. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route (bcb9fde, and again on d03f9ab), and its detailed route, at 80% of its first pass with 7,026 violations, was stopped unfinished too. Neither has finished a detailed route, and the scheduler changes since d03f9ab have not been laid out. The next attempt for `jv_sched` lowers `PLACE_DENSITY` together with the utilization, because the layers above M3 are 15% used or less and the violations are in the pin access of M2 and M3. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
-- Synthesis of the whole block has not been run since the scheduler changes that followed commit d03f9ab. `jv_sched` alone (`syn/run_synth.sh jv_sched`) now has 163,999 cells and a worst register-to-register setup slack of -400.4 ps, against +175.7 ps at d03f9ab, so it misses 400 MHz, on the path from the convert queue head through the convert pick and the FMA grant to the FMA arbiter's leads. Its worst paths from input ports, which are internal wires of the block, are -396.4 ps (`ld_wr_pd`) and -79.5 ps (`fma_mark`).
+- Synthesis of the whole block has not been run since the scheduler changes that followed commit d03f9ab. `jv_sched` alone meets 400 MHz at the slow corner with the budgets of `syn/jv.sdc`: `syn/run_synth.sh jv_sched` gives 172,468 cells, a worst setup slack of +58.9 ps (from a register to the output `fma_in_tag`) and a worst hold slack of +26.1 ps. Timed by OpenSTA on the same netlist, its worst register-to-register path has +613.3 ps, from the convert heads through the convert pick and the FMA grant to the FMA select hold, and its worst path from an input port +157.2 ps (`cvt_out_valid`).
 - The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks.
 - The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context and by 360 to 1,080 more with every trap, depending on that context's weight. The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
