@@ -11,7 +11,7 @@ A BMC task is reported as "BMC at depth N" and a prove task as proved. A task li
 | `jv_issue/order` | per-context queue order, nothing lost or duplicated, decoded op word, accept, discard and drop outcomes, almost-full decode, load numbering | k-induction at depth 4, unbounded | `jv_issue_twin` |
 | `jv_issue/contract` | no op dropped when the core keeps the almost-full contract | k-induction at depth 4, unbounded | `a_overflow_broken` in `jv_issue_chk` |
 | `jv_sched_queue/depth8`, `depth4` | unit-queue order, nothing lost or duplicated, count, room and head valid, at depths 8 and 4 with an 8-bit entry | k-induction at depth 4, unbounded | `jv_sched_queue_twin` |
-| `jv_sched_shared_queue/depth8`, `depth4` | the four convert queues in one macro: per-context order, nothing lost or duplicated, count, room and head valid, at depths 8 and 4 with an 8-bit entry | k-induction at depth 4, unbounded | `jv_sched_shared_queue_chk` |
+| `jv_sched_shared_queue/depth8`, `depth4` | the four convert queues in one macro: per-context order, nothing lost or duplicated, count, room and head valid, and the head after a pop or a push into the empty queue is the follow entry of the cycle before, at depths 8 and 4 with an 8-bit entry | k-induction at depth 4, unbounded | `jv_sched_shared_queue_chk` |
 | `jv_vmem_load/pointers` | landing and load-queue bounds, no landing write when full, no read when empty, request-buffer room and packing, no request-buffer entry or landing read in flight of a context after its flush cycle, `ld_wr_aged` exactly after eight waiting cycles | k-induction at depth 4, unbounded | `jv_vmem_chk`, `jv_vmem_land_twin` |
 | `jv_vmem_load/beats` | per context, every live beat written once, in dispatch order, half 0 before half 1, with its own data and fault lane, and dead and squashed beats never written | k-induction at depth 2, unbounded, contexts 0 to 2 | `jv_vmem_load_twin`, `jv_vmem_load_place_twin` |
 | `jv_rename/own` | every physical register exactly one of free, committed-mapped or pending | BMC at depth 7 (the reset cycle and 6 more) | `a_partition` in `jv_rename_chk` |
