@@ -245,17 +245,17 @@ Trap latency
 
 The trap record appears at most 20 cycles after the trapping entry becomes the oldest of its context, counted at equal and at 4:2:1:1 weights, including the entry's own wait for the FMA. For memory faults the bound is counted from the entry's last beat or its store check.
 
-For an FMA op that becomes the oldest entry in cycle O and is selected in O + w, with k read cycles, the record appears in O + w + k + 8 (see Pipeline and budgets), where k counts any cycle in which convert reads hold a read cycle back. The bound needs w + k <= 12. A conflict-free op (k = 2) spends ten cycles from its select to its record, which leaves a wait of ten cycles: the op must be selected no later than O + 10, and its read cycles must not be held by convert reads.
+For an FMA op that becomes the oldest entry in cycle O and is selected in O + w, with k read cycles, the record appears in O + w + k + 8 (see Pipeline and budgets), where k counts any cycle in which convert reads hold a read cycle back. The bound needs w + k <= 12, so every FMA op must have issued its read cycles by O + 12, whatever k is. A conflict-free op (k = 2) spends ten cycles from its select to its record, which leaves a wait of ten cycles: the op must be selected no later than O + 10, and its read cycles must not be held by convert reads. An op with bank conflicts has a wait of 12 - k cycles, nine to six.
 
-Three rules serve this wait. The op turns urgent at a wait of eight cycles less the overrun of the other head ops (their read cycles less two), and near urgent two cycles before that. While another context has a near-urgent oldest op, convert reads keep off the read ports of the op in the slot, and they never hold a read cycle of an op in the slot that is its context's oldest entry. In a cycle in which the slot is free and no due op takes it, they keep off the first read ports of the urgent op that goes first, by the order among several urgent ops given below as it stood in the cycle before, so that a convert waits for the first read cycle of one urgent op at a time. When that order changes from one cycle to the next, for example because an allowance turns positive, the op kept clear can differ from the urgent op selected. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets).
+Three rules serve this wait. The op turns urgent at a wait of eight cycles less its own overrun (its read cycles less two) and less the longest overrun of the other head ops, and near urgent two cycles before that. Counting its own overrun makes an op with k read cycles urgent k - 2 cycles earlier than a conflict-free one, so that its wait ends by O + 12 - k. While another context has a near-urgent oldest op, convert reads keep off the read ports of the op in the slot, and they never hold a read cycle of an op in the slot that is its context's oldest entry. In a cycle in which the slot is free and no due op takes it, they keep off the first read ports of the urgent op that goes first, by the order among several urgent ops given below as it stood in the cycle before, so that a convert waits for the first read cycle of one urgent op at a time. When that order changes from one cycle to the next, for example because an allowance turns positive, the op kept clear can differ from the urgent op selected. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets).
 
-The ten-cycle wait then holds whenever, from O until the select, the op's context is not a whole step ahead (its urgent lead is below its step), no other context has a due or urgent op, no urgent convert op claims the op's banks, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns near urgent was a head op whose read cycles count in the overrun, and from then on no convert holds its read cycles, so it frees the slot by a wait of nine cycles at most, and the urgent op is selected then. The scheduler checker asserts the ten-cycle wait under exactly these conditions, and a formal proof of the FMA arbiter uses the same figure and conditions.
+The wait of 12 - k cycles then holds whenever, from O until the select, the op's context is not a whole step ahead (its urgent lead is below its step), no other context has a due or urgent op, no urgent convert op claims the op's banks, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns near urgent was a head op whose read cycles count in the overrun, and from then on no convert holds its read cycles, so it frees the slot by a wait of 11 - k cycles at most, and the urgent op is selected then. An op with six read cycles is the exception and waits up to seven cycles. The near-urgent flag is registered, so it is set from O + 2 at the earliest when no other head op overruns, and convert reads may hold the read cycle of another context's op in the slot in O and O + 1. An op selected in O - 1 with six read cycles then issues its last read cycle in O + 6, the waiting op is selected in O + 7 with w = 7, and its record appears 7 + 6 + 8 = 21 cycles after O. The scheduler checker asserts the wait of 12 - k cycles, or seven for six read cycles, under exactly these conditions, and a formal proof of the FMA arbiter uses the same figures and conditions.
 
-The urgent rule compares the step with the context's urgent lead, not with its lead. The urgent lead is kept beside the lead and falls with it at every grant, by the same advance and down to zero. A grant raises it by the step only for an op that issues, so an empty kept turn does not raise it, and the context's flush clears it. Squashed ops and the turns kept for them therefore never withhold an urgent grant, and after a trap the first op of the handler that becomes the oldest entry has the full ten-cycle wait. Ops granted by the rate tier do raise the urgent lead. The reserved rate is counted in ops, and a context within its rate whose ops are oldest as soon as they are ready would otherwise take urgent grants on top of its rate grants: with rate-tier grants left out, a weight-1 context went to 14.0 to 15.0% of the slots at 4:2:1:1 in the stimulus of ``share_early_beats``, against 12.5 plus or minus 2 points. Because every grant that raises the urgent lead is an op that executed, a context whose urgent lead is below its step is less than one executed op ahead of the least-served ready context, so urgent grants move a share by at most one op in any window.
+The urgent rule compares the step with the context's urgent lead, not with its lead. The urgent lead is kept beside the lead and falls with it at every grant, by the same advance and down to zero. A grant raises it by the step only for an op that issues, so an empty kept turn does not raise it, and the context's flush clears it. Squashed ops and the turns kept for them therefore never withhold an urgent grant, and after a trap the first op of the handler that becomes the oldest entry has the full wait. Ops granted by the rate tier do raise the urgent lead. The reserved rate is counted in ops, and a context within its rate whose ops are oldest as soon as they are ready would otherwise take urgent grants on top of its rate grants: with rate-tier grants left out, a weight-1 context went to 14.0 to 15.0% of the slots at 4:2:1:1 in the stimulus of ``share_early_beats``, against 12.5 plus or minus 2 points. Because every grant that raises the urgent lead is an op that executed, a context whose urgent lead is below its step is less than one executed op ahead of the least-served ready context, so urgent grants move a share by at most one op in any window.
 
 The cases left out miss the wait by the cycles stated:
 
-- each due or urgent op of another context that goes first adds its read cycles, two to six; several urgent ops go in the order of the rest of the arbitration (rate, lead, ready order), so with two conflict-free urgent ops the second is selected at a wait of 11 and traps at 21 cycles;
+- each due or urgent op of another context that goes first adds its read cycles, two to six. Several urgent ops go by their waits as the oldest entry, the longest first, because each must issue its read cycles by its own O + 12, and ops of equal wait go in the order of the rest of the arbitration (rate, lead, ready order). With two conflict-free urgent ops that became oldest in the same cycle the second is selected at a wait of 11 and traps at 21 cycles. With the order of the rest of the arbitration instead, an op with four read cycles that became oldest two cycles later could go first and leave a weight-1 op with three read cycles, oldest first, at a wait of 10 and 21 cycles;
 - a context a whole step ahead waits until other grants lower its urgent lead below its step;
 - an urgent convert op (see Convert ops below) whose source or destination banks meet the op's banks keeps the op from being selected until it turns urgent, and its groups may then take the op's first ports for two cycles, so the op is selected by a wait of 10 plus two cycles for each such convert op;
 - an aged load write or store read on the op's banks delays it until that request is served, at most 16 cycles after it turned aged.
@@ -298,7 +298,7 @@ Each context also has a deficit counter at its reserved rate, the allowance. The
 Among the contexts with an eligible op, the order is:
 
 1. a head op that is due after convert reads held it off (the lowest-numbered context among several);
-2. an urgent op, which has been its context's oldest entry for eight cycles without a select, less the longest overrun of the other contexts' head ops (their read cycles less two), unless its context's urgent lead (see Trap latency) is already a whole step or more;
+2. an urgent op, which has been its context's oldest entry for eight cycles without a select, less its own overrun and the longest overrun of the other contexts' head ops (read cycles less two), unless its context's urgent lead (see Trap latency) is already a whole step or more. Among several urgent ops the one that has waited longest as its context's oldest entry goes first, with waits counted up to 15 cycles, and ops of equal wait go in the order below;
 3. a context within its rate;
 4. the smaller lead;
 5. the op that has been ready longest, then round robin from the context after the last grant.
