@@ -154,7 +154,7 @@ For one context streaming FMAW/CVT.N pairs, an FMAW renamed in cycle R selects i
 Register allocation
 -------------------
 
-A context's held count is the number of registers allocated to its renamed, uncommitted ops. An op needing n registers may rename when the reorder buffer has room, its unit queue has room, and either of these holds:
+A context's held count is the number of registers allocated to its renamed, uncommitted ops. An op needing n registers may rename when the reorder buffer has room, its unit queue has room (eight entries per context in each of the FMA, convert, load and store queues), and either of these holds:
 
 - held + n <= 2, the context's reserve;
 - (held + n - 2) x W <= 24 x w, where w is the context's weight and W the sum of the weights of active contexts, and the free count less n still covers the unused reserve of every other context, the sum over j of max(0, 2 - held_j).
@@ -166,7 +166,7 @@ Ordering, chaining and commit
 
 Each context issues its FMA ops in order, its converts and moves in order, its loads in order and its stores in order. The four streams of one context are independent except through registers. Ready bits are kept per physical register half. An FMA or widening-convert group sets both halves of its destination, a narrowing-convert group and a load beat set one half. A consumer group waits only for the halves it reads, so a convert starts on group 0 while the FMA still computes group 1.
 
-An element group reports done to its reorder entry with its flags and, for an overflow, its lowest overflowing lane. FMA and load groups report at their register write, convert groups when they leave the convert unit, and a store when both its halves have been read. An entry is done when all its groups are done. Each context commits at most one entry per cycle, and all four may commit in the same cycle. A context does not commit while one of its convert results is still waiting in a write buffer, so a committed op's results are always in the register file. At commit the entry's flags are merged into the accrued flags, its registers join the committed map, the registers it replaces return to the free list, and the retire port pulses the next cycle.
+An element group reports done to its reorder entry with its flags and, for an overflow, its lowest overflowing lane. FMA and load groups report at their register write, convert groups when they leave the convert unit, and a store when both its halves have been read. An entry is done when all its groups are done. Each context commits at most one entry per cycle, and all four may commit in the same cycle. A context does not commit while one of its convert results is still waiting in a write buffer, so a committed op's results are always in the register file. At commit the entry's registers join the committed map and the registers it replaces return to the free list. The retire port pulses the next cycle, and the entry's flags are merged into the accrued flags in that cycle.
 
 Traps and rollback
 ------------------
@@ -175,7 +175,7 @@ The oldest entry of a context traps when it is illegal, or it is a memory op tha
 
 Rollback takes one cycle and touches only the trapping context. Its speculative map is reloaded from its committed map, every register it holds returns to the free list, and its reorder buffer, unit queues and issue queue are emptied. Every pipeline stage, buffer entry and landing-RAM beat of the context is invalidated, so no squashed group writes a register, sets a ready bit or reports done. A context is not eligible for rename in its trap cycle or the cycle after, so no op of it is renamed against the old state. Traps in several contexts and commits in others can happen in one cycle.
 
-The record (cause, tag, element, flags) appears on the trap port the cycle after the trap and stays until the core acknowledges it. It is mirrored in TRAP_INFO. From the trap until and including the acknowledge cycle the context holds almost-full high and discards ops written on its port. Loads among the squashed or discarded ops still receive their beats, which are dropped at their position in the context's load order.
+The record (cause, tag, element, flags) appears on the trap port the cycle after the trap and stays until the core acknowledges it. It is mirrored in TRAP_INFO. From the cycle in which ``trap_valid[c]`` rises until and including the acknowledge cycle, context c holds almost-full high and discards ops written on its port. Loads among the squashed or discarded ops still receive their beats, which are dropped at their position in the context's load order.
 
 Early overflow mark
 ~~~~~~~~~~~~~~~~~~~
@@ -243,7 +243,7 @@ A false mark costs the held context its FMA selects until the marked group write
 Trap latency
 ~~~~~~~~~~~~
 
-The trap record appears at most 20 cycles after the trapping entry becomes the oldest of its context, counted at equal and at 4:2:1:1 weights, including the entry's own wait for the FMA. For memory faults the bound is counted from the entry's last beat or its store check.
+The trap record appears at most 20 cycles after the trapping entry becomes the oldest of its context, counted at equal and at 4:2:1:1 weights, including the entry's own wait for the FMA. An entry is the oldest from the cycle after its rename into an empty reorder buffer, or from the cycle after the commit of the entry before it (the cycle of that entry's retire pulse). For memory faults the bound is counted from the entry's last beat or its store check.
 
 For an FMA op that becomes the oldest entry in cycle O and is selected in O + w, with k read cycles, the record appears in O + w + k + 8 (see Pipeline and budgets), where k counts any cycle in which convert reads hold a read cycle back. The bound needs w + k <= 12, so every FMA op must have issued its read cycles by O + 12, whatever k is. A conflict-free op (k = 2) spends ten cycles from its select to its record, which leaves a wait of ten cycles: the op must be selected no later than O + 10, and its read cycles must not be held by convert reads. An op with bank conflicts has a wait of 12 - k cycles, nine to six.
 
@@ -262,7 +262,7 @@ The cases left out miss the wait by the cycles stated:
 
 Keeping converts off these ports does not break the convert's two-cycle chaining bound. A chained convert selected within two cycles of its producer's writeback reads its source from the bypass, not from the register file, so the rule delays only converts that read the register file, whose source came from a load, a convert or an older FMA result. Such a convert waits at most for the remaining read cycles of the op in the slot and the first read cycle of the urgent op.
 
-For ops with bank conflicts the bound is not met at 4:2:1:1 for a weight-1 context, because it cannot be met together with the share target. In a stream of FMA ops each op becomes the oldest entry only when its predecessor commits, which for a predecessor selected in S' with k' read cycles is O = S' + k' + 8. An op selected in S with k read cycles then traps with a latency of (S + k + 8) - (S' + k' + 8) = (S - S') + k - k', exactly the gap between the two selects when the ops are alike. Every gap must therefore be at most 20 cycles. With three read cycles per op, a weight-1 context at 4:2:1:1 may use at most 14.5% of the FMA slots, that is, 148 slots or 49 ops in a 1,024-cycle window and one op per 3 / 0.145 = 20.7 cycles on average, so some gap is at least 21 cycles. Gaps of at most 20 cycles would put at least 51 ops, 153 slots or 14.9%, in every window. The share target stands. A conflict-free op of the same context uses two slots and averages a gap of 16 cycles at 12.5%, which leaves room.
+For ops with bank conflicts the bound is not met at 4:2:1:1 for a weight-1 context when the ops of the other contexts have bank conflicts too, because it cannot be met together with the share target. In a stream of FMA ops each op becomes the oldest entry only when its predecessor commits, which for a predecessor selected in S' with k' read cycles is O = S' + k' + 8. An op selected in S with k read cycles then traps with a latency of (S + k + 8) - (S' + k' + 8) = (S - S') + k - k', exactly the gap between the two selects when the ops are alike. Every gap must therefore be at most 20 cycles. With three read cycles for every op, the slot grants at most 342 ops in a 1,024-cycle window, one every three cycles. A weight-1 context at 4:2:1:1 may take at most 14.5% of them, that is, 49 ops in the window and one op per 3 / 0.145 = 20.7 cycles on average, so some gap is at least 21 cycles. Gaps of at most 20 cycles would put at least 51 of its ops, 14.9% of 342, in every window. The share target stands. When only its own ops have bank conflicts, it is granted one op in eight, every 7 x 2 + 3 = 17 cycles on average, and without bank conflicts every 8 x 2 = 16 cycles, which leaves room.
 
 An op with bank conflicts that becomes the oldest entry of an otherwise empty reorder buffer has w <= 9 available for three read cycles. At 4:2:1:1 with bank conflicts in every context, two other contexts can have urgent oldest ops of their own, holding the slot for up to six and four read cycles ahead of it, which gives w = 12 and a latency of 23 cycles. The bound is not met in that case either.
 
@@ -307,7 +307,7 @@ An FMA op is ready when the sources of both its groups are ready, so its groups 
 
 A round-based deficit order was not kept. Deficit round robin serves the contexts in turn, each spending a quantum of ops in proportion to its weight, which at 4:2:1:1 is four, two, one and one ops, or sixteen slots a round. A context that turns ready just after its turn then waits for the quanta of the other three, up to seven ops or fourteen cycles for a weight-1 context at 4:2:1:1, even when it is within its rate. That wait alone breaks the trap-latency bound of a conflict-free op (14 + 10 cycles), and a trap that changes one context's quantum shifts every later round of the others. Start-time fair queuing interleaves the contexts op by op, and the rate tier never lets a context above its rate pass one within its rate. A context within its rate can still wait for the op in the slot, for due and urgent ops, for contexts within their rates with smaller leads and for kept turns, but never for a whole round of the others. The allowance is the only deficit state.
 
-A grant is withheld for a cycle, and the slot stays empty, when a context that would go before it by rate or lead turns ready while the granted op would still hold the slot. A context is seen to turn ready in the next cycle when the last missing half of its head op's sources is written in this cycle, or when rename dispatches an FMA op into its empty queue. Every write counts: an FMA writeback (its reservation for this cycle), a convert result written directly or drained from a write buffer, and a load beat. The convert and load writes of a cycle are known in that cycle from registered state, because the write buffers book their drains a cycle ahead, a direct convert write is decided in the convert's lane stage, and a load write is a registered request of the memory path that the scheduler grants against the writes above. A context is seen to turn ready two cycles ahead when an FMA writeback of its last missing half is booked for the next cycle, and this is checked only against an op that holds the slot for more than two cycles. So a context within its rate is never held behind an op granted in the cycle before it turned ready. It can still wait behind an op granted two or more cycles earlier that holds the slot for three or more read cycles, when its last source came from a convert or a load.
+A grant is withheld for a cycle, and the slot stays empty, when a context that would go before it by rate or lead turns ready while the granted op would still hold the slot. A context is seen to turn ready in the next cycle when the last missing half of its head op's sources is written in this cycle, or when rename dispatches an FMA op into its empty queue. Every write counts: an FMA writeback (its reservation for this cycle), a convert result written directly or drained from a write buffer, and a load beat. The convert and load writes of a cycle are known in that cycle from registered state, because the write buffers book their drains a cycle ahead, a direct convert write is known from the convert's lane stage, and a load write is a registered request of the memory path that the scheduler grants against the writes above. A context is seen to turn ready two cycles ahead when an FMA writeback of its last missing half is booked for the next cycle, and this is checked only against an op that holds the slot for more than two cycles. So a context within its rate is never held behind an op granted in the cycle before it turned ready. It can still wait behind an op granted two or more cycles earlier that holds the slot for three or more read cycles, when its last source came from a convert or a load.
 
 A held context keeps its turns. In each cycle of a hold it competes with an empty turn when its head op would compete without the hold: the op's sources are ready, no aged request blocks it, convert reads do not hold its first ports, and another context has an eligible op. When the empty turn wins, the slot stays empty for that op's read cycles, and the turn ends early in the cycle the hold ends without a flush. From its flush until its next FMA op is captured, a context that had FMA work in its queue or in the slot at the flush competes with an empty two-cycle turn in every cycle, because its readiness is no longer known. A context with no FMA op queued keeps no turns during a hold, and one whose trapping op was its last FMA op keeps none after the flush either, so its next op is not delayed past the trap-latency bound. Kept turns that start at an overflow writeback end at the flush or 32 cycles after the writeback, whichever comes first. Kept turns after the flush end when the handler's first FMA op is captured or when the context's TURN_LIMIT register allows no more (see the interface document, section APB registers), 256 cycles after the flush from reset, and a limit of 0 keeps none after the flush. An empty turn is charged to the context's lead and allowance like an op. The other contexts then find the held context's turns where its ops would have competed, during the hold exactly and after the flush as far as a ready two-slot op stands for the ops it had.
 
@@ -318,6 +318,8 @@ The convert is granted round robin among ready groups, after the FMA pick, excep
 A flooding context is held back in four places. Rename is round robin, so it waits at most three cycles for another context. The register rule keeps every other context's reserve. The FMA arbitration limits its share to its weight and puts it behind every context within its rate. Its load beats wait in its own part of the landing RAM, so they never block the shared load stream. A trapping context releases its resources in one cycle and touches no other context's state.
 
 The flooding bound is stated per op. While one context writes ops as fast as the core contract allows, with traps enabled and taken, an op of another context that is at or below its share takes at most 8 cycles longer from the cycle it reaches the head of its issue queue to its retire pulse than the longest such latency of the same stream with the flooding context idle.
+
+The 8 cycles do not cover a load or store whose bank half another context's converts or moves keep busy. Load writes and store reads take only the port cycles that the FMA and the convert leave, so such a request is served by the aged-request rule (see Pipeline and budgets). A load write that has waited eight cycles as the request of the write-request buffer keeps the convert groups selected from then on, and new drains, off its bank half. The port can then be taken for four more cycles, by groups selected before, which choose their direct write at the select and make it four cycles later, and by a drain booked a cycle ahead, so the beat is written at most 8 + 4 = 12 cycles after it became the request. An aged store read keeps the reads of convert groups selected from then on off its port, and a group reads in the cycle after its select, so the read is made at most 8 + 1 = 9 cycles after it became the request. The two beats of a load and the two reads of a store are requested in turn, each counting its own wait, so for such a load the bound is 8 + 2 x 12 = 32 cycles and for such a store 8 + 2 x 9 = 26 cycles, as long as no older request waits ahead of theirs.
 
 Isolation. The isolation target is measured with a handler of fixed behaviour in the trapping context's core. It sees the trap record in its first cycle and pulses ``trap_ack`` h cycles later (h is the acknowledge delay, a parameter of the test). From the cycle after the acknowledge it writes again, in order, every op that it had written after the trapping op, and it does not write the trapping op again. The trap-free run writes the same ops with trapping disabled.
 
@@ -452,7 +454,7 @@ Targets
    * - convert latency
      - every convert group in every test: select cycle minus the producing group's writeback cycle at most 2
    * - equal share
-     - four contexts backlogged with FMAW streams at weights 1:1:1:1; each context's share of FMA slots in every sliding 1,024-cycle window after the first within 25% plus or minus 2 points
+     - four contexts backlogged with FMAW streams at weights 1:1:1:1; each context's share of FMA ops (the streams follow the bank rule, so every op holds the slot for two cycles) in every sliding 1,024-cycle window after the first within 25% plus or minus 2 points
    * - weighted share
      - as above at 4:2:1:1, within 50/25/12.5/12.5 plus or minus 2 points
    * - trap isolation

@@ -266,7 +266,7 @@ Opcodes 8 to 15 are built from their bits: bit 3 set, bit 2 indexed, bit 1 store
 Core contract
 -------------
 
-Each context's issue queue holds eight ops. ``issue_afull[c]`` is decoded from the queue's count register and is high when three or fewer entries are free, from the trap of the context until and including the cycle of its ``trap_ack``, and during reset. Counted from the first cycle in which ``issue_afull[c]`` is high, that cycle included, a core writes at most three ops while it stays high. A core that keeps this rule never loses an op to a full queue. A write to a full queue is dropped and sets the context's issue-overflow error bit.
+Each context's issue queue holds eight ops. ``issue_afull[c]`` is decoded from the queue's count register and is high when three or fewer entries are free, from the cycle in which ``trap_valid[c]`` rises until and including the cycle of its ``trap_ack``, and during reset. Counted from the first cycle in which ``issue_afull[c]`` is high, that cycle included, a core writes at most three ops while it stays high. A core that keeps this rule never loses an op to a full queue. A write to a full queue is dropped and sets the context's issue-overflow error bit.
 
 An op written in cycle t is visible to rename in cycle t+1. Configuration written over APB in a transfer that completes in cycle t (rounding mode for DYN, overflow trap enable) applies to every op written from cycle t+1. Ops written in cycle t or earlier use the earlier value.
 
@@ -277,7 +277,7 @@ An op written in cycle t is visible to rename in cycle t+1. Configuration writte
 Load-store streams
 ------------------
 
-The vector unit and the load-store unit exchange four AXI4-Stream interfaces, all with TID equal to the context. Beats of different contexts may interleave at any beat on every stream. Everything that a stream owes for an op is owed whatever ``issue_mark`` said about it, so the positions of beats, checks and index packets always match the order in which the context's ops were written.
+The vector unit and the load-store unit exchange four AXI4-Stream interfaces, all with TID equal to the context. Beats of different contexts may interleave at any beat on every stream but ``m_axis_store``. Everything that a stream owes for an op is owed whatever ``issue_mark`` said about it, so the positions of beats, checks and index packets always match the order in which the context's ops were written.
 
 Loads (LD, LDS, LDX):
 
@@ -675,7 +675,7 @@ One reset covers the cluster. ``rst_n`` resets ``jv_top`` and ``jv_lsu`` in the 
    * - issue
      - ``issue_afull`` (and ``req_afull``, ``req_full``) high; writes are ignored
    * - trap, retire
-     - every output zero, fields included from the second reset cycle
+     - every output, valids included, zero from the second reset cycle
    * - ``s_axis_load``, ``m_axis_store``, ``m_axis_index``, ``s_axis_check``
      - TVALID and TREADY low on both sides; no ``index_credit`` pulse
    * - AXI4
@@ -786,7 +786,9 @@ Each context c has a block of registers at 0x100 + 0x40 x c.
 
 Counters are 32 bits and wrap. The C header ``sw/jv_regs.h`` gives the same map.
 
-The weight sets a context's share of the FMA slots, its weight over the sum of the four weights while all four have FMA work. The slots are granted by start-time fair queuing over a system virtual time, and each context also keeps a deficit counter at its reserved rate, which puts a context within its rate ahead of the others. A new weight is used by the deficit counters from the next cycle and by the context's virtual time from its next grant (architecture document, section Arbitration and isolation).
+An APB read that completes in the cycle after an op's retire pulse, or later, includes its flags. ERROR bit 0 is set at the end of the cycle of the dropped write, bit 2 at the end of the cycle after the check arrives, and bit 1 at the end of the second cycle after the beat's handshake, or later while the beat waits for room in its context's landing area. TRAP_COUNT counts a trap in the cycle in which ``trap_valid`` rises.
+
+The weight sets a context's share of the FMA ops granted, its weight over the sum of the four weights while all four have FMA work. An op holds the slot for its read cycles, so a context whose ops have bank conflicts takes that many more slots. The slot is granted per op by start-time fair queuing over a system virtual time, and each context also keeps a deficit counter at its reserved rate, which puts a context within its rate ahead of the others. A new weight is used by the deficit counters from the next cycle and by the context's virtual time from its next grant (architecture document, section Arbitration and isolation).
 
 Load-store registers
 --------------------
@@ -856,7 +858,7 @@ Each context c has a block of registers at 0x100 + 0x40 x c.
      - STORE_ERROR_ADDR_LO
      - RO
      - 0
-     - [31:0] of its address: the AWADDR of the failing write, or the virtual address of the element whose lookup failed
+     - [31:0] of its address: the AWADDR of the failing write, or the virtual address of the lowest element of the access whose lookup failed
    * - 0x0C
      - STORE_ERROR_ADDR_HI
      - RO
@@ -871,7 +873,7 @@ Each context c has a block of registers at 0x100 + 0x40 x c.
      - STORE_OPS
      - RO
      - 0
-     - live stores whose last write response has arrived
+     - live stores each of whose accesses has its write response or has failed its lookup
    * - 0x18
      - READ_BEATS
      - RO
@@ -904,7 +906,7 @@ Requests that meet
 
    * - what meets in one cycle
      - outcome
-   * - W1C of FLAGS and a retire of the same context
+   * - W1C of FLAGS and a retire pulse of the same context
      - next value is (FLAGS and not written ones) or the retired op's flags, so a committed flag is never lost
    * - W1C of ERROR and a new error of the same context
      - the new error bit is set

@@ -38,6 +38,25 @@ static int dest_count(unsigned opcode) {
   }
 }
 
+static const char* op_name(unsigned opcode) {
+  static const char* const names[16] = {"FMAW.VV", "FMAW.VF", "FMA.VV", "CVT.N", "CVT.W", "MOV",   "LD",    "ST",
+                                        "LDS.H",   "LDS.W",   "STS.H",  "STS.W", "LDX.H", "LDX.W", "STX.H", "STX.W"};
+  return opcode < 16 ? names[opcode] : "illegal";
+}
+
+// the op's name and the sources it reads
+static std::string op_text(const jv::Op& op) {
+  char text[64];
+  unsigned opcode = base_opcode(op.opcode);
+  if (opcode <= OPC_FMA_VV)
+    snprintf(text, sizeof text, "%s va v%u vb v%u vc v%u", op_name(op.opcode), op.va, op.vb, op.vc);
+  else if (opcode <= OPC_MOV || opcode == OPC_ST)
+    snprintf(text, sizeof text, "%s va v%u", op_name(op.opcode), op.va);
+  else
+    snprintf(text, sizeof text, "%s", op_name(op.opcode));
+  return text;
+}
+
 static bool is_fma(unsigned opcode) { return opcode <= OPC_FMA_VV; }
 static bool is_cvt(unsigned opcode) { return opcode >= OPC_CVT_N && opcode <= OPC_MOV; }
 
@@ -187,6 +206,8 @@ void Env::reset_agents() {
     afull_cycles[c] = 0;
     cvt_in_count[c] = 0;
     fma_slots[c] = 0;
+    fma_slots_read[c] = 0;
+    spilled[c] = 0;
     trap_records[c].clear();
     accrued_unknown_[c] = false;
     ldproto_beats[c] = 0;
@@ -965,8 +986,8 @@ void Env::handle_retire(int c, unsigned tag, unsigned flags) {
           break;
         }
         if (phys_data_[p][i] != want.word[i]) {
-          error("ctx %d: tag %02x committed v%d (p%d) word %d = %08x, model %08x", c, tag, arch, p, i,
-                phys_data_[p][i], want.word[i]);
+          error("ctx %d: tag %02x (%s) committed v%d (p%d) word %d = %08x, model %08x", c, tag,
+                op_text(e.op).c_str(), arch, p, i, phys_data_[p][i], want.word[i]);
           break;
         }
       }
@@ -1117,6 +1138,7 @@ void Env::handle_disp(const Disp& d) {
       error("ctx %d: v%d placed in p%d (bank %d) while bank %d had a free register", c, arch, p, p & 3, want);
     else if ((p & 3) != want && lowest >= 0 && (p & 3) > lowest)
       error("ctx %d: v%d placed in bank %d but bank %d is the lowest with a free register", c, arch, p & 3, lowest);
+    if ((p & 3) != want) spilled[c]++;
     phys_[p] = PHYS_PENDING;
     phys_owner_[p] = c;
     fma_wb_[p] = -1;
@@ -1805,6 +1827,7 @@ void Env::final_checks() {
     uint32_t ops_accepted = apb_read_wait(JV_CTX_REG(c, JV_REG_OPS_ACCEPTED));
     uint32_t ops_discarded = apb_read_wait(JV_CTX_REG(c, JV_REG_OPS_DISCARDED));
     uint32_t slots = apb_read_wait(JV_CTX_REG(c, JV_REG_FMA_SLOTS));
+    fma_slots_read[c] = slots;
     uint32_t groups = apb_read_wait(JV_CTX_REG(c, JV_REG_CVT_GROUPS));
     uint32_t afull_count = apb_read_wait(JV_CTX_REG(c, JV_REG_AFULL_CYCLES));
     int64_t afull_want = afull_cycles[c] - (afull(c) ? 1 : 0);
