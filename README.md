@@ -165,7 +165,6 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 
 - Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: -8 to +10 cycles with h = 0 and 2, -19 to +20 with h = 16, -36 to +55 with h = 64 (target 4, `target_trap_isolation_backlog_4211`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the lane time that the trap wastes, (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles (6, 8, 14 and 38 in whole two-cycle turns), moves every later op of the others by up to that much, plus up to one op period (16 cycles for a weight-1 context) for the op that meets context 0's last ops; +55 at h = 64, seed 1, is 1.5 cycles above that sum and is not analysed further. No arbitration order changes the sum (specification, Arbitration and isolation). At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which a per-context spare quota per bank would fix and no arbitration rule can (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
 - Trap isolation of a dependent chain is missed with two contexts active (`trap_isolation_*_chain_*`). Context 1 runs an FMAW.VV/CVT.N chain beside context 0's FMAW stream, and context 0's trap moves context 1's commits by -7 to +3 cycles at 1:1:1:1 with h = 0, -7 to +2 with h = 16, -6 to 0 with h = 64 and -11 to 0 with h = 140, and by -9 to 0 and -14 to 0 at 4:2:1:1 with h = 64 and 140 (target 4). At 4:2:1:1 with h = 0 and 16 it stays within -2 to +3. Context 1's FMA_SLOTS differ between the two runs (150 and 139 at 1:1:1:1 with h = 0), and so do its results placed outside bank r mod 4 (38 and 22), but the cause has not been traced.
-- Wrong data is committed in `read_port_share` seeds 3, 4, 7 and 8. A CVT.N commits bf16 halves that are not the narrowing of its source, and later ops that read them give wrong stores and trap records. The scheduler checker's `a_first_read_claims` fires 6 to 9 cycles before each first wrong commit. The case traced in the scheduler is a due FMA op and an urgent CVT.N group of another context that enable one register-file read port in one cycle, where the port reads the FMA op's register and the convert narrows it in place of its own source. The architecture states both that a due op's first ports are held against the convert (Pipeline and budgets) and that an urgent convert's reads do not give way to them (Convert ops).
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). With conflicts in every context an op can also wait behind urgent ops of two other contexts: 23 cycles with seed 16, the case the specification exempts (`target_trap_latency/16`).
 - The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 (9 traps over 20 cycles, worst 41). Context 3 (weight 1) becomes oldest in cycle 499 with an urgent lead of 2,304 built from its own executed grants, most of them won by the rate tier. The urgent lead counts rate-tier grants, a deviation from the fix as first asked for (leave out squashed ops, kept turns and rate-tier grants): with rate-tier grants left out, `share_early_beats` put the weight-1 context at 14.0 to 15.0% of the slots against 12.5 plus or minus 2. The urgent grant therefore waits until other grants lower the urgent lead below the step of 1,024, in cycle 528; the op is selected in 529 (w = 30) with k = 3 read cycles and recorded at 529 + 3 + 8 = 540.
@@ -173,7 +172,7 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 - `corner_multi_trap/14` passed in release 1.0 and with the scheduler changes alone, and fails since they were merged with the memory-op changes: context 2's overflow trap is recorded 21 cycles after its op became oldest (bound 20). It has not been analysed cycle by cycle, so its cause is not known. With `corner_multi_trap/3` (see above) it is one of two runs that passed before and now fail.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles.
 - `make pnr` has not passed for two units. `jv_vrf`, with its macros placed by hand and its ports timed from the clock of the macro each reaches (15d4ded), met setup (+1,280.2 ps) and hold (+20.0 ps) at global route with no overflow, and its detailed route had 503 violations left after the first pass and 436 after the second, when it was stopped unfinished. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route (bcb9fde, and again on d03f9ab), and its detailed route, at 80% of its first pass with 7,026 violations, was stopped unfinished too. Neither has finished a detailed route, and the scheduler changes since d03f9ab have not been laid out. The next attempt for `jv_sched` lowers `PLACE_DENSITY` together with the utilization, because the layers above M3 are 15% used or less and the violations are in the pin access of M2 and M3. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
-- Synthesis of the whole block has not been run since the scheduler changes that followed commit d03f9ab. `jv_sched` alone (`syn/run_synth.sh jv_sched`) now has 101,435 cells and a worst register-to-register setup slack of +65.2 ps, against +175.7 ps at d03f9ab, on the path from the convert queue head through the convert pick and the FMA grant to the FMA arbiter's leads. Its worst paths from input ports, which are internal wires of the block, moved from -111.6 to -159.8 ps (`ld_wr_pd`) and from -100.0 to -145.8 ps (`fma_mark`).
+- Synthesis of the whole block has not been run since the scheduler changes that followed commit d03f9ab. `jv_sched` alone (`syn/run_synth.sh jv_sched`) now has 163,999 cells and a worst register-to-register setup slack of -400.4 ps, against +175.7 ps at d03f9ab, so it misses 400 MHz, on the path from the convert queue head through the convert pick and the FMA grant to the FMA arbiter's leads. Its worst paths from input ports, which are internal wires of the block, are -396.4 ps (`ld_wr_pd`) and -79.5 ps (`fma_mark`).
 - The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks.
 - The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry was proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context, and its induction no longer closes with the urgent lead (see below). The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
