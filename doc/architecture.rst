@@ -265,17 +265,17 @@ The trap record appears at most 20 cycles after the trapping entry becomes the o
 
 For an FMA op that becomes the oldest entry in cycle O and is selected in O + w, with k read cycles, the record appears in O + w + k + 8 (see Pipeline and budgets), where k counts any cycle in which convert reads hold a read cycle back. The bound needs w + k <= 12, so every FMA op must have issued its read cycles by O + 12, whatever k is. A conflict-free op (k = 2) spends ten cycles from its select to its record, which leaves a wait of ten cycles: the op must be selected no later than O + 10, and its read cycles must not be held by convert reads. An op with bank conflicts has a wait of 12 - k cycles, nine to six.
 
-Three rules serve this wait. The op turns urgent at a wait of eight cycles less its own overrun (its read cycles less two) and less the longest overrun of the other head ops, and near urgent two cycles before that. Counting its own overrun makes an op with k read cycles urgent k - 2 cycles earlier than a conflict-free one, so that its wait ends by O + 12 - k. By the read-port meetings of Pipeline and budgets, the read cycles of the op in the slot go before convert reads while another context's oldest op is near urgent or the op in the slot is its context's oldest entry, and the first read cycle of the urgent op that goes first goes before convert groups that are not urgent. The urgent op that goes first is the first by the order among several urgent ops given below as it stood in the cycle before, so that a convert waits for the first read cycle of one urgent op at a time. When that order changes from one cycle to the next, for example because an allowance turns positive, the op kept clear can differ from the urgent op selected. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets).
+Three rules serve this wait. The op turns urgent at a wait of eight cycles less its own overrun (its read cycles less two) and less the longest overrun of the other head ops, and near urgent two cycles before that, except that an op with six read cycles is near urgent from the cycle after it becomes oldest. Counting its own overrun makes an op with k read cycles urgent k - 2 cycles earlier than a conflict-free one, so that its wait ends by O + 12 - k. The near-urgent flag is registered, so it cannot be set in O itself, and two cycles before an urgent wait of four would be O + 2 for an op with six read cycles when no other head op overruns. Convert reads could then hold the read cycle of another context's op in the slot in O and O + 1, and an op selected in O - 1 with six read cycles would issue its last read cycle in O + 6, one cycle after the wait of six ends. Set from O + 1, the flag leaves convert reads only O, and that op frees the slot by O + 6. By the read-port meetings of Pipeline and budgets, the read cycles of the op in the slot go before convert reads while another context's oldest op is near urgent or the op in the slot is its context's oldest entry, and the first read cycle of the urgent op that goes first goes before convert groups that are not urgent. The urgent op that goes first is the first by the order among several urgent ops given below as it stood in the cycle before, so that a convert waits for the first read cycle of one urgent op at a time. When that order changes from one cycle to the next, for example because an allowance turns positive, the op kept clear can differ from the urgent op selected. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets).
 
-The wait of 12 - k cycles then holds whenever, from O until the select, the op's context is not a whole step ahead (its urgent lead is below its step), no other context has a due or urgent op, no urgent convert op claims the op's banks, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns near urgent was a head op whose read cycles count in the overrun, and from then on no convert holds its read cycles, so it frees the slot by a wait of 11 - k cycles at most, and the urgent op is selected then. An op with six read cycles is the exception and waits up to seven cycles. The near-urgent flag is registered, so it is set from O + 2 at the earliest when no other head op overruns, and convert reads may hold the read cycle of another context's op in the slot in O and O + 1. An op selected in O - 1 with six read cycles then issues its last read cycle in O + 6, the waiting op is selected in O + 7 with w = 7, and its record appears 7 + 6 + 8 = 21 cycles after O. The scheduler checker asserts the wait of 12 - k cycles, or seven for six read cycles, under exactly these conditions, and a formal proof of the FMA arbiter uses the same figures and conditions.
+The wait of 12 - k cycles then holds whenever, from O until the select, the op's context is not a whole step ahead (its urgent lead is below its step), no other context has a due or urgent op, no urgent convert op claims the op's banks, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns near urgent was a head op whose read cycles count in the overrun, and from then on no convert holds its read cycles, so it frees the slot by a wait of 11 - k cycles at most, and the urgent op is selected then. The scheduler checker asserts the wait of 12 - k cycles under exactly these conditions, and a formal proof of the FMA arbiter uses the same figures and conditions.
 
 The urgent rule compares the step with the context's urgent lead, not with its lead. The urgent lead is kept beside the lead and falls with it at every grant, by the same advance and down to zero. A grant raises it by the step only for an op that issues, so an empty kept turn does not raise it, and the context's flush clears it. Squashed ops and the turns kept for them therefore never withhold an urgent grant, and after a trap the first op of the handler that becomes the oldest entry has the full wait. Ops granted by the rate tier do raise the urgent lead. The reserved rate is counted in ops, and a context within its rate whose ops are oldest as soon as they are ready would otherwise take urgent grants on top of its rate grants: with rate-tier grants left out, a weight-1 context went to 14.0 to 15.0% of the slots at 4:2:1:1 in the stimulus of ``share_early_beats``, against 12.5 plus or minus 2 points. Because every grant that raises the urgent lead is an op that executed, a context whose urgent lead is below its step is less than one executed op ahead of the least-served ready context, so urgent grants move a share by at most one op in any window.
 
 The cases left out miss the wait by the cycles stated:
 
-- each due or urgent op of another context that goes first adds its read cycles, two to six. Several urgent ops go by their waits as the oldest entry, the longest first, because each must issue its read cycles by its own O + 12, and ops of equal wait go in the order of the rest of the arbitration (rate, lead, ready order). With two conflict-free urgent ops that became oldest in the same cycle the second is selected at a wait of 11 and traps at 21 cycles. With the order of the rest of the arbitration instead, an op with four read cycles that became oldest two cycles later could go first and leave a weight-1 op with three read cycles, oldest first, at a wait of 10 and 21 cycles;
+- each due or urgent op of another context that goes first adds its read cycles, two to six. Several urgent ops that can still be selected within their own wait of 12 - k go first, the longest wait as the oldest entry first, because each must issue its read cycles by its own O + 12. Ops of equal wait, and after them the urgent ops whose wait is already past 12 - k, go in the order of the rest of the arbitration (rate, lead, ready order). With two conflict-free urgent ops that became oldest in the same cycle the second is selected at a wait of 11 and traps at 21 cycles. With the order of the rest of the arbitration for every urgent op, an op with four read cycles that became oldest two cycles later could go first and leave a weight-1 op with three read cycles, oldest first, at a wait of 10 and 21 cycles. With the longest wait first for every urgent op, an op already late, such as a weight-1 op whose urgent lead kept it from the urgent rule until a wait of 14, could go first and make a second op late as well;
 - a context a whole step ahead waits until other grants lower its urgent lead below its step;
-- an urgent convert op (see Convert ops below) whose source or destination banks meet the op's banks keeps the op from being selected until it turns urgent, and urgent convert groups may then take the op's first ports in two cycles at most, because those two cycles make the op due and a due op's first read cycle goes before every convert group. In each of those two cycles another op may take the free slot and hold it for up to six read cycles, so the op is selected by a wait of 21 (the slot free by 9, then two such ops of six read cycles) however many such convert ops there are;
+- an urgent convert op (see Convert ops below) whose source or destination banks meet the op's banks keeps the op from being selected until it turns urgent, and urgent convert groups may then take the op's first ports in two cycles at most, because those two cycles make the op due and a due op's first read cycle goes before every convert group. In each of those two cycles another op may take the free slot and hold it for up to six read cycles, so the op is selected by a wait of 23 - k (the slot free by 11 - k, then two such ops of six read cycles) however many such convert ops there are;
 - an aged load write or store read on the op's banks delays it until that request is served, at most 16 cycles after it turned aged.
 
 Keeping converts off these ports does not break the convert's two-cycle chaining bound. A chained convert selected within two cycles of its producer's writeback reads its source from the bypass, not from the register file, so the rule delays only converts that read the register file, whose source came from a load, a convert or an older FMA result. Such a convert waits at most for the remaining read cycles of the op in the slot and the first read cycle of the urgent op.
@@ -315,7 +315,7 @@ Each context also has a deficit counter at its reserved rate, the allowance. The
 Among the contexts with an eligible op, the order is:
 
 1. a head op that is due after convert reads held it off (the lowest-numbered context among several);
-2. an urgent op, which has been its context's oldest entry for eight cycles without a select, less its own overrun and the longest overrun of the other contexts' head ops (read cycles less two), unless its context's urgent lead (see Trap latency) is already a whole step or more. Among several urgent ops the one that has waited longest as its context's oldest entry goes first, with waits counted up to 15 cycles, and ops of equal wait go in the order below;
+2. an urgent op, which has been its context's oldest entry for eight cycles without a select, less its own overrun and the longest overrun of the other contexts' head ops (read cycles less two), unless its context's urgent lead (see Trap latency) is already a whole step or more. Among several urgent ops those whose wait is at most 12 less their read cycles go first, the one that has waited longest as its context's oldest entry first, with waits counted up to 15 cycles. Ops of equal wait, and the urgent ops already past that wait, go in the order below;
 3. a context within its rate;
 4. the smaller lead;
 5. the op that has been ready longest, then round robin from the context after the last grant.

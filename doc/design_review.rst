@@ -354,3 +354,33 @@ The rule for every meeting of two requests on one register-file read port, with 
      - low
      - The full-buffer case adds up to two cycles for each load write to the destination half that has waited eight cycles (architecture document, Convert ops).
      - Not covered by a directed test. The aged load write's own bound is asserted by ``a_ld_aged_served`` in every top-level test.
+
+Urgent wait with the op's own read cycles
+-----------------------------------------
+
+The urgent rule that counts the waiting op's own read cycles, and the order among several urgent ops, were reviewed against the whole architecture document and the requirements before their RTL. Row 43 is the fault that led to the change, and rows 44 and 45 were found in its review. The fixes are in the specification and the RTL.
+
+.. list-table:: Review of the urgent wait with own read cycles
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 43
+     - Equal weights, overflow traps in several contexts. Context 2's op with four read cycles becomes oldest in cycle O. Its own kept turn, a two-cycle op that context 1 is granted within its rate, two empty turns that context 0 keeps after its flush and context 1's next op hold the slot until O+8, while the op turns urgent at a wait of eight because only the other head ops' overrun counted. It is selected in O+9 and recorded at 9 + 4 + 8 = 21 cycles. The urgent rule gave every op a wait of ten, whatever its read cycles, where the bound leaves 12 - k.
+     - high
+     - The op turns urgent at a wait of eight less its own overrun and the longest overrun of the other head ops, so an op with k read cycles is selected within 12 - k cycles under the conditions of the wait (architecture document, Trap latency).
+     - ``corner_multi_trap`` seeds 3 and 12 and ``corner_chain_memory/10``, which now pass, the scheduler checker's ``a_oldest_granted`` for every k in every top-level test, and the arbiter's ``oldest_equal`` and ``oldest_4211`` proofs for two to six read cycles.
+   * - 44
+     - An op X with six read cycles becomes oldest in O, no other head op overruns, and another context's op W with six read cycles was selected in O-1. X turns near urgent two cycles before its urgent wait of four, which is O+2 because the flag is registered, so convert reads hold W's second read cycle in O and O+1. W reads until O+6, X is selected in O+7 and recorded at O+21, while the document stated a wait of 12 - k.
+     - high
+     - An op with six read cycles is near urgent from the cycle after it becomes oldest, so convert reads can hold W only in O, W frees the slot by O+6 and X is selected by O+6 (architecture document, Trap latency). The arbiter proof found the same case at six read cycles and proves the bound of 12 - k with the fix.
+     - The arbiter's ``oldest_equal`` and ``oldest_4211`` proofs, and ``a_oldest_granted`` in every top-level test.
+   * - 45
+     - At 4:2:1:1 a weight-1 context's op Y with three read cycles has been oldest since O-6 and turns urgent in O+8 only, after its urgent lead falls below its step, with a wait of 14, so it is already late. Context 0's conflict-free op X, oldest in O, is urgent in O+8 too. Longest wait first sends Y ahead, X is selected in O+11 and recorded at O+21, and one miss becomes two, where the previous order met X's bound.
+     - medium
+     - Urgent ops that can still be selected within their wait of 12 - k go first, the longest wait first, and urgent ops already past it follow in the order of the rest of the arbitration (architecture document, Arbitration and isolation).
+     - Not covered by a directed test. The trap-latency monitor in every top-level test, and ``trap_latency_weight1/1``, where two urgent ops that are both still in time go longest wait first.
