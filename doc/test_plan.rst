@@ -30,7 +30,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      -
    * - ``random_mix``
      - 1 to 17, 29, 54, 58, 142, 148, 197, 233, 254, 266, 572, 581, 704, 885, 913
-     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seed 254 fails the trap-latency bound (41 cycles) because the urgent grant of a weight-1 context is withheld while its urgent lead, built from rate-tier grants, is a whole step or more, and seed 581 fails it (22 cycles) for an op with three read cycles behind a due op of another context, a case outside the scheduler checker's ten-cycle wait. Seeds 572, 704 and 885 keep the case of an op dispatched into an empty queue that raises the overrun of another context's oldest op in the cycle its urgent wait runs out, which the ten-cycle wait (``a_oldest_granted``) checks. Seed 913 keeps a CVT.N group 1 past its bypass window while two contexts have urgent ops, which the convert-latency check allows to wait for the first read cycle of one of them only. The others named are expected failures.
+     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seed 254 fails the trap-latency bound (27 cycles) because the urgent grant of a weight-1 context is withheld while its urgent lead, built from rate-tier grants, is a whole step or more. Seeds 572, 704 and 885 keep the case of an op dispatched into an empty queue that raises the overrun of another context's oldest op in the cycle its urgent wait runs out, which the oldest-op wait of 12 - k cycles (``a_oldest_granted``) checks. Seed 913 keeps a CVT.N group 1 past its bypass window while two contexts have urgent ops, which the convert-latency check allows to wait for the first read cycle of one of them only. The others named are expected failures.
      - 22
    * - ``corner_group1_overflow``
      - 1
@@ -70,7 +70,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      -
    * - ``corner_multi_trap``
      - 1 to 16
-     - traps of two, three or four contexts aimed at one cycle, over 150 trials in which the other contexts stream FMAW/CVT.N pairs. In most trials each trapping context finishes in a different unit (FMA or convert overflow, load fault or illegal op), and the write cycles come from the write-to-record latency of each kind, measured first in context 0 beside three streaming contexts and then taken from recent trials. Each planned context must take exactly one trap and no other context any, and the streaming contexts must keep retiring. The run fails unless some trial has traps of several contexts in one cycle with a commit of another and some trial has three or four in one cycle. Seeds 3 and 12 (an FMA op with four read cycles recorded after 21 cycles, selected within the ten-cycle wait) fail the trap-latency bound and are expected failures.
+     - traps of two, three or four contexts aimed at one cycle, over 150 trials in which the other contexts stream FMAW/CVT.N pairs. In most trials each trapping context finishes in a different unit (FMA or convert overflow, load fault or illegal op), and the write cycles come from the write-to-record latency of each kind, measured first in context 0 beside three streaming contexts and then taken from recent trials. Each planned context must take exactly one trap and no other context any, and the streaming contexts must keep retiring. The run fails unless some trial has traps of several contexts in one cycle with a commit of another and some trial has three or four in one cycle. Seed 14 fails the trap-latency bound (22 cycles for a conflict-free op of a context a whole step ahead by its urgent lead, behind the ops of three other contexts) and is an expected failure.
      -
    * - ``corner_trap_ack``
      - 1 to 16
@@ -82,11 +82,11 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      -
    * - ``corner_chain_memory``
      - 1 to 16, 239
-     - 160 chain steps per context, each an FMA op, a CVT.N of its accumulator, a store of the result and a load back into the same register, with zero, subnormal, infinite, NaN and large load data, overflow of the FMAW or of the convert in either group, random weights and trap enables, load gaps, store backpressure and CTRL writes of rounding mode and trap enable under traffic. Every retire, trap and store packet is checked against the model, and the run fails without an overflow trap. With seed 10 three overflow traps are recorded 23 to 27 cycles after their op became oldest, with the FMA slot empty in some of the waiting cycles (not yet analysed). It is an expected failure. Seed 239 keeps the same dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``) of context 0 at 1:3:3:3, before any trap.
+     - 160 chain steps per context, each an FMA op, a CVT.N of its accumulator, a store of the result and a load back into the same register, with zero, subnormal, infinite, NaN and large load data, overflow of the FMAW or of the convert in either group, random weights and trap enables, load gaps, store backpressure and CTRL writes of rounding mode and trap enable under traffic. Every retire, trap and store packet is checked against the model, and the run fails without an overflow trap. Seed 239 keeps the same dispatch case for the oldest-op wait (``a_oldest_granted``) of context 0 at 1:3:3:3, before any trap.
      -
    * - ``corner_load_fault_mix``
      - 1 to 16, 60
-     - load element faults mixed with overflow traps in 260 ops per context, in four patterns (a faulting load ahead of an overflowing FMA op that finishes first, an overflowing op ahead of a faulting load, an FMA op that reads the faulting load's register, and clean loads), with the loads of one context or of all held for 4 to 120 cycles, load gaps and store backpressure at random weights. Every retire and trap record is checked against the model, and the run fails unless some context takes both load-fault and overflow traps. Seed 60 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``) of context 3's first op after its load-fault trap, at 1:3:4:1.
+     - load element faults mixed with overflow traps in 260 ops per context, in four patterns (a faulting load ahead of an overflowing FMA op that finishes first, an overflowing op ahead of a faulting load, an FMA op that reads the faulting load's register, and clean loads), with the loads of one context or of all held for 4 to 120 cycles, load gaps and store backpressure at random weights. Every retire and trap record is checked against the model, and the run fails unless some context takes both load-fault and overflow traps. Seed 60 keeps the dispatch case for the oldest-op wait (``a_oldest_granted``) of context 3's first op after its load-fault trap, at 1:3:4:1.
      -
    * - ``corner_cfg_at_trap``
      - 1 to 16
@@ -190,7 +190,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      -
    * - ``target_trap_latency``, ``trap_latency_weight1``
      - 1 (and 16)
-     - oldest-to-record latency of a weight-1 context's overflowing FMAW with the others backlogged, with and without bank conflicts. ``target_trap_latency`` with seed 16 fails at 4:2:1:1 with bank conflicts in every context (23 cycles) and is an expected failure.
+     - oldest-to-record latency of a weight-1 context's overflowing FMAW with the others backlogged, with and without bank conflicts. ``target_trap_latency`` with seed 16 reaches 19 cycles at 4:2:1:1 with bank conflicts in every context.
      - 3, 15, 19
    * - ``trap_latency_equal``, ``trap_latency_equal_conflict``, ``trap_latency_4211``, ``trap_latency_4211_conflict_w4``, ``trap_latency_4211_conflict_w2``
      - 1 to 8
@@ -282,7 +282,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      - 8
    * - ``stress_reset_random``, ``stress_reset_short``
      - 1 to 8, 12, 35; 1
-     - the same first-cycle accesses after resets at random cycles of random traffic, of three to five cycles and of one or two cycles. Seed 35 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``). Seed 12 keeps group 1 of a chained CVT.W that misses the bypass while a due op takes the slot beside an urgent op, whose first ports the convert must not wait for.
+     - the same first-cycle accesses after resets at random cycles of random traffic, of three to five cycles and of one or two cycles. Seed 35 keeps the dispatch case for the oldest-op wait (``a_oldest_granted``). Seed 12 keeps group 1 of a chained CVT.W that misses the bypass while a due op takes the slot beside an urgent op, whose first ports the convert must not wait for.
      - 8
    * - ``stress_reset_store_cut``
      - 1
@@ -290,15 +290,15 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      - 8
    * - ``stress_backpressure``
      - 1 to 40, 146, 194, 218
-     - random traffic in all four contexts with bursty store TREADY, bursty load TVALID, held load contexts, a move and load burst that fills a landing area, load faults, wrong TLAST, traps with replaying handlers and all rounding modes. Seeds 194 and 218 keep the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``) at 1:3:7:15.
+     - random traffic in all four contexts with bursty store TREADY, bursty load TVALID, held load contexts, a move and load burst that fills a landing area, load faults, wrong TLAST, traps with replaying handlers and all rounding modes. Seeds 194 and 218 keep the dispatch case for the oldest-op wait (``a_oldest_granted``) at 1:3:7:15.
      -
    * - ``stress_apb``
      - 1 to 8, 24
-     - CTRL writes of weight, trap enable and rounding mode at random times under traffic, counter reads against the testbench's counts, writes to read-only registers and accesses to unmapped and unaligned addresses. Seed 24 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``) after weight changes.
+     - CTRL writes of weight, trap enable and rounding mode at random times under traffic, counter reads against the testbench's counts, writes to read-only registers and accesses to unmapped and unaligned addresses. Seed 24 keeps the dispatch case for the oldest-op wait (``a_oldest_granted``) after weight changes.
      -
    * - ``stress_contract``
      - 1 to 8, 9, 31
-     - cores that write three ops after almost-full rises, at once or with pauses, while both streams stall the block; no op is dropped and the issue-overflow bit stays clear. Seed 31 keeps the dispatch case for the ten-cycle oldest-op wait (``a_oldest_granted``).
+     - cores that write three ops after almost-full rises, at once or with pauses, while both streams stall the block; no op is dropped and the issue-overflow bit stays clear. Seed 31 keeps the dispatch case for the oldest-op wait (``a_oldest_granted``).
      - 4
 
 Invariants and corner cases

@@ -32,9 +32,12 @@ module jv_sched_fma_arb (
   localparam ALLOW_W = PRICE_W + 4;
   localparam WAIT_W = 4;
   localparam [WAIT_W-1:0] URGENT_WAIT = 8;
+  localparam [WAIT_W-1:0] WAIT_MAX = {WAIT_W{1'b1}};
+  localparam [WAIT_W-1:0] LATE_WAIT = 10;
   localparam [WAIT_W-1:0] NEAR_WAIT = 3;
   localparam [WAIT_W-1:0] SOON_WAIT = 1;
   localparam [SLOTS_W-1:0] TURN_SLOTS = 2;
+  localparam [SLOTS_W-1:0] OVERRUN_MAX = 4;
 
   // virtual time of one op, 1024 over the weight
   function automatic [LEAD_W-1:0] op_step;
@@ -143,17 +146,25 @@ module jv_sched_fma_arb (
   reg     [  CTX_N-1:0] urgent_wait;
   reg     [SLOTS_W-1:0] overrun;
   reg     [SLOTS_W-1:0] overrun_next;
+  reg     [SLOTS_W-1:0] own_overrun;
+  reg     [SLOTS_W-1:0] own_overrun_next;
+  reg     [   WAIT_W:0] own_wait;
+  reg     [   WAIT_W:0] own_wait_next;
   integer               waited;
   integer               others;
 
-  // an op turns urgent early enough that no op granted before it can hold the slot past
-  // the wait limit; a context already a whole op ahead waits for the others instead.
+  // an op turns urgent early enough that neither its own read cycles nor an op granted
+  // before it can take it past the wait limit; a context already a whole op ahead waits for
+  // the others instead.
   // The flags that keep convert reads off its ports are registered a cycle ahead, near two
   // cycles before it turns urgent and urgent when it does, because they feed the convert pick.
   // They take the overrun from the head ops of the next cycle, so an op dispatched into an
-  // empty queue counts from its first cycle at the head.
+  // empty queue counts from its first cycle at the head. An op of six read cycles is near
+  // urgent from its second cycle as the oldest entry, because two cycles before its urgent
+  // wait would leave convert reads two cycles of the slot's read cycles.
   reg     [  CTX_N-1:0] urgent_soon;
   reg     [  CTX_N-1:0] near_soon;
+  reg     [  CTX_N-1:0] late;
   reg     [  CTX_N-1:0] urgent_reg;
   reg     [  CTX_N-1:0] near_reg;
 
@@ -170,30 +181,51 @@ module jv_sched_fma_arb (
           overrun_next = op_slots_next[others*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
         end
       end
+      own_overrun = op_slots[waited*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
+      own_overrun_next = op_slots_next[waited*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
+      own_wait = {1'b0, wait_reg[waited]} + {2'b00, own_overrun};
+      own_wait_next = {1'b0, wait_reg[waited]} + {2'b00, own_overrun_next} + {1'b0, SOON_WAIT};
       step_ahead[waited] = urgent_lead_reg[waited] >= step[waited];
-      urgent_wait[waited] = ~step_ahead[waited] &
-          ({1'b0, wait_reg[waited]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT});
+      urgent_wait[waited] = op_oldest[waited] & ~step_ahead[waited] &
+          (own_wait + {2'b00, overrun} >= {1'b0, URGENT_WAIT});
       urgent_soon[waited] = op_oldest[waited] & ~step_ahead[waited] &
-          ({1'b0, wait_reg[waited]} + {2'b00, overrun_next} + {1'b0, SOON_WAIT} >= {1'b0, URGENT_WAIT});
+          (own_wait_next + {2'b00, overrun_next} >= {1'b0, URGENT_WAIT});
       near_soon[waited] = op_oldest[waited] & ~step_ahead[waited] &
-          ({1'b0, wait_reg[waited]} + {2'b00, overrun_next} + {1'b0, NEAR_WAIT} >= {1'b0, URGENT_WAIT});
+          ((own_wait_next + {2'b00, overrun_next} + {1'b0, NEAR_WAIT - SOON_WAIT} >=
+            {1'b0, URGENT_WAIT}) | (own_overrun_next == OVERRUN_MAX));
+      late[waited] = own_wait > {1'b0, LATE_WAIT};
     end
   end
 
-  reg     [ CTX_N-1:0] urgent_now;
-  reg     [ CTX_N-1:0] urgent_free;
-  reg     [ CTX_N-1:0] withheld;
-  reg     [ CTX_N-1:0] candidate;
-  reg     [ CTX_N-1:0] candidate_free;
-  reg     [ CTX_N-1:0] lowest;
-  reg     [LEAD_W-1:0] advance;
-  integer              ctx;
-  integer              other;
+  reg     [      CTX_N-1:0] urgent_now;
+  reg     [      CTX_N-1:0] urgent_free;
+  reg     [      CTX_N-1:0] withheld;
+  reg     [      CTX_N-1:0] candidate;
+  reg     [      CTX_N-1:0] candidate_free;
+  reg     [      CTX_N-1:0] lowest;
+  reg     [     LEAD_W-1:0] advance;
+  reg     [CTX_N*CTX_N-1:0] urgent_order;
+  reg     [CTX_N*CTX_N-1:0] order;
+  reg     [CTX_N*CTX_N-1:0] order_free;
+  integer                   ctx;
+  integer                   other;
 
   always @* begin
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       urgent_now[ctx]  = op_eligible[ctx] & urgent_wait[ctx];
       urgent_free[ctx] = op_free[ctx] & urgent_wait[ctx];
+    end
+
+    // of several urgent ops that can still issue their read cycles in time, the one that has
+    // waited longest as its context's oldest entry goes first; ops of equal wait, and the ops
+    // already late after them, go in the order of the rest of the arbitration
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      for (other = 0; other < CTX_N; other = other + 1) begin
+        urgent_order[ctx*CTX_N+other] = (~late[ctx] & late[other]) |
+            ((late[ctx] == late[other]) &
+             ((~late[ctx] & (wait_reg[ctx] > wait_reg[other])) |
+              (((wait_reg[ctx] == wait_reg[other]) | late[ctx]) & precedes[ctx*CTX_N+other])));
+      end
     end
 
     // a grant waits when an op that goes before it turns ready while it would hold the slot
@@ -208,33 +240,37 @@ module jv_sched_fma_arb (
     end
 
     // an op due after convert reads held it off goes first, then an urgent op
+    order = precedes;
     if (|op_due) begin
       candidate = op_due;
     end else if (|urgent_now) begin
       candidate = urgent_now;
+      order = urgent_order;
     end else begin
       candidate = op_eligible & ~withheld;
     end
 
     // the same choice with no op held off by convert reads; the ops eligible are a subset of
     // these, so a free pick that stays eligible is also the grant
+    order_free = precedes;
     if (|op_due) begin
       candidate_free = op_due;
     end else if (|urgent_free) begin
       candidate_free = urgent_free;
+      order_free = urgent_order;
     end else begin
       candidate_free = op_free & ~withheld;
     end
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       free_grant[ctx] = slot_free & candidate_free[ctx] &
-                        ~|(candidate_free & ~precedes[ctx*CTX_N+:CTX_N] & ~(1 << ctx));
+                        ~|(candidate_free & ~order_free[ctx*CTX_N+:CTX_N] & ~(1 << ctx));
     end
 
     grant = {CTX_N{1'b0}};
     pointer_next = pointer_reg;
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       grant[ctx] = slot_free & candidate[ctx] &
-                   ~|(candidate & ~precedes[ctx*CTX_N+:CTX_N] & ~(1 << ctx));
+                   ~|(candidate & ~order[ctx*CTX_N+:CTX_N] & ~(1 << ctx));
       if (grant[ctx]) begin
         pointer_next = ctx[CTX_W-1:0] + {{(CTX_W - 1) {1'b0}}, 1'b1};
       end
@@ -301,10 +337,9 @@ module jv_sched_fma_arb (
       // cycles spent oldest and unselected
       if (flush[update] || grant[update] || !op_oldest[update]) begin
         wait_next[update] = {WAIT_W{1'b0}};
-      end else if (wait_reg[update] != URGENT_WAIT) begin
-        wait_next[update] = wait_reg[update] + {{(WAIT_W - 1) {1'b0}}, 1'b1};
       end else begin
-        wait_next[update] = wait_reg[update];
+        wait_next[update] = wait_reg[update] +
+            {{(WAIT_W - 1) {1'b0}}, wait_reg[update] != WAIT_MAX};
       end
     end
   end
@@ -354,7 +389,7 @@ module jv_sched_fma_arb (
     urgent_next = urgent_soon & ~grant & ~flush;
     for (urgent_ctx = 0; urgent_ctx < CTX_N; urgent_ctx = urgent_ctx + 1) begin
       first_next[urgent_ctx] = urgent_next[urgent_ctx] &
-          ~|(urgent_next & ~precedes[urgent_ctx*CTX_N+:CTX_N] & ~(1 << urgent_ctx));
+          ~|(urgent_next & ~urgent_order[urgent_ctx*CTX_N+:CTX_N] & ~(1 << urgent_ctx));
     end
   end
 

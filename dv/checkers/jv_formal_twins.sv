@@ -859,6 +859,7 @@ module jv_sched_fma_arb_twin (
   // only at a grant that issues an op and is cleared at the flush
   localparam LEAD_W = 12;
   localparam URGENT_WAIT = 8;
+  localparam WAIT_MAX = 15;
   logic [LEAD_W-1:0] lead_ref_reg[CTX_N];
   logic [LEAD_W-1:0] urgent_lead_ref_reg[CTX_N];
   int                waited_reg  [CTX_N];
@@ -880,8 +881,8 @@ module jv_sched_fma_arb_twin (
         if (k != c && int'(op_slots[k*SLOTS_W+:SLOTS_W]) - 2 > overrun)
           overrun = int'(op_slots[k*SLOTS_W+:SLOTS_W]) - 2;
       end
-      urgent_ref[c] = op_eligible[c] && urgent_lead_ref_reg[c] < step_ref[c] &&
-          waited_reg[c] + overrun >= URGENT_WAIT;
+      urgent_ref[c] = op_eligible[c] && op_oldest[c] && urgent_lead_ref_reg[c] < step_ref[c] &&
+          waited_reg[c] + int'(op_slots[c*SLOTS_W+:SLOTS_W]) - 2 + overrun >= URGENT_WAIT;
     end
   end
 
@@ -896,7 +897,7 @@ module jv_sched_fma_arb_twin (
       urgent_lead_ref_reg[c] <= (!rst_n || flush[c]) ? '0 :
           (raised > 4095 ? '1 : LEAD_W'(raised));
       if (!rst_n || flush[c] || grant[c] || !op_oldest[c]) waited_reg[c] <= 0;
-      else if (waited_reg[c] != URGENT_WAIT) waited_reg[c] <= waited_reg[c] + 1;
+      else if (waited_reg[c] != WAIT_MAX) waited_reg[c] <= waited_reg[c] + 1;
     end
   end
 
@@ -971,9 +972,10 @@ module jv_sched_fma_arb_twin (
       assert property (disable iff (!rst_n) op_due[g] |->
           op_free[g] && !flush[g] && !held[g] && blocked_reg == 2'd2 && !empty_turn[g]);
       // a held context's head op is not its oldest entry, and a turn kept with no head op has
-      // none, so an op that has waited as the oldest entry gets no empty turn but at its flush
+      // none, so an op that is or has waited as the oldest entry gets no empty turn but at its
+      // flush
       a_env_turn_young :
-      assert property (disable iff (!rst_n) waited_reg[g] != 0 |->
+      assert property (disable iff (!rst_n) op_oldest[g] || waited_reg[g] != 0 |->
           !held[g] && !(grant[g] && empty_turn[g] && !flush[g]));
 
       // a notice comes only while the op is not ready, except for a dispatch into the empty
@@ -1016,8 +1018,9 @@ module jv_sched_fma_arb_twin (
       a_notice_most :
       assert property (disable iff (!rst_n) notices <= 3);
 
-      // a conflict-free op that is its context's oldest entry, with nothing holding it off,
-      // is granted within the wait that the trap-latency bound leaves after the pipeline
+      // an op that is its context's oldest entry, with nothing holding it off, is granted
+      // within the wait that the trap-latency bound leaves after its read cycles and the
+      // pipeline, 12 less its read cycles
       int oldest_wait;
       always_ff @(posedge clk) begin
         if (!rst_n || !op_oldest[g] || grant[g] || flush[g]) oldest_wait <= 0;
@@ -1025,10 +1028,10 @@ module jv_sched_fma_arb_twin (
       end
 
       // the conditions under which the specification gives the wait, held since it became
-      // oldest: conflict-free and eligible, less than a whole step ahead, and no other
-      // context with a due or urgent op
+      // oldest: eligible, less than a whole step ahead, and no other context with a due or
+      // urgent op
       wire others_clear = ((op_due | urgent_ref) & ~(CTX_N'(1) << g)) == '0;
-      wire conditions = op_eligible[g] && !held[g] && slots == 3'd2 &&
+      wire conditions = op_eligible[g] && !held[g] &&
           urgent_lead_ref_reg[g] < step_ref[g] && others_clear;
       logic held_off_reg;
       always_ff @(posedge clk) begin
@@ -1039,7 +1042,7 @@ module jv_sched_fma_arb_twin (
       a_oldest_wait :
       assert property (disable iff (!rst_n)
           (weights_equal || weights_4211) && op_oldest[g] && conditions && !held_off_reg |->
-          oldest_wait <= OLDEST_BOUND);
+          oldest_wait <= OLDEST_BOUND + 2 - int'(slots));
     end
   endgenerate
 

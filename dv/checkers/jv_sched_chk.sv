@@ -555,10 +555,10 @@ bind jv_sched_cvt jv_sched_cvt_urgent_chk #(
     .flush     (flush)
 );
 
-// the ten cycles that the trap-latency bound leaves a conflict-free op that is its context's
-// oldest entry, while no other context has a due or urgent op, its context is not a whole step
-// ahead by its urgent lead, no urgent convert op claims its banks and no aged load write or store
-// read blocks them
+// the wait that the trap-latency bound leaves an op of k read cycles that is its context's
+// oldest entry, 12 - k cycles, while no other context has a due or urgent op, its context is
+// not a whole step ahead by its urgent lead, no urgent convert op claims its banks and no aged
+// load write or store read blocks them
 module jv_sched_wait_chk (
     input wire                   clk,
     input wire                   rst_n,
@@ -583,10 +583,12 @@ module jv_sched_wait_chk (
   generate
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin : g_ctx
       wire others_first = ((first_turn | op_urgent) & ~(CTX_N'(1) << ctx)) != '0;
-      wire clear_path = head_slots[3*ctx+:3] == 3'd2 && !step_ahead[ctx] && !others_first &&
+      wire clear_path = !step_ahead[ctx] && !others_first &&
           !head_mem_blocked[ctx] && !head_cvt_claimed[ctx];
       int waited;
       logic qualified;
+      int wait_bound;
+      always_comb wait_bound = OLDEST_WAIT + 2 - int'(head_slots[3*ctx+:3]);
 
       always_ff @(posedge clk) begin
         if (!rst_n || !op_oldest[ctx] || op_grant[ctx] || flush[ctx]) begin
@@ -600,7 +602,7 @@ module jv_sched_wait_chk (
 
       a_oldest_granted :
       assert property (disable iff (!rst_n)
-        op_oldest[ctx] && qualified && clear_path && waited >= OLDEST_WAIT |-> op_grant[ctx]);
+        op_oldest[ctx] && qualified && clear_path && waited >= wait_bound |-> op_grant[ctx]);
       c_oldest_waited :
       cover property (disable iff (!rst_n) op_oldest[ctx] && qualified && waited >= 6 && op_grant[ctx]);
     end

@@ -291,6 +291,7 @@ module jv_sched_fma_arb_formal (
   // nothing holding it off, counted from the cycle it becomes oldest
   reg [WAIT_W-1:0] oldest_wait_reg;
   wire track_oldest = op_oldest[track_ctx_reg];
+  wire [SLOTS_W-1:0] oldest_slots = op_slots[track_ctx_reg*SLOTS_W+:SLOTS_W];
 
   always @(posedge clk) begin
     if (!rst_n || !track_oldest || track_grant || flush[track_ctx_reg]) begin
@@ -331,6 +332,7 @@ module jv_sched_fma_arb_formal (
   // issues an op, and is cleared at the context's flush.
   localparam LEAD_W = 12;
   localparam [3:0] URGENT_WAIT = 8;
+  localparam [3:0] WAIT_MAX = 15;
 
   reg     [ LEAD_W-1:0] lead_ref_reg[0:CTX_N-1];
   reg     [ LEAD_W-1:0] urgent_lead_ref_reg[0:CTX_N-1];
@@ -359,8 +361,10 @@ module jv_sched_fma_arb_formal (
         if (other != ctx && op_slots[other*SLOTS_W+:SLOTS_W] - SLOTS_MIN > overrun)
           overrun = op_slots[other*SLOTS_W+:SLOTS_W] - SLOTS_MIN;
       end
-      urgent_ref[ctx] = op_eligible[ctx] && urgent_lead_ref_reg[ctx] < step_ref[ctx] &&
-          {1'b0, waited_reg[ctx]} + {2'b00, overrun} >= {1'b0, URGENT_WAIT};
+      urgent_ref[ctx] = op_eligible[ctx] && op_oldest[ctx] &&
+          urgent_lead_ref_reg[ctx] < step_ref[ctx] &&
+          {1'b0, waited_reg[ctx]} + {2'b00, op_slots[ctx*SLOTS_W+:SLOTS_W] - SLOTS_MIN} +
+          {2'b00, overrun} >= {1'b0, URGENT_WAIT};
     end
   end
 
@@ -392,7 +396,7 @@ module jv_sched_fma_arb_formal (
       end
       if (!rst_n || flush[ctx] || grant[ctx] || !op_oldest[ctx]) begin
         waited_reg[ctx] <= 4'd0;
-      end else if (waited_reg[ctx] != URGENT_WAIT) begin
+      end else if (waited_reg[ctx] != WAIT_MAX) begin
         waited_reg[ctx] <= waited_reg[ctx] + 4'd1;
       end
     end
@@ -455,7 +459,7 @@ module jv_sched_fma_arb_formal (
         `JV_STATE(urgent_lead_ref_reg[ctx] <= lead_ref_reg[ctx]);
         `JV_STATE(allow_ref_reg[ctx] == u_arb.allow_reg[ctx]);
         `JV_STATE(allow_ref_reg[ctx] <= price_ref && allow_ref_reg[ctx] >= -(price_ref <<< 2));
-        `JV_STATE(waited_reg[ctx] == u_arb.wait_reg[ctx] && waited_reg[ctx] <= URGENT_WAIT);
+        `JV_STATE(waited_reg[ctx] == u_arb.wait_reg[ctx]);
         `JV_STATE(blocked_reg[2*ctx+:2] != 2'd3);
       end
       if (busy_reg)
@@ -479,13 +483,25 @@ module jv_sched_fma_arb_formal (
   `undef JV_STATE
 
 `ifdef OLDEST
+  // the wait that the trap-latency bound leaves an op of k read cycles, 12 - k
+  wire [WAIT_W-1:0] oldest_bound = `OLDEST + SLOTS_MIN - oldest_slots;
+
   // the conditions under which the specification gives the wait: from the cycle it becomes
-  // oldest until its select, the op is conflict-free and eligible, its context is less than
-  // a whole step ahead by its urgent lead, and no other context has a due or urgent op
+  // oldest until its select, the op is eligible, its context is less than a whole step ahead
+  // by its urgent lead, and no other context has a due or urgent op
+  reg                oldest_reg;
+  reg  [SLOTS_W-1:0] oldest_slots_reg;
+
+  always @(posedge clk) begin
+    oldest_reg       <= rst_n && track_oldest && !track_grant && !flush[track_ctx_reg];
+    oldest_slots_reg <= oldest_slots;
+  end
+
+  // the oldest entry is the head op until its grant, so its read cycles stay as they were
   always @* begin
     if (!init_reg && rst_n && track_oldest) begin
+      if (oldest_reg) assume (oldest_slots == oldest_slots_reg);
       assume (op_eligible[track_ctx_reg] && !held[track_ctx_reg] && !flush[track_ctx_reg]);
-      assume (op_slots[track_ctx_reg*SLOTS_W+:SLOTS_W] == SLOTS_MIN);
       assume (urgent_lead_ref_reg[track_ctx_reg] < step_ref[track_ctx_reg]);
       for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
         if (ctx[CTX_W-1:0] != track_ctx_reg) assume (!op_due[ctx] && !urgent_ref[ctx]);
@@ -495,12 +511,13 @@ module jv_sched_fma_arb_formal (
 
   a_oldest_wait :
   assert property (@(posedge clk) init_reg || !rst_n || !track_oldest ||
-                   oldest_wait_reg <= `OLDEST);
+                   oldest_wait_reg <= oldest_bound);
 
   // reachability: a grant at the longest wait allowed, an urgent grant, and a grant after
   // another context's op held the slot
   c_grant_longest :
-  cover property (@(posedge clk) !init_reg && rst_n && track_grant && oldest_wait_reg == `OLDEST);
+  cover property (@(posedge clk) !init_reg && rst_n && track_grant &&
+                  oldest_wait_reg == oldest_bound);
   c_grant_urgent :
   cover property (@(posedge clk) !init_reg && rst_n && track_grant && urgent_ref[track_ctx_reg]);
   c_grant_behind_long_op :
@@ -510,11 +527,11 @@ module jv_sched_fma_arb_formal (
 
 `ifdef PROGRESS
   // a held context's head op is not its oldest entry, because an older op of the context is
-  // in flight or trapping, and a turn kept with no head op has none, so an op that has waited
-  // as its oldest entry never gets an empty turn outside its flush cycle
+  // in flight or trapping, and a turn kept with no head op has none, so an op that is or has
+  // waited as its oldest entry never gets an empty turn outside its flush cycle
   always @* begin
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
-      if (!init_reg && rst_n && waited_reg[ctx] != 4'd0)
+      if (!init_reg && rst_n && (op_oldest[ctx] || waited_reg[ctx] != 4'd0))
         assume (!held[ctx] && !(turn_empty && grant[ctx] && !flush[ctx]));
     end
   end

@@ -908,9 +908,11 @@ void Env::handle_flush(int c) {
   index_live_[c].clear();
   beats_queued_at_flush[c] = int(beat_times_[c].size());
   beat_times_[c].clear();
+  // a squashed group held its place in the write buffer's count until the flush, so it counts as
+  // written in the flush cycle rather than never
   for (auto& pending : cvt_writes_)
-    for (auto it = pending.begin(); it != pending.end();)
-      it = it->ctx == c && it->written < 0 ? pending.erase(it) : it + 1;
+    for (auto& w : pending)
+      if (w.ctx == c && w.written < 0) w.written = cycle;
 }
 
 static int dest_arch(const jv::Op& op, int k) {

@@ -23,7 +23,7 @@ A BMC task is reported as "BMC at depth N" and a prove task as proved. A task li
 | `jv_vmem_store/order` | store reads per context in program order: the next half of the oldest store that has not read both, half 0 then half 1 back to back, each once, and only when every older entry is a store that has read both halves, so no store of a squashed op is read; done the cycle after the second read; beats leave in read order, each exactly once, with the data read and the context as the id | k-induction at depth 2, unbounded | `jv_vmem_store_twin` |
 | `jv_vmem_store/drain` | with the sink always ready and every read granted at once, a store reads its second half at most 9 cycles after it becomes eligible (oldest, or behind a store that has read both halves) and each beat leaves 2 cycles after its read; an eligible store is never squashed | k-induction at depth 2, unbounded | `a_store_drained`, `a_beat_drained` in `jv_vmem_store_twin` |
 | `jv_sched_fma_arb/reference` | the arbiter's leads, urgent leads, allowances and oldest-entry waits follow the documented rules recomputed from its ports, the urgent lead never exceeds the lead, the ready order of the waiting contexts is a strict total order, and the slot keeps within its read cycles, at any fixed weights | k-induction at depth 2, unbounded | `a_lead_rule`, `a_allow_rule`, `a_wait_rule` in `jv_sched_fma_arb_twin` |
-| `jv_sched_fma_arb/oldest_equal`, `oldest_4211` | a conflict-free FMA op that is its context's oldest entry is granted at most 10 cycles after it becomes oldest, at equal and at 4:2:1:1 weights, while its context's urgent lead is below its step and no other context has a due or urgent op | k-induction at depth 12, unbounded, with the relations of the `reference` task assumed | `a_oldest_wait` in `jv_sched_fma_arb_twin` |
+| `jv_sched_fma_arb/oldest_equal`, `oldest_4211` | an FMA op with k read cycles that is its context's oldest entry is granted at most 12 - k cycles after it becomes oldest (10 for a conflict-free op, 6 for six read cycles), at equal and at 4:2:1:1 weights, while its context's urgent lead is below its step and no other context has a due or urgent op | k-induction at depth 12, unbounded, with the relations of the `reference` task assumed | `a_oldest_wait` in `jv_sched_fma_arb_twin` |
 | `jv_sched_fma_arb/progress_one`, `progress_4211` | a continuously eligible FMA head op is granted within B cycles plus 12 for every withheld cycle once its context is within its rate and a term for every flush of another context, and within B' cycles plus the terms for the flushes and hold starts of the other contexts in that time (see FMA progress bound), at 1:1:1:1 and at 4:2:1:1; a context gives at most three notices between two grants of its ops, flushes or hold starts | k-induction at depth 2, unbounded | `a_progress`, `a_progress_quiet`, `a_notice_most` in `jv_sched_fma_arb_twin` |
 | `jv_lsu_req/queue` | per-context request queues at full size: the count stays within the depth and equals the writes stored less the pops, almost-full is high exactly from three free entries and full exactly at the depth, a write while full is not stored and leaves every entry as it was, and each request reaches the head in write order with its tag, base and stride, its live bit cleared by a kill | k-induction at depth 4, unbounded | `a_model_count`, `a_order` in `jv_lsu_req_chk` |
 | `jv_lsu_tlb/walks` | at two contexts and four entries: at most one walk per context and port outstanding, a fill writes the page that its own tag walked and never follows an invalidation of its context (and page) that met the walk from its request to its response or a walk with no mapping, no two valid entries hold one context and page, and a hit on a page returns its cached translation, the held answer of the lookup's own context and port, or that walk's response in the lookup cycle | k-induction at depth 3, unbounded | `a_walk_single`, `a_fill_page`, `a_fill_fresh`, `a_unique`, `a_hit_mapping` in `jv_lsu_tlb_chk` |
@@ -45,7 +45,7 @@ The `reach` and `reach_contract` tasks are cover runs that show the assumptions 
 - Load-store request queue: every input is free, writes to a full queue, pops of an empty one and traps included.
 - Load-store TLB: the walker answers only a walk that it has taken, once, with a free translation, permissions and no-mapping flag, and may answer walks in any order. Lookups, kills and invalidations are free in every cycle. The page followed (a context and VPN) is picked by the solver and fixed after reset, so a pass covers every page. A held answer counts as legal until an invalidation of its context and page after its response, so the proof does not check that a kill or the next lookup drops it.
 - Load-store load unit: access generation opens an op only with `ld_room`, reads only with `rd_room` while its context has an op opened and not closed, and closes only an op that it has opened. The subordinate returns read data only for bursts that it has taken, of any length and in any order across contexts, and never with an error response. The read-address and load-stream ready signals are free. The op followed is picked by the solver at its open, and its close marks (dead, fault vector) label its beats.
-- FMA arbiter: the arbiter alone, with its inputs as the scheduler presents them, and a free hold per context. Weights are fixed after reset and never 0. A head op holds two to six read cycles, and keeps that figure while it waits, unless it is flushed or a dispatch into an empty queue was noticed the cycle before. The read cycles announced for the next cycle are the head op's, except while a dispatch into an empty queue gives notice or comes to a held context, and they are those of the head op in the next cycle, unless a grant or a flush changes the head. A grant of an op holds the slot for the op's read cycles after the grant cycle, each of which convert reads may delay by up to two cycles, except while the op is its context's oldest entry (which it stays once it is) or another context's oldest op is near urgent by the arbiter's own flag, and a flush of the owner frees it. A grant of a held context is an empty turn, and so may be any other grant. An empty turn holds the slot for exactly its read cycles, a grant in the owner's flush cycle for one, and a flush does not end it, but a turn kept for a hold ends in the cycle the hold ends without a flush. A context does not flush in two cycles running. Eligible is a subset of free, free of ready. A held context gives no notice of readiness. A notice is followed by readiness in the next cycle (two for a booked writeback) unless the context is flushed, except that a dispatch into an empty queue may give notice without it, and a hold may withdraw the notices given before it, each once per op (a grant that is not an empty turn, or a flush). A due op is one-hot, comes only with a free slot and an unheld context, and only after two cycles in which the context was the free pick and its first read cycle was claimed, counted since its op was granted or flushed. The oldest-entry tasks add the specification's conditions, with lead and urgency recomputed from the ports by the documented rules: from the cycle the tracked op becomes oldest until its grant it is conflict-free, eligible and not held, its context's lead is below its step, and no other context has a due or urgent op. An op in the slot is older than the ops behind it in its queue, so while a grant that is not an empty turn holds the slot, its context's head op is not the oldest entry. A due op is never an empty turn. A notice comes only while the context's op is not ready and never in its flush cycle, and a ready op stays ready until a grant that is not an empty turn, a flush or a hold. The exception is a turn kept from the flush cycle on: while it stands for the op, a dispatch into the empty queue may give its notice once, as the dispatch exception of its op, and readiness may end with the turn. The progress tasks fix the weights at 1:1:1:1 or at 4:2:1:1, and in them a context whose op has waited as its oldest entry is not held and gets no empty turn, except in its flush cycle. A hold needs an older op of the context in flight or trapping, and a turn kept after the flush has no head op, so the scheduler never gives an oldest op an empty turn. The twin is bound to the scheduler's FMA side, so that it also checks the holds, the empty turns, the slot's convert waits, its op's oldest state and the head op behind it.
+- FMA arbiter: the arbiter alone, with its inputs as the scheduler presents them, and a free hold per context. Weights are fixed after reset and never 0. A head op holds two to six read cycles, and keeps that figure while it waits, unless it is flushed or a dispatch into an empty queue was noticed the cycle before. The read cycles announced for the next cycle are the head op's, except while a dispatch into an empty queue gives notice or comes to a held context, and they are those of the head op in the next cycle, unless a grant or a flush changes the head. A grant of an op holds the slot for the op's read cycles after the grant cycle, each of which convert reads may delay by up to two cycles, except while the op is its context's oldest entry (which it stays once it is) or another context's oldest op is near urgent by the arbiter's own flag, and a flush of the owner frees it. A grant of a held context is an empty turn, and so may be any other grant. An empty turn holds the slot for exactly its read cycles, a grant in the owner's flush cycle for one, and a flush does not end it, but a turn kept for a hold ends in the cycle the hold ends without a flush. A context does not flush in two cycles running. Eligible is a subset of free, free of ready. A held context gives no notice of readiness. A notice is followed by readiness in the next cycle (two for a booked writeback) unless the context is flushed, except that a dispatch into an empty queue may give notice without it, and a hold may withdraw the notices given before it, each once per op (a grant that is not an empty turn, or a flush). A due op is one-hot, comes only with a free slot and an unheld context, and only after two cycles in which the context was the free pick and its first read cycle was claimed, counted since its op was granted or flushed. The oldest-entry tasks add the specification's conditions, with lead and urgency recomputed from the ports by the documented rules: from the cycle the tracked op becomes oldest until its grant it keeps its read cycles, two to six, and is eligible and not held, its context's lead is below its step, and no other context has a due or urgent op. An op in the slot is older than the ops behind it in its queue, so while a grant that is not an empty turn holds the slot, its context's head op is not the oldest entry. A due op is never an empty turn. A notice comes only while the context's op is not ready and never in its flush cycle, and a ready op stays ready until a grant that is not an empty turn, a flush or a hold. The exception is a turn kept from the flush cycle on: while it stands for the op, a dispatch into the empty queue may give its notice once, as the dispatch exception of its op, and readiness may end with the turn. The progress tasks fix the weights at 1:1:1:1 or at 4:2:1:1, and in them a context whose op is or has waited as its oldest entry is not held and gets no empty turn, except in its flush cycle. A hold needs an older op of the context in flight or trapping, and a turn kept after the flush has no head op, so the scheduler never gives an oldest op an empty turn. The twin is bound to the scheduler's FMA side, so that it also checks the holds, the empty turns, the slot's convert waits, its op's oldest state and the head op behind it.
 
 ## FMA progress bound
 
@@ -53,7 +53,7 @@ An FMA op is continuously eligible from the first cycle in which the arbiter see
 
 - The allowance of c grows by w in every cycle without a grant, from no less than four ops owed, so c is within its rate after at most 8W/w + 1 cycles and stays there.
 - While c is within its rate, j goes first only within its rate with a smaller lead, at an equal lead ahead of c in the ready order, as an urgent op or as a due op. Every grant to j, kept turns included, raises its lead over c's by s, from no less than -4095 with 12-bit leads, so j takes at most ceil((4095 + s)/s) grants before its lead is a whole step above c's, and one more at equal leads that both saturate.
-- An urgent op of j goes first only while j's urgent lead is below s. Every op that j issues raises its urgent lead over c's lead by s, from no less than -4095, so j takes at most ceil((4095 + s)/s) urgent grants before its urgent lead is a whole step above c's lead. A kept turn does not raise the urgent lead, but it is never urgent, because an op that has waited as its oldest entry gets no empty turn. A flush of j clears its urgent lead, which allows up to ceil((4095 + s)/s) urgent grants again, and j may take a turn in its flush cycle.
+- An urgent op of j goes first only while j's urgent lead is below s. Every op that j issues raises its urgent lead over c's lead by s, from no less than -4095, so j takes at most ceil((4095 + s)/s) urgent grants before its urgent lead is a whole step above c's lead. A kept turn does not raise the urgent lead, but it is never urgent, because only an oldest entry is urgent and an oldest entry gets no empty turn. A flush of j clears its urgent lead, which allows up to ceil((4095 + s)/s) urgent grants again, and j may take a turn in its flush cycle.
 - A grant holds the slot for at most 16 cycles, six read cycles with two convert waits on each after the first. A pick of a blocked op in the same cycle can add one to that op's due count, and a due grant needs two, so every grant is charged 24 cycles, and a grant in flight with the due counts outstanding when c enters its rate 63.
 - Once c is within its rate, a cycle in which the slot is free and a notice of a context that goes first withholds c can hand the slot to a two-slot op of a context behind c and add a due count, so it is charged 12 cycles. Before that, the allowance term pays for every cycle.
 
@@ -63,7 +63,7 @@ Notices are bounded as well. Between two grants of its ops, its flushes or the s
 
 ## Limits
 
-The oldest-entry tasks need induction at depth 12, because a path has to reach back to the grant that holds the slot when the op becomes oldest, and at depths 8 to 11 the step fails. Their base case takes the relations of the `reference` task as assumptions, because with them asserted it did not get past step 8 in five minutes, having to show two differently built lead updates equal. The arbiter raises its near-urgent flag a cycle ahead from the read cycles announced for the next cycle, which are the current head op's unless an op is dispatched into an empty queue, so an op granted with six read cycles while the waiting op is near urgent keeps its read cycles protected in the cycle after its grant, when it no longer counts in the overrun, and the cover task reaches a grant at exactly the ten-cycle wait.
+The oldest-entry tasks need induction at depth 12, because a path has to reach back to the grant that holds the slot when the op becomes oldest, and at depths 8 to 11 the step fails. Their base case takes the relations of the `reference` task as assumptions, because with them asserted it did not get past step 8 in five minutes, having to show two differently built lead updates equal. The arbiter raises its near-urgent flag a cycle ahead from the read cycles announced for the next cycle, which are the current head op's unless an op is dispatched into an empty queue, so an op granted with six read cycles while the waiting op is near urgent keeps its read cycles protected in the cycle after its grant, when it no longer counts in the overrun, and the cover task reaches a grant at exactly the wait of 12 - k cycles. At six read cycles the proof failed while the near-urgent flag was set two cycles before the urgent wait, in the second cycle after the op became oldest, because convert reads could hold the read cycle of another context's six-cycle op in the slot in both cycles before it. With the flag set from the cycle after the op becomes oldest, as the specification now gives, it passes.
 
 The closed progress bound still grows with every flush and hold start of another context, because each lets that context give new notices, and both bounds grow with every flush of another context, because it clears that context's urgent lead. No proof limits how often the other contexts trap or are held. Both progress tasks close by induction at depth 2, `progress_one` in about 6 minutes and `progress_4211` in about 10 minutes of bitwuzla. The counts of grants keep the potential linear in the leads. The same potential computed from the leads by rounded division left the induction step at 4:2:1:1 undecided after 50 minutes. Both bounds are loose, since each grant is charged its longest slot time and a due count, and they are stated at 1:1:1:1 and 4:2:1:1 only, because the steps and the allowance range change with the weights. The twin checks them only while one of these weightings holds.
 
