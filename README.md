@@ -164,7 +164,7 @@ Coverage (`make coverage`, of the vector unit `jv_top` over its top-level tests,
 
 Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` with a pattern of their failing lines and their reason, so a listed run that fails on anything else still fails (test plan, Top-level tests). Failing proofs are listed in `dv/formal/known_failures.txt` with the verdicts that each may end with and its reason. The list below is the complete known-issues list.
 
-- Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: 0 to +10 cycles with h = 0, -10 to +12 with h = 2, -21 to +22 with h = 16, -37 to +55 with h = 64 (target 4, `target_trap_isolation_backlog_4211`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the lane time that the trap wastes, (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles (6, 8, 14 and 38 in whole two-cycle turns), moves every later op of the others by up to that much, plus up to one op period (16 cycles for a weight-1 context) for the op that meets context 0's last ops; +55 at h = 64, seed 1, is 1.5 cycles above that sum and is not analysed further. No arbitration order changes the sum (specification, Arbitration and isolation). At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which a per-context spare quota per bank would fix and no arbitration rule can (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
+- Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: 0 to +10 cycles with h = 0, -10 to +12 with h = 2, -21 to +22 with h = 16, -37 to +55 with h = 64 (target 4, `target_trap_isolation_backlog_4211`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the trap run adds idle FMA slot cycles only in context 0's empty kept turns, so an op of another context moves by the kept-turn cycles before it, plus the change in read cycles of the ops granted ahead of it, plus the read cycles of ops that the trap moves ahead of it, less those of ops that it moves behind it. The kept turns come to about (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles and were measured at 6, 6 to 8, 13 to 16 and 37 to 40 empty cycles. They can exceed the formula because every turn kept during the hold lasts as many cycles as context 0's head op has read cycles, and with seed 3 two turns of four cycles stand for ops of four and two. Ops of the others moved ahead add 0 to 6 cycles, and every later move stays within (h + 11) x w0 / W plus one op period (16 cycles for a weight-1 context), that is 21.5, 22.5, 29.5 and 53.5 cycles, except +55 at h = 64, seed 1. In that run context 0's head op has three read cycles, so the hold leaves the slot empty for three cycles after the trapping op's last read cycle, and 17 two-cycle turns follow the flush, 37 cycles in all. After the rollback, rename places more results of contexts 1 to 3 outside bank r mod 4 (21, 9 and 18 against 13, 0 and 17), and their ops take 617, 609 and 619 read cycles against 609, 600 and 618. For example, context 2's FMAW.VV on v14:v15 renamed 1,595 cycles after the trap record finds bank 2 empty and gets p116 in bank 0, so the next op on v14:v15 reads that accumulator with v20 (p48) from bank 0 half 0 and needs an extra read cycle, which recurs every 16 ops, nine times. The last ops of contexts 2 and 3 are the last FMA ops of both runs, so they commit exactly 37 + 18 = 55 cycles later, with no op moved ahead of them. The 1.5 cycles above 37.5 + 16 are therefore the 18 read cycles of changed register placement, which that sum leaves out, while the kept turns stay 0.5 cycles below 37.5 and no op period is added. Moves earlier have the same causes with the other sign. Context 0's ops take about three read cycles each (905 to 945 for its 300 ops), and a turn kept after the flush stands for one of them with two cycles, so until context 0's stream ends the others gain about a cycle per kept turn. With h = 64 and seed 2, context 2's commit 72 moves by 38 - 58 - 2 - 15 = -37 cycles, that is 38 kept-turn cycles, less the read cycles of context 0's ops 270 to 288 and of one op of context 3, which are ahead of it only in the trap-free run, and less 15 read cycles that changed placement saves the ops ahead of it. No arbitration order changes the sum (specification, Arbitration and isolation). At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which a per-context spare quota per bank would fix and no arbitration rule can (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
 - Trap isolation of a dependent chain is missed with two contexts active (`trap_isolation_*_chain_*`). Context 1 runs an FMAW.VV/CVT.N chain beside context 0's FMAW.VV stream, and context 0's trap moves context 1's commits by -7 to +3 cycles at 1:1:1:1 with h = 0, -7 to +2 with h = 16, -6 to 0 with h = 64 and -11 to 0 with h = 140, and by -9 to 0 and -14 to 0 at 4:2:1:1 with h = 64 and 140 (target 4). At 4:2:1:1 with h = 0 and 16 it stays within -2 to +3. Both contexts hold their register share (14 and 14 registers at 1:1:1:1, 18 and 10 at 4:2:1:1), so only the four registers kept for the idle contexts' reserves are free. The chain places two of every six results in bank 0 and two in bank 2, those banks run out, and the rename spill rule places the result in the lowest bank with a free register, where its consumer reads another operand in the same read cycle. After the rollback context 0 holds fewer registers, so context 1's spills fall elsewhere: at 1:1:1:1 with h = 0, 38 of its results are placed outside their bank in the trap-free run and 22 in the trap run, its ops take 150 and 139 read cycles, and each read cycle moves every later op of the chain. Cycle by cycle with the trap in cycle T: context 1's FMAW.VV v0:v1 renamed in T+4 gets p149 and p58 (banks 1 and 2, bank 0 empty) in the trap-free run and p0 and p61 in the trap run, and the next FMAW.VV on v0:v1 reads p58 with v18 in bank 2 and needs three read cycles against two. At 4:2:1:1 with h = 64, CVT.N v18 renamed in T+26 goes to p128 (bank 0, bank 2 empty) against p38, and the FMAW.VV that reads it with its accumulator in bank 0 takes three read cycles against two. Before that, context 1 gains a cycle where context 0's op with a bank conflict, granted two cycles before context 1 turned ready on a convert write, held the slot in the trap-free run while a two-cycle kept turn stood for it in the trap run (specification, Arbitration and isolation). With h = 140, four (1:1:1:1) and three (4:2:1:1) of context 1's convert results met a writeback of context 0 in their bank half during the 151 cycles after the trap in the trap-free run and waited a cycle in the write buffer, and none did in the trap run. Two placement rules were tried in the RTL and not kept: with no spill the chain moved 0 to -2 cycles up to h = 64 and -5 at h = 140, but one-bank converts kept the lanes busy in only 70.7% of cycles and the below-share runs at 1:1:1:1 moved up to +9 and -7; with each bank's spare registers divided among the active contexts by weight the chain moved the same, but the flooding bound was missed by a weight-1 victim at 4:2:1:1 (+29 and +16 against 8) (specification, Arbitration and isolation).
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency).
