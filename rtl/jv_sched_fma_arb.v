@@ -33,10 +33,10 @@ module jv_sched_fma_arb (
   localparam WAIT_W = 4;
   localparam [WAIT_W-1:0] URGENT_WAIT = 8;
   localparam [WAIT_W-1:0] WAIT_MAX = {WAIT_W{1'b1}};
-  localparam [WAIT_W-1:0] LATE_WAIT = 10;
   localparam [WAIT_W-1:0] NEAR_WAIT = 3;
   localparam [WAIT_W-1:0] SOON_WAIT = 1;
   localparam [SLOTS_W-1:0] TURN_SLOTS = 2;
+  localparam [WAIT_W-1:0] LATE_WAIT = 12 - TURN_SLOTS;
   localparam [SLOTS_W-1:0] OVERRUN_MAX = 4;
 
   // virtual time of one op, 1024 over the weight
@@ -147,21 +147,16 @@ module jv_sched_fma_arb (
   reg     [SLOTS_W-1:0] overrun;
   reg     [SLOTS_W-1:0] overrun_next;
   reg     [SLOTS_W-1:0] own_overrun;
-  reg     [SLOTS_W-1:0] own_overrun_next;
+  reg     [SLOTS_W-1:0] own_overrun_soon;
   reg     [   WAIT_W:0] own_wait;
-  reg     [   WAIT_W:0] own_wait_next;
+  reg     [   WAIT_W:0] own_wait_soon;
   integer               waited;
   integer               others;
 
-  // an op turns urgent early enough that neither its own read cycles nor an op granted
-  // before it can take it past the wait limit; a context already a whole op ahead waits for
-  // the others instead.
-  // The flags that keep convert reads off its ports are registered a cycle ahead, near two
-  // cycles before it turns urgent and urgent when it does, because they feed the convert pick.
-  // They take the overrun from the head ops of the next cycle, so an op dispatched into an
-  // empty queue counts from its first cycle at the head. An op of six read cycles is near
-  // urgent from its second cycle as the oldest entry, because two cycles before its urgent
-  // wait would leave convert reads two cycles of the slot's read cycles.
+  // urgent and near flags
+  // a context a whole op ahead is never urgent, so that it waits for the others. the flags feed
+  // the convert pick, so they are registered from the next cycle's head ops, and an op with six
+  // read cycles is near urgent from its second cycle as the oldest entry.
   reg     [  CTX_N-1:0] urgent_soon;
   reg     [  CTX_N-1:0] near_soon;
   reg     [  CTX_N-1:0] late;
@@ -182,17 +177,17 @@ module jv_sched_fma_arb (
         end
       end
       own_overrun = op_slots[waited*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
-      own_overrun_next = op_slots_next[waited*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
+      own_overrun_soon = op_slots_next[waited*SLOTS_W+:SLOTS_W] - TURN_SLOTS;
       own_wait = {1'b0, wait_reg[waited]} + {2'b00, own_overrun};
-      own_wait_next = {1'b0, wait_reg[waited]} + {2'b00, own_overrun_next} + {1'b0, SOON_WAIT};
+      own_wait_soon = {1'b0, wait_reg[waited]} + {2'b00, own_overrun_soon} + {1'b0, SOON_WAIT};
       step_ahead[waited] = urgent_lead_reg[waited] >= step[waited];
       urgent_wait[waited] = op_oldest[waited] & ~step_ahead[waited] &
           (own_wait + {2'b00, overrun} >= {1'b0, URGENT_WAIT});
       urgent_soon[waited] = op_oldest[waited] & ~step_ahead[waited] &
-          (own_wait_next + {2'b00, overrun_next} >= {1'b0, URGENT_WAIT});
+          (own_wait_soon + {2'b00, overrun_next} >= {1'b0, URGENT_WAIT});
       near_soon[waited] = op_oldest[waited] & ~step_ahead[waited] &
-          ((own_wait_next + {2'b00, overrun_next} + {1'b0, NEAR_WAIT - SOON_WAIT} >=
-            {1'b0, URGENT_WAIT}) | (own_overrun_next == OVERRUN_MAX));
+          ((own_wait_soon + {2'b00, overrun_next} + {1'b0, NEAR_WAIT - SOON_WAIT} >=
+            {1'b0, URGENT_WAIT}) | (own_overrun_soon == OVERRUN_MAX));
       late[waited] = own_wait > {1'b0, LATE_WAIT};
     end
   end
@@ -215,9 +210,8 @@ module jv_sched_fma_arb (
       urgent_free[ctx] = op_free[ctx] & urgent_wait[ctx];
     end
 
-    // of several urgent ops that can still issue their read cycles in time, the one that has
-    // waited longest as its context's oldest entry goes first; ops of equal wait, and the ops
-    // already late after them, go in the order of the rest of the arbitration
+    // longest wait first among urgent ops still in time, then the late ones, and ties in the
+    // order of the rest of the arbitration
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       for (other = 0; other < CTX_N; other = other + 1) begin
         urgent_order[ctx*CTX_N+other] = (~late[ctx] & late[other]) |
@@ -321,9 +315,9 @@ module jv_sched_fma_arb (
     end
   endfunction
 
-  // lead, allowance and wait updates. The leads are worked out for every context that could
-  // set the advance, and the allowances with and without a grant, so that the ready bits and
-  // the grant, which come late in the cycle, only select among them.
+  // lead, allowance and wait updates
+  // the ready bits and the grant come late in the cycle, so the leads are worked out for every
+  // context that could set the advance, and the allowances with and without a grant
   reg [LEAD_W-1:0] lowered;
   reg [LEAD_W-1:0] raised;
   reg [LEAD_W-1:0] urgent_lowered;

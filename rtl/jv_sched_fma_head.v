@@ -168,8 +168,7 @@ module jv_sched_fma_head (
     end
   end
 
-  // a new op whose first read cycle meets the convert's ports waits a cycle. The ports of
-  // every convert head are met here, so the convert pick only selects one.
+  // first read cycle against every convert head's ports
   reg [`JV_CTX_N-1:0] claim_meets;
   integer claimer;
 

@@ -86,7 +86,6 @@ module jv_sched_fma_issue (
   wire [ BANK_W-1:0] slot_bank_c = slot_group_reg ? slot_entry_reg[`JV_FQ_PC1+:BANK_W] :
                                                     slot_entry_reg[`JV_FQ_PC0+:BANK_W];
   wire [3:0] slot_plan;
-  // the plan's own last phase is not needed once its plan is known
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PHASE_W-1:0] slot_last_phase;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -110,7 +109,7 @@ module jv_sched_fma_issue (
 
   wire [PORT_N-1:0] slot_ports = slot_ports_a | slot_ports_b | slot_ports_c;
 
-  // the slot's ports are met with every convert head's, and the convert pick only selects
+  // slot's ports against every convert head's
   reg [CTX_N-1:0] slot_claims;
   integer claimer;
 
