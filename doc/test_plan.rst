@@ -166,7 +166,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      - 12, 25
    * - ``trap_isolation_<w>_chain_ack<d>``
      - 1
-     - the same comparison with two contexts active. Context 0 writes 400 FMAW.VV on eight accumulator pairs that follow the bank rule, and its op 100 reads bf16 0x7F00 in every element of va and vb and overflows. Context 1 writes 120 ops of a dependent chain as fast as the core contract allows: FMAW.VV v0:v1 = v18 x v19 + v0:v1, CVT.N v20 = v0:v1, FMAW.VV v2:v3 = v20 x v17 + v2:v3, CVT.N v18 = v2:v3. The registers are loaded one context at a time, and the run fails unless every architectural register r then sits in bank r mod 4. The weights are 1:1:1:1 or 4:2:1:1 (``equal``, ``4211``) and the acknowledge comes 0, 16, 64 or 140 cycles after the record. Each run prints the first commit of context 1 that moves, and context 1's FMA_SLOTS and its results placed outside bank r mod 4 in both runs. Six of the eight fail the 4-cycle bound and are expected failures: at 1:1:1:1 with every delay (-7 to +3, -7 to +2, -6 to 0 and -11 to 0 cycles) and at 4:2:1:1 with 64 and 140 cycles (-9 to 0 and -14 to 0).
+     - the same comparison with two contexts active. Context 0 writes 400 FMAW.VV on eight accumulator pairs that follow the bank rule, and its op 100 reads bf16 0x7F00 in every element of va and vb and overflows. Context 1 writes 120 ops of a dependent chain as fast as the core contract allows: FMAW.VV v0:v1 = v18 x v19 + v0:v1, CVT.N v20 = v0:v1, FMAW.VV v2:v3 = v20 x v17 + v2:v3, CVT.N v18 = v2:v3. The registers are loaded one context at a time, and the run fails unless every architectural register r then sits in bank r mod 4. The weights are 1:1:1:1 or 4:2:1:1 (``equal``, ``4211``) and the acknowledge comes 0, 16, 64 or 140 cycles after the record. Each run prints the first commit of context 1 that moves, and context 1's FMA_SLOTS and its results placed outside bank r mod 4 in both runs. Six of the eight fail the 4-cycle bound and are expected failures: at 1:1:1:1 with every delay and at 4:2:1:1 with 64 and 140 cycles.
      - 25
    * - ``read_port_share``
      - 1 to 8
