@@ -26,7 +26,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - At 4:2:1:1 a weight-1 context's FMAW becomes oldest in an empty reorder buffer while the others are backlogged. Its two groups are granted a round apart and the record comes 25 cycles after the entry became oldest.
      - high
      - The groups of one op are granted in consecutive cycles, and an FMA op that has been its context's oldest entry for eight cycles without a select is granted ahead of the fair order. The bound is counted from the cycle the entry becomes oldest, at equal and at 4:2:1:1 weights.
-     - Top-level tests ``target_trap_latency`` and ``trap_latency_weight1`` (11 to 20 cycles over 64 traps), and the trap-latency monitor in every test. ``target_trap_latency`` fails with seed 16 (23 cycles with bank conflicts in every context at 4:2:1:1), and ``random_mix`` fails with seeds 197 and 254 (25 and 48 cycles), all expected failures.
+     - Top-level tests ``target_trap_latency`` and ``trap_latency_weight1`` (11 to 19 cycles over 64 traps), and the trap-latency monitor in every test. ``target_trap_latency`` with seed 16 reaches 19 cycles with bank conflicts in every context at 4:2:1:1. ``random_mix`` fails with seed 254 (27 cycles) and is an expected failure.
    * - 4
      - Almost-full rises with three entries free, but a core may write once in the rising cycle and three times after it, and the fourth write is dropped.
      - high
@@ -36,7 +36,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - An FMA group selected three cycles earlier holds the write slot a convert needs, so the convert issues three cycles after its producer's writeback.
      - high
      - A convert is selected without regard to its write slot and its result waits in a two-entry write buffer per bank half. The write sets the ready bits.
-     - Top-level test ``target_utilization``, with the convert destinations in the banks the FMA writes (worst 1 cycle). ``utilization_convert_one_bank`` puts every convert destination in bank 0 (worst 1 cycle). The convert-latency monitor runs in every test and fails every late group except one that waits behind an older convert of its context, a busy unit or port or a full write buffer, which is counted. The random mixes show such waits of up to 34 cycles, which is a known issue, and two runs fail the bound (``random_mix/913``, ``stress_reset_random/12``, expected failures).
+     - Top-level test ``target_utilization``, with the convert destinations in the banks the FMA writes (worst 1 cycle). ``utilization_convert_one_bank`` puts every convert destination in bank 0 (worst 1 cycle). The convert-latency monitor runs in every test and fails every late group except one that waits behind an older convert of its context, a busy unit or port or a full write buffer, which is counted. The random mixes show such waits of up to 34 cycles, which is a known issue.
    * - 6
      - A context stalled 300 cycles on a load gains its weight at every replenish and then takes about 33 slots from each other context.
      - high
@@ -70,7 +70,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 12
      - At 15:1:1:1 a trap in context 0 moves a weight-1 context's commit by up to 15 cycles, and the squashed work of context 0 delays the others by about 6 cycles.
      - medium
-     - The arbiter keeps no round-robin credit state for a trap to shift, and a trapping context keeps its turns as empty two-slot ops until its next FMA op arrives, for at most 32 cycles. The squashed work is bounded by context 0's groups in flight. The target is measured at equal and 4:2:1:1 weights, and the shift at extreme weights is a stated limitation.
+     - The arbiter keeps no round-robin credit state for a trap to shift, and a trapping context keeps its turns as empty two-slot ops until its next FMA op arrives, for at most TURN_LIMIT cycles after the flush (256 from reset). The squashed work is bounded by context 0's groups in flight. The target is measured at equal and 4:2:1:1 weights, and the shift at extreme weights is a stated limitation.
      - Top-level tests ``target_trap_isolation_equal``, ``target_trap_isolation_4211``, ``target_trap_isolation_backlog_equal``, ``target_trap_isolation_backlog_4211`` and ``isolation_15111`` (-25 to +12 cycles at 15:1:1:1, reported only). ``target_trap_isolation_backlog_4211`` fails (+10 cycles) and is an expected failure.
 
 .. list-table:: Cases from a second reading of the plan
@@ -96,7 +96,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - At 4:2:1:1 with one bank conflict per op, a weight-1 context's overflowing FMAW becomes oldest and is reported 24 cycles later.
      - high
      - An FMA op that has been its context's oldest entry for eight cycles without a select is granted ahead of the fair order and still charged.
-     - Top-level test ``target_trap_latency`` with one bank conflict per op and ``trap_latency_weight1`` (11 to 20 cycles with one conflict per op). ``target_trap_latency`` fails with seed 16 (23 cycles) and is an expected failure.
+     - Top-level test ``target_trap_latency`` with one bank conflict per op and ``trap_latency_weight1`` (11 to 19 cycles with one conflict per op). ``target_trap_latency`` with seed 16 reaches 19 cycles.
    * - 16
      - A lightly loaded context with a dependent chain finishes about 10 cycles earlier when context 0 traps, because small arbitration shifts add up, and the backlogged check only looked for later commits.
      - medium
@@ -125,8 +125,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 19
      - At 4:2:1:1 a conflict-free oldest op of context 3 waits while an op of context 0 in the slot has its second read cycle held two cycles by convert reads, or while a convert that has waited eight cycles blocks its write bank, and its trap record comes 21 or more cycles after it became oldest.
      - medium
-     - Two cycles before an oldest op turns urgent, convert reads keep off the read ports of the op in the slot, never hold a read cycle of an oldest op in the slot, and keep off an urgent op's first ports when the slot is free for it. An urgent op is exempt from the aged-convert block. Several urgent ops go by rate, lead and ready order. The ten-cycle wait holds while the op's context is not a whole step ahead, no other context has a due or urgent op and no aged load write or store read blocks its banks, and the cases outside these conditions are listed with their cost.
-     - Scheduler checker assertion of the ten-cycle wait under those conditions in every top-level test; ``target_trap_latency`` at its seeds and ``trap_latency_weight1``. ``target_trap_latency`` fails with seed 16, where two other contexts have urgent ops (23 cycles), and is an expected failure.
+     - Two cycles before an oldest op turns urgent, convert reads keep off the read ports of the op in the slot, never hold a read cycle of an oldest op in the slot, and keep off an urgent op's first ports when the slot is free for it. An urgent op is exempt from the aged-convert block. Several urgent ops went by rate, lead and ready order, an order that row 45 replaces. The ten-cycle wait holds while the op's context is not a whole step ahead, no other context has a due or urgent op and no aged load write or store read blocks its banks, and the cases outside these conditions are listed with their cost.
+     - Scheduler checker assertion of the ten-cycle wait under those conditions in every top-level test; ``target_trap_latency`` at its seeds and ``trap_latency_weight1``. ``target_trap_latency`` with seed 16, with bank conflicts in every context, reaches 19 cycles.
    * - 20
      - A context held by a mark competes with empty turns while its head op still waits for its sources, or with an empty queue, so other contexts lose slots that the trap-free run gave them (+4 and +6 cycles at 4:2:1:1).
      - medium
@@ -141,7 +141,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A trap-enabled context alone with every group falsely marked takes empty turns through its hold and passes two ops every twelve cycles, not eleven, and with competitors each empty turn costs it share.
      - medium
      - No kept turn is taken while no other context has an eligible op, and an empty turn taken during a hold ends in the cycle the hold ends without a flush. The figure of eleven cycles holds, and the share cost of a false mark with competitors is stated.
-     - FMA arbiter checker assertion that an empty turn holds the slot for its read cycles unless its hold ends without a flush. ``target_utilization_marked`` marks every one of its 2,000 groups and checks the eleven-cycle figure. Every ``random_mix`` seed marks groups (434 to 2,256 per seed) with other contexts competing, but no test measures the share cost of a false mark. Seeds 197 and 254 fail the trap-latency bound and are expected failures.
+     - FMA arbiter checker assertion that an empty turn holds the slot for its read cycles unless its hold ends without a flush. ``target_utilization_marked`` marks every one of its 2,000 groups and checks the eleven-cycle figure. Every ``random_mix`` seed marks groups (434 to 2,256 per seed) with other contexts competing, but no test measures the share cost of a false mark. Seed 254 fails the trap-latency bound and is an expected failure.
    * - 23
      - Whether FMA_SLOTS and FMA_LOST count empty kept turns and held ops was not stated, so the counters could not be checked.
      - medium
@@ -156,7 +156,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The isolation figures depended on an unstated handler, and the definition of wasted lane time counted the trapping op's own read cycles while the table did not.
      - medium
      - The isolation handler is specified (acknowledge h cycles after the record, write again every op after the trapping op, not the trapping op), the definition counts only work that the trap run repeats plus empty turns, and the shifts are given for h = 0, 2, 16 and 64. The backlogged case at 4:2:1:1 stays a miss at every h, and a handler that acknowledges 16 cycles or more after the record can miss in the other cases.
-     - The three top-level isolation tests at h = 0, and ``trap_isolation_*`` at h = 2, 16 and 64 with four seeds each. Expected failures: backlogged at 4:2:1:1 at every h, backlogged at 1:1:1:1 in two of four runs with h = 16 and all four with h = 64, and below their share in three of eight runs with h = 64 (up to +6 cycles). Every other run stays within 4 cycles.
+     - The three top-level isolation tests at h = 0, and ``trap_isolation_*`` at h = 2, 16 and 64 with four seeds each. Expected failures: backlogged at 4:2:1:1 at every h, and backlogged at 1:1:1:1 in two of four runs with h = 16 and two of four with h = 64. Every other run stays within 4 cycles, the runs below their share with h = 64 included.
    * - 26
      - The budget row gave the mark three cycles after the select, which holds only for group 0 of a conflict-free FMAW, and the ``fma_in`` timing left out read cycles held by convert reads.
      - low
@@ -332,7 +332,7 @@ The rule for every meeting of two requests on one register-file read port, with 
    * - 38
      - Context 0's FMAW X (k = 2) is oldest at O and urgent from O+5, because context 3's head op has five read cycles. Urgent CVT.N groups of contexts 1 and 2 take X's first ports in O+7 and O+12, and in each of those cycles context 3's five-cycle op takes the free slot. X is due and selected in O+17 and recorded in O+27, where the document gave a wait of 12.
      - medium
-     - The case left out of the ten-cycle wait states a wait of 9 + 6 + 6 = 21: in each of the two cycles that make the op due, another op may take the free slot for up to six read cycles (architecture document, Trap latency). No RTL change: leaving the slot empty in those cycles would lower the wait to 12, but the record would still come after the bound, at 12 + k + 8 cycles, and the empty cycles would have to be added to the proved progress bound of the FMA arbiter.
+     - The case left out of the wait states a wait of 24 - k, 22 for this op: in each of the two cycles that make the op due, another op may take the free slot for up to six read cycles (architecture document, Trap latency). No RTL change: leaving the slot empty in those cycles would lower the wait to 12, but the record would still come after the bound, at 12 + k + 8 cycles, and the empty cycles would have to be added to the proved progress bound of the FMA arbiter.
      - The trap-latency monitor in every top-level test. No directed test reaches this case.
    * - 39
      - Row 3 of the read-port meetings applied only when no op was due. Context 1's head op is due but held by an urgent convert's claim, so it takes no slot, and two MOVs of context 3 that read bank 1 from the register file take the first ports of context 0's urgent FMA.VV in O+9 and O+10, so it is recorded in O+21.

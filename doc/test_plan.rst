@@ -30,7 +30,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      -
    * - ``random_mix``
      - 1 to 17, 29, 54, 58, 142, 148, 197, 233, 254, 266, 572, 581, 704, 885, 913
-     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seed 254 fails the trap-latency bound (27 cycles) because the urgent grant of a weight-1 context is withheld while its urgent lead, built from rate-tier grants, is a whole step or more. Seeds 572, 704 and 885 keep the case of an op dispatched into an empty queue that raises the overrun of another context's oldest op in the cycle its urgent wait runs out, which the oldest-op wait of 12 - k cycles (``a_oldest_granted``) checks. Seed 913 keeps a CVT.N group 1 past its bypass window while two contexts have urgent ops, which the convert-latency check allows to wait for the first read cycle of one of them only. The others named are expected failures.
+     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seed 254 fails the trap-latency bound (27 cycles) because the urgent grant of a weight-1 context is withheld while its urgent lead, built from rate-tier grants, is a whole step or more. Seeds 572, 704 and 885 keep the case of an op dispatched into an empty queue that raises the overrun of another context's oldest op in the cycle its urgent wait runs out, which the oldest-op wait of 12 - k cycles (``a_oldest_granted``) checks. Seed 913 keeps a CVT.N group 1 past its bypass window while two contexts have urgent ops, which the convert-latency check allows to wait for the first read cycle of one of them only. Only seed 254 is an expected failure.
      - 22
    * - ``corner_group1_overflow``
      - 1
