@@ -265,7 +265,7 @@ The trap record appears at most 20 cycles after the trapping entry becomes the o
 
 For an FMA op that becomes the oldest entry in cycle O and is selected in O + w, with k read cycles, the record appears in O + w + k + 8 (see Pipeline and budgets), where k counts any cycle in which convert reads hold a read cycle back. The bound needs w + k <= 12, so every FMA op must have issued its read cycles by O + 12, whatever k is. A conflict-free op (k = 2) spends ten cycles from its select to its record, which leaves a wait of ten cycles: the op must be selected no later than O + 10, and its read cycles must not be held by convert reads. An op with bank conflicts has a wait of 12 - k cycles, nine to six.
 
-Three rules serve this wait. The op turns urgent at a wait of eight cycles less its own overrun (its read cycles less two) and less the longest overrun of the other head ops, and near urgent two cycles before that, except that an op with six read cycles is near urgent from the cycle after it becomes oldest. Counting its own overrun makes an op with k read cycles urgent k - 2 cycles earlier than a conflict-free one, so that its wait ends by O + 12 - k. The near-urgent flag is registered, so it cannot be set in O itself, and two cycles before an urgent wait of four would be O + 2 for an op with six read cycles when no other head op overruns. Convert reads could then hold the read cycle of another context's op in the slot in O and O + 1, and an op selected in O - 1 with six read cycles would issue its last read cycle in O + 6, one cycle after the wait of six ends. Set from O + 1, the flag leaves convert reads only O, and that op frees the slot by O + 6. By the read-port meetings of Pipeline and budgets, the read cycles of the op in the slot go before convert reads while another context's oldest op is near urgent or the op in the slot is its context's oldest entry, and the first read cycle of the urgent op that goes first goes before convert groups that are not urgent. The urgent op that goes first is the first by the order among several urgent ops given below as it stood in the cycle before, so that a convert waits for the first read cycle of one urgent op at a time. When that order changes from one cycle to the next, for example because an allowance turns positive, the op kept clear can differ from the urgent op selected. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets). This exemption and those of Convert ops follow the registered urgent flag, which lags the wait by one cycle in two cases: in O itself for an op with six read cycles beside another head op with six, and in the cycle after another context's grant exposes a head op with more read cycles. A convert claim can hold the op in that cycle. In the first case the op is still selected by O + 6, and in the second the slot is taken by the op just granted.
+Three rules serve this wait. The op turns urgent at a wait of eight cycles less its own overrun (its read cycles less two) and less the longest overrun of the other head ops, and near urgent two cycles before that, except that an op with six read cycles is near urgent from the cycle after it becomes oldest. Counting its own overrun makes an op with k read cycles urgent k - 2 cycles earlier than a conflict-free one, so that its wait ends by O + 12 - k. The near-urgent flag is registered, so it cannot be set in O itself, and two cycles before an urgent wait of four would be O + 2 for an op with six read cycles when no other head op overruns. Convert reads could then hold the read cycle of another context's op in the slot in O and O + 1, and an op selected in O - 1 with six read cycles would issue its last read cycle in O + 6, one cycle after the wait of six ends. Set from O + 1, the flag leaves convert reads only O, and that op frees the slot by O + 6. By the read-port meetings of Pipeline and budgets, the read cycles of the op in the slot go before convert reads while another context's oldest op is near urgent or the op in the slot is its context's oldest entry, and the first read cycle of the urgent op that goes first goes before convert groups that are not urgent. The urgent op that goes first is the first by the order among several urgent ops given below as it stood in the cycle before, so that a convert waits for the first read cycle of one urgent op at a time. When that order changes from one cycle to the next, for example because an allowance turns positive, the op kept clear can differ from the urgent op selected. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets). This exemption and those of Convert ops follow the registered urgent flag, which lags the wait by one cycle in two cases: in O itself for an op with six read cycles beside another head op with six, and in the cycle after another context's grant exposes a head op with more read cycles. A convert claim can hold the op in that cycle. In the first case the op is still selected by O + 6, and in the second the slot is taken by the op just granted. Both flags also lag by a cycle when a grant of another context lowers the op's urgent lead below its step, because they are worked out from the urgent lead before that grant. In that cycle a convert read can take a read cycle of the op in the slot, which adds a cycle to the wait.
 
 The wait of 12 - k cycles then holds whenever, from O until the select, the op's context is not a whole step ahead (its urgent lead is below its step), no other context has a due or urgent op, no urgent convert op claims the op's banks, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns near urgent was a head op whose read cycles count in the overrun, and from then on no convert holds its read cycles, so it frees the slot by a wait of 11 - k cycles at most, and the urgent op is selected then. The scheduler checker asserts the wait of 12 - k cycles under exactly these conditions, and a formal proof of the FMA arbiter uses the same figures and conditions.
 
