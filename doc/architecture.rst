@@ -412,7 +412,63 @@ Reset is synchronous and there is one clock domain, so one reset covers the whol
 Configuration
 -------------
 
-The block is sized by a few primary counts in ``rtl/jv_defs.vh``: contexts, architectural and physical registers, banks, reorder-buffer depth, issue and unit queue depths, lanes, landing depth per context and the register reserve. Every width and field position of the buses and tags is derived from them, and each count can be overridden by a define (``+define+JV_CTX_N=2`` or ``-DJV_CTX_N=2``). The queue, reorder-buffer and landing depths must be powers of two, because their pointers wrap at a power of two. A bank holds at most 64 rows and the landing RAM at most 64 (contexts times landing depth), the rows of one ``fakeregfile_64x64`` macro, and a register half is at least 64 bits wide (four lanes), its width. The contexts must be a power of two and the physical registers a multiple of the banks. A count outside these ranges stops elaboration in ``jv_config_check``, which then instantiates a module that does not exist and whose name states the rule broken (``jv_config_error_bank_over_64_rows``, for example). The rules above hold at any size with the counts put in. The registers above those mapped at reset are free, and the shared registers of the allocation rule are the free count less the reserves of all contexts.
+The block is sized by a few primary counts in ``rtl/jv_defs.vh``: contexts, architectural and physical registers, banks, reorder-buffer depth, issue and unit queue depths, the issue queue's almost-full free count, lanes, landing depth per context and the register reserve. Every width and field position of the buses and tags is derived from them, and each count can be overridden by a define (``+define+JV_CTX_N=2`` or ``-DJV_CTX_N=2``). At reset architectural register r of context c maps to physical register c x JV_AREG_N + r, and the registers from JV_CTX_N x JV_AREG_N up are free. The shared registers of the allocation rule are the free count less the reserves of all contexts, JV_PREG_N - JV_CTX_N x (JV_AREG_N + JV_RESERVE).
+
+The counts must meet the rules below, which hold at any size with the counts put in. A count that breaks a rule stops elaboration in ``jv_config_check``, which then instantiates a module that does not exist and whose name states the rule. Verilator, slang and Yosys all stop on it with that name in their message.
+
+.. list-table:: Configuration rules
+   :header-rows: 1
+
+   * - rule
+     - reason
+     - module instantiated when broken
+   * - JV_CTX_N is a power of two
+     - the round-robin pointers wrap at a power of two
+     - ``jv_config_error_contexts_not_a_power_of_two``
+   * - JV_CTX_N <= 4
+     - STATUS has its trap bits from bit 0 and its idle bits from bit 4
+     - ``jv_config_error_more_than_four_contexts_in_status``
+   * - JV_AREG_N is a power of two
+     - every value of an op's register field must name a register, and every even register an odd neighbour
+     - ``jv_config_error_architectural_registers_not_a_power_of_two``
+   * - JV_AREG_N >= JV_BANK_N
+     - rename takes a result's preferred bank from the low bits of its architectural register, and the registers mapped at reset then fill whole rows
+     - ``jv_config_error_fewer_architectural_registers_than_banks``
+   * - JV_BANK_N is a power of two
+     - a physical register number is its row above its bank
+     - ``jv_config_error_banks_not_a_power_of_two``
+   * - JV_BANK_N >= 4
+     - a pair's preferred banks are 2k and 2k + 1, where k is taken from the bank bits of its even register above the lowest, and k needs at least one bit
+     - ``jv_config_error_fewer_than_four_banks``
+   * - JV_PREG_N is a multiple of JV_BANK_N
+     - every bank has the same rows
+     - ``jv_config_error_physical_registers_not_a_multiple_of_banks``
+   * - JV_PREG_N / JV_BANK_N <= 64
+     - a bank half is built from ``fakeregfile_64x64`` macros, which have 64 rows
+     - ``jv_config_error_bank_over_64_rows``
+   * - JV_PREG_N / JV_BANK_N >= 9
+     - the free list finds a bank's lowest and highest free rows in groups of eight rows and needs at least two groups
+     - ``jv_config_error_bank_under_9_rows``
+   * - JV_RESERVE >= 2
+     - the first allocation rule must admit a widening op, which takes two registers, of a context that holds none
+     - ``jv_config_error_reserve_below_two_registers``
+   * - JV_PREG_N >= JV_CTX_N x (JV_AREG_N + JV_RESERVE)
+     - the registers mapped at reset must fit, and those free at reset must cover the reserves of all contexts
+     - ``jv_config_error_physical_registers_below_mapped_and_reserved``
+   * - JV_ROB_N, JV_IQ_DEPTH, JV_UQ_DEPTH and JV_LAND_DEPTH are powers of two
+     - their pointers wrap at a power of two
+     - ``jv_config_error_reorder_depth_not_a_power_of_two``, ``jv_config_error_issue_queue_depth_not_a_power_of_two``, ``jv_config_error_unit_queue_depth_not_a_power_of_two`` and ``jv_config_error_landing_depth_not_a_power_of_two``
+   * - 0 <= JV_IQ_AFULL_FREE < JV_IQ_DEPTH
+     - ``issue_afull`` must rise by the time the queue is full and fall when it drains, or a core that keeps the core contract loses ops or stops writing
+     - ``jv_config_error_almost_full_free_not_below_issue_depth``
+   * - JV_LANE_N >= 4
+     - a register half must be at least 64 bits, the width of one macro
+     - ``jv_config_error_fewer_than_four_lanes``
+   * - JV_CTX_N x JV_LAND_DEPTH <= 64
+     - the landing RAM has the 64 rows of one macro
+     - ``jv_config_error_landing_ram_over_64_rows``
+
+The register rules keep renaming as at full size. The free list starts with every context's reserve and always keeps the unused reserve of every context, so an op that fits its context's reserve never waits for a register, and a context that holds none can rename any op. The free count is a multiple of the banks and so of four, and the sums that rename compares with a reserve or with the free count, at most the free count plus two, therefore fit the width of the free count.
 
 ``jv_sched`` and ``jv_rename`` are each over 40,000 cells at full size, so the release layout runs them at a reduced size. The reduced build has two contexts and 96 physical registers (``JV_CTX_N=2``, ``JV_PREG_N=96``). Each context keeps its 32 architectural registers and the free list keeps 32 registers, so the allocation rule and the bank rule work as at full size. The scheduler's size is set mostly by its 512-bit operand, bypass and write-buffer paths, which do not depend on these counts, so the layout build also narrows the lanes to four (``JV_LANE_N=4``, 128-bit registers and 64-bit halves). ``make test`` lints and elaborates both builds and runs the top-level ``smoke`` test on the reduced build, with the testbench driving only its two contexts. The testbench is written for sixteen lanes, so the layout build is not simulated, and the other top-level tests assume four contexts and run at full size only.
 
@@ -464,7 +520,7 @@ The block is sized by a few primary counts in ``rtl/jv_defs.vh``: contexts, arch
      - 0x100 to 0x17F
      - 0x100 to 0x17F
 
-In both smaller builds each bank half keeps its ``fakeregfile_64x64`` macros side by side (four for a 256-bit half, one for a 64-bit half), of whose 64 rows 24 are used instead of 40, so the 64-row macros still fit. The op word and the decoded op keep their widths, because the architectural register count does not change. The STATUS register keeps its field positions, trap bits from bit 0 and idle bits from bit 4, so it has room for four contexts at most.
+In both smaller builds each bank half keeps its ``fakeregfile_64x64`` macros side by side (four for a 256-bit half, one for a 64-bit half), of whose 64 rows 24 are used instead of 40, so the 64-row macros still fit. The op word and the decoded op keep their widths, because the architectural register count does not change. The STATUS register keeps its field positions.
 
 Targets
 -------

@@ -148,7 +148,7 @@ Every unit's RTL files are the same in this commit as in the commit it ran on, a
 | `make lint` | Verilator `-Wall` and slang on `rtl/jv.f` (top `jv_top`), on `rtl/jv_lsu.f` (each load-store unit and `jv_lsu`) and on `rtl/jv_cluster.f` (top `jv_cluster`); waivers in `rtl/jv_lint.vlt` with their reasons | yes |
 | `make elab` | Yosys `read_slang` of the same builds: no latch, combinational loop, undriven or multiply driven net | yes |
 | `make test` | arithmetic checks against softfloatpy and ml-dtypes, the reference models' self-tests, unit tests, the top-level test list (`dv/tb/tests.txt`), the load-store unit testbench (`dv/unit/lsu/tests.txt`), the cluster testbench (`dv/cluster/tests.txt`), and `make reduced` | yes |
-| `make reduced` | Verilator `-Wall`, slang and Yosys elaboration of the reduced build (`JV_CTX_N=2 JV_PREG_N=96`) and of the layout build (`JV_CTX_N=2 JV_PREG_N=96 JV_LANE_N=4`), the `smoke` test of the reduced build, and four illegal counts, each of which Verilator, slang and Yosys must reject with the name of the rule | yes, in `make test` |
+| `make reduced` | Verilator `-Wall`, slang and Yosys elaboration of the reduced build (`JV_CTX_N=2 JV_PREG_N=96`) and of the layout build (`JV_CTX_N=2 JV_PREG_N=96 JV_LANE_N=4`), the `smoke` test of the reduced build, and twelve illegal configurations, each of which Verilator, slang and Yosys must reject with the name of the rule it breaks and of no other | yes, in `make test` |
 | `make format` | every `rtl/*.v` file is in Verible's format, or the files that are not are listed | no |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` (30 in the vector unit, and 25 so far of the 30 of the load-store unit), each against its test | yes |
 | `make coverage` | line and branch coverage of `rtl/` over the top-level tests, toggle coverage of the modules made of continuous assignments, and the cover points of `doc/test_plan.rst` | yes |
