@@ -66,7 +66,7 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | the same with every group carrying the early overflow mark, trap enabled | two conflict-free ops every eleven cycles (36.4%, specification, Early overflow mark) | 36.4% (`target_utilization_marked`) |
 | the same with colliding bank placement | reported | 50.0%: every group needs a second read cycle (`target_utilization_collide`) |
 | the same with every convert destination in bank 0 | at least 90%, convert within 2 cycles | 100.0%, convert worst 1 (`utilization_convert_one_bank`) |
-| convert select after its producing group's writeback, every convert group | at most 2 cycles | worst 1 in the utilization runs, where every group is checked (`target_utilization*`); in the other tests a group that waits for an older convert of its context, a busy unit or port or a full write buffer is counted but not failed, up to 34 cycles in the random mixes (`random_mix/2`); no strict failure in any top-level test, `random_mix/913` and `stress_reset_random/12` included |
+| convert select after its producing group's writeback, every convert group | at most 2 cycles | worst 1 in the utilization runs, where every group is checked (`target_utilization*`); in the other tests a group that waits for an older convert of its context, a busy unit or port or a full write buffer is counted but not failed, up to 61 cycles in the random mixes (`random_mix/11`) and up to 755 in the stress tests (`stress_backpressure/12`); no strict failure in any top-level test, `random_mix/913` and `stress_reset_random/12` included |
 | FMA share, 1:1:1:1, every 1,024-cycle window | 25% plus or minus 2 | 25.00% for each context (`target_share_equal`) |
 | FMA share, 4:2:1:1 | 50/25/12.5/12.5 plus or minus 2 | 49.82-50.18 / 24.82-25.09 / 12.29-12.55 / 12.29-12.55% (`target_share_4211`) |
 | weight change 1:1:1:1 to 4:2:1:1 under full load | new shares plus or minus 2 | 49.80-50.30 / 24.77-25.20 / 12.29-12.65 / 12.30-12.67% (`weight_change`) |
