@@ -36,7 +36,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - An FMA group selected three cycles earlier holds the write slot a convert needs, so the convert issues three cycles after its producer's writeback.
      - high
      - A convert is selected without regard to its write slot and its result waits in a two-entry write buffer per bank half. The write sets the ready bits.
-     - Top-level test ``target_utilization``, with the convert destinations in the banks the FMA writes (worst 1 cycle). ``utilization_convert_one_bank`` puts every convert destination in bank 0 (worst 1 cycle). The convert-latency monitor runs in every test and fails every late group except one that waits behind an older convert of its context, a busy unit or port or a full write buffer, which is counted. The random mixes show such waits of up to 34 cycles, which is a known issue.
+     - Top-level test ``target_utilization``, with the convert destinations in the banks the FMA writes (worst 1 cycle). ``utilization_convert_one_bank`` puts every convert destination in bank 0 (worst 1 cycle). The convert-latency monitor runs in every test and fails every late group except one that waits behind an older convert of its context, a busy unit or port or a full write buffer, which is counted. Such waits reach 61 cycles in the random mixes and 755 in the stress tests, which is a known issue.
    * - 6
      - A context stalled 300 cycles on a load gains its weight at every replenish and then takes about 33 slots from each other context.
      - high

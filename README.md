@@ -167,11 +167,11 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 - Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: 0 to +10 cycles with h = 0, -10 to +12 with h = 2, -21 to +22 with h = 16, -37 to +55 with h = 64 (target 4, `target_trap_isolation_backlog_4211`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the trap run adds idle FMA slot cycles only in context 0's empty kept turns, so an op of another context moves by the kept-turn cycles before it, plus the change in read cycles of the ops granted ahead of it, plus the read cycles of ops that the trap moves ahead of it, less those of ops that it moves behind it. The kept turns come to about (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles and were measured at 6, 6 to 8, 13 to 16 and 37 to 40 empty cycles. They can exceed the formula because every turn kept during the hold lasts as many cycles as context 0's head op has read cycles, and with seed 3 two turns of four cycles stand for ops of four and two. Ops of the others moved ahead add 0 to 6 cycles, and every later move stays within (h + 11) x w0 / W plus one op period (16 cycles for a weight-1 context), that is 21.5, 22.5, 29.5 and 53.5 cycles, except +55 at h = 64, seed 1. In that run context 0's head op has three read cycles, so the hold leaves the slot empty for three cycles after the trapping op's last read cycle, and 17 two-cycle turns follow the flush, 37 cycles in all. After the rollback, rename places more results of contexts 1 to 3 outside bank r mod 4 (21, 9 and 18 against 13, 0 and 17), and their ops take 617, 609 and 619 read cycles against 609, 600 and 618. For example, context 2's FMAW.VV on v14:v15 renamed 1,595 cycles after the trap record finds bank 2 empty and gets p116 in bank 0, so the next op on v14:v15 reads that accumulator with v20 (p48) from bank 0 half 0 and needs an extra read cycle, which recurs every 16 ops, nine times. The last ops of contexts 2 and 3 are the last FMA ops of both runs, so they commit exactly 37 + 18 = 55 cycles later, with no op moved ahead of them. The 1.5 cycles above 37.5 + 16 are therefore the 18 read cycles of changed register placement, which that sum leaves out, while the kept turns stay 0.5 cycles below 37.5 and no op period is added. Moves earlier have the same causes with the other sign. Context 0's ops take about three read cycles each (905 to 945 for its 300 ops), and a turn kept after the flush stands for one of them with two cycles, so until context 0's stream ends the others gain about a cycle per kept turn. With h = 64 and seed 2, context 2's commit 72 moves by 38 - 58 - 2 - 15 = -37 cycles, that is 38 kept-turn cycles, less the read cycles of context 0's ops 270 to 288 and of one op of context 3, which are ahead of it only in the trap-free run, and less 15 read cycles that changed placement saves the ops ahead of it. No arbitration order changes the sum (specification, Arbitration and isolation). In release 1.0, whose kept turns after the flush ended after 32 cycles at most, the same runs at 4:2:1:1 moved by -19 to +20 cycles with h = 16 and by -76 to +28 with h = 64. With h = 64 the moves later are now larger and those earlier smaller, because context 0 keeps its turns for all h + 3 = 67 cycles until its handler's first FMA op is captured, within the 256 cycles of TURN_LIMIT's reset value. At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which a per-context spare quota per bank would fix and no arbitration rule can (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
 - Trap isolation of a dependent chain is missed with two contexts active (`trap_isolation_*_chain_*`). Context 1 runs an FMAW.VV/CVT.N chain beside context 0's FMAW.VV stream, and context 0's trap moves context 1's commits by -7 to +3 cycles at 1:1:1:1 with h = 0, -7 to +2 with h = 16, -6 to 0 with h = 64 and -11 to 0 with h = 140, and by -9 to 0 and -14 to 0 at 4:2:1:1 with h = 64 and 140 (target 4). At 4:2:1:1 with h = 0 and 16 it stays within -2 to +3. Both contexts hold their register share (14 and 14 registers at 1:1:1:1, 18 and 10 at 4:2:1:1), so only the four registers kept for the idle contexts' reserves are free. The chain places two of every six results in bank 0 and two in bank 2, those banks run out, and the rename spill rule places the result in the lowest bank with a free register, where its consumer reads another operand in the same read cycle. After the rollback context 0 holds fewer registers, so context 1's spills fall elsewhere: at 1:1:1:1 with h = 0, 38 of its results are placed outside their bank in the trap-free run and 22 in the trap run, its ops take 150 and 139 read cycles, and each read cycle moves every later op of the chain. Cycle by cycle with the trap in cycle T: context 1's FMAW.VV v0:v1 renamed in T+4 gets p149 and p58 (banks 1 and 2, bank 0 empty) in the trap-free run and p0 and p61 in the trap run, and the next FMAW.VV on v0:v1 reads p58 with v18 in bank 2 and needs three read cycles against two. At 4:2:1:1 with h = 64, CVT.N v18 renamed in T+26 goes to p128 (bank 0, bank 2 empty) against p38, and the FMAW.VV that reads it with its accumulator in bank 0 takes three read cycles against two. Before that, context 1 gains a cycle where context 0's op with a bank conflict, granted two cycles before context 1 turned ready on a convert write, held the slot in the trap-free run while a two-cycle kept turn stood for it in the trap run (specification, Arbitration and isolation). With h = 140, four (1:1:1:1) and three (4:2:1:1) of context 1's convert results met a writeback of context 0 in their bank half during the 151 cycles after the trap in the trap-free run and waited a cycle in the write buffer, and none did in the trap run. Two placement rules were tried in the RTL and not kept: with no spill the chain moved 0 to -2 cycles up to h = 64 and -5 at h = 140, but one-bank converts kept the lanes busy in only 70.7% of cycles and the below-share runs at 1:1:1:1 moved up to +9 and -7; with each bank's spare registers divided among the active contexts by weight the chain moved the same, but the flooding bound was missed by a weight-1 victim at 4:2:1:1 (+29 and +16 against 8) (specification, Arbitration and isolation).
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
-- The trap-latency bound of 20 cycles is not met for bank-conflicting ops of a weight-1 context at 4:2:1:1. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency).
+- The trap-latency bound of 20 cycles cannot be guaranteed for bank-conflicting ops of a weight-1 context at 4:2:1:1, the case the specification exempts. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). No test fails on it: with one conflict per op the worst is 19 cycles (`trap_latency_weight1`).
 - The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 by four traps, of 21, 21, 25 and 27 cycles, each in a case that the specification leaves out (Trap latency). Context 3's op with four read cycles (tag a9) becomes oldest in 1153 with an urgent lead of 768, below its step. Context 0's op with three read cycles is granted by its smaller lead in 1153 and holds the slot to 1155, and context 1's op with four read cycles is granted by its lead in 1156, a cycle before context 3's op turns urgent, and holds the slot to 1159. Context 2's urgent op has been oldest since 1151 and goes first in 1160 and 1161, so context 3's op is selected in 1162 (w = 9 = 3 + 4 + 2) and recorded at 1162 + 4 + 8 = 1174. Context 3's conflict-free op (tag 20) becomes oldest in 1717, in the same cycle as context 2's op with three read cycles. A notice of context 0 withholds the grant in 1717, and context 0's ops with three and four read cycles, both granted by lead before the two ops turn urgent in 1722, hold the slot from 1718 to 1720 and from 1721 to 1724. Both urgent ops have then waited eight cycles, and context 2's goes first by its smaller lead (257 against 1,280) from 1725 to 1727, so context 3's op is selected in 1728 (w = 11 = 1 + 3 + 4 + 3) and recorded at 1728 + 2 + 8 = 1738. Context 1 (weight 2) becomes oldest in 1782 with an op of three read cycles (tag a5) and an urgent lead of 512, its step, raised by its own grants in 1755 and 1770, so it is a whole step ahead and not urgent. Context 2's op with five read cycles, granted in 1778, holds the slot to 1782. Context 0's op with four read cycles is granted at lead 0 in 1783 and holds the slot to 1789, because context 0's own convert groups take its read ports in 1785, 1786 and 1788, which the read-port meetings allow while no other context's oldest op is near urgent. A notice of context 0 withholds the grant in 1790. Context 0's next op with four read cycles is granted in 1791 at lead 256, which lowers context 1's urgent lead to 256, and it holds the slot to 1795. A convert group of context 2 takes one of those cycles (1792), because the registered near-urgent flag follows the lowered urgent lead a cycle late (specification, Trap latency). Context 1's op is selected in 1796 (w = 14 = 1 + 7 + 1 + 5) and recorded at 1796 + 3 + 8 = 1807. Context 3 (weight 1) becomes oldest in 2457 with an op of four read cycles (tag d6) and an urgent lead of 1,792 built from its own executed grants, rate-tier grants included (specification, Trap latency). The grants of contexts 2, 0, 0 and 1 in 2458, 2465, 2467 and 2470 lower it by 256 each, to 768 in 2471, below the step of 1,024, so the op is selected in 2472 (w = 15) and recorded at 2472 + 4 + 8 = 2484.
 - `corner_multi_trap/14` misses the trap-latency bound by two cycles (22, bound 20). Context 2's conflict-free op (tag 5e) becomes oldest in 5204 with a lead and an urgent lead of 1,024, its step, because its previous op was granted while contexts 0, 1 and 3 had no ready op, so it is a whole step ahead and is not urgent, a case the specification leaves out (Trap latency). A notice of context 3 withholds it in 5204, context 3's op with four read cycles holds the slot from 5205 to 5208, a notice of context 1 withholds it in 5209, context 1's op with four read cycles holds the slot from 5210 to 5213 and context 0's urgent op from 5214 to 5215. Each of them is granted at lead 0, which leaves context 2's urgent lead at its step, so the op is selected in 5216 (w = 12 = 1 + 4 + 1 + 4 + 2) and recorded at 5216 + 2 + 8 = 5226. Letting a context exactly one step ahead take urgent grants passes this run but moves `target_trap_isolation_4211` past its bound and `trap_latency_weight1/1` and `trap_latency_4211_conflict_w2/3` to 21 cycles.
 - The trap-latency bound of 20 cycles is not met in two cases that the specification leaves out (Trap latency and Convert ops), both found by working the read-port rule through by hand. An urgent convert op of another context whose banks meet an FMA op's banks holds that op until it is urgent, and its groups may then take the op's first ports in two cycles, in each of which another op may take the free slot for up to six read cycles, so the op is selected by a wait of 24 - k for k read cycles and recorded up to 32 cycles after it became oldest. A CVT.N that traps is recorded by O + 13 + 6u + 2v, where u counts urgent FMA ops of other contexts on its source ports and v other urgent convert ops, which passes 20 when 6u + 2v is more than 7. No directed test reaches the FMA case.
-- The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. The random mixes show such waits of up to 34 cycles.
+- The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. Such waits reach 61 cycles in the random mixes (`random_mix/11`) and 755 in the stress tests (`stress_backpressure/12`).
 - `make pnr` has not passed for two units. `jv_vrf`, with its macros placed by hand and its ports timed from the clock of the macro each reaches (15d4ded), met setup (+1,280.2 ps) and hold (+20.0 ps) at global route with no overflow, and its detailed route had 503 violations left after the first pass and 436 after the second, when it was stopped unfinished. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route (bcb9fde, and again on d03f9ab), and its detailed route, at 80% of its first pass with 7,026 violations, was stopped unfinished too. Neither has finished a detailed route, and the scheduler changes since d03f9ab have not been laid out. The next attempt for `jv_sched` lowers `PLACE_DENSITY` together with the utilization, because the layers above M3 are 15% used or less and the violations are in the pin access of M2 and M3. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 - Synthesis of the whole block has not been run since the scheduler changes that followed commit d03f9ab. `jv_sched` alone meets 400 MHz at the slow corner with the budgets of `syn/jv.sdc`: `syn/run_synth.sh jv_sched` gives 172,468 cells, a worst setup slack of +58.9 ps (from a register to the output `fma_in_tag`) and a worst hold slack of +26.1 ps. Timed by OpenSTA on the same netlist, its worst register-to-register path has +613.3 ps, from the convert heads through the convert pick and the FMA grant to the FMA select hold, and its worst path from an input port +157.2 ps (`cvt_out_valid`).
 - The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks.
