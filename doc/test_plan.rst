@@ -190,7 +190,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      -
    * - ``target_trap_latency``, ``trap_latency_weight1``
      - 1 (and 16)
-     - oldest-to-record latency of a weight-1 context's overflowing FMAW with the others backlogged, with and without bank conflicts. ``target_trap_latency`` with seed 16 reaches 19 cycles at 4:2:1:1 with bank conflicts in every context.
+     - oldest-to-record latency of a weight-1 context's overflowing FMAW with the others backlogged, with and without bank conflicts. ``target_trap_latency`` with seed 16 reaches 19 cycles at 4:2:1:1 with bank conflicts in every context. The order among several urgent ops (urgent ops still within their wait of 12 - k first, the longest wait as the oldest entry first) is asserted in every top-level test by ``a_urgent_order`` of the arbiter's twin checker, and its covers ``c_urgent_pair`` and ``c_urgent_pair_unequal`` count the cycles in which two eligible urgent ops meet at a free slot, and those in which their waits differ or one of them is late.
      - 3, 15, 19
    * - ``trap_latency_equal``, ``trap_latency_equal_conflict``, ``trap_latency_4211``, ``trap_latency_4211_conflict_w4``, ``trap_latency_4211_conflict_w2``
      - 1 to 8

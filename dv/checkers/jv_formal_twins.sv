@@ -1046,6 +1046,47 @@ module jv_sched_fma_arb_twin (
     end
   endgenerate
 
+  // order among urgent ops
+  // an urgent op is in time while its wait as its context's oldest entry is at most 12 less its
+  // read cycles, and late after that. ops in time go first with the longest wait first, and the
+  // rest of the arbitration orders equal waits and the late ops
+  logic [CTX_N-1:0] in_time;
+  logic [CTX_N-1:0] overtakes;
+  logic [CTX_N-1:0] urgent_unequal;
+
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++)
+      in_time[c] = waited_reg[c] <= OLDEST_BOUND + 2 - int'(op_slots[c*SLOTS_W+:SLOTS_W]);
+    for (int c = 0; c < CTX_N; c++) begin
+      overtakes[c] = 1'b0;
+      urgent_unequal[c] = 1'b0;
+      for (int d = 0; d < CTX_N; d++) begin
+        if (d != c && urgent_ref[d] && in_time[d] &&
+            (!in_time[c] || waited_reg[d] > waited_reg[c]))
+          overtakes[c] = 1'b1;
+        if (d != c && urgent_ref[d] &&
+            (in_time[c] != in_time[d] || (in_time[c] && waited_reg[d] != waited_reg[c])))
+          urgent_unequal[c] = 1'b1;
+      end
+    end
+  end
+
+  // a due op goes ahead of every urgent op
+  wire urgent_pick = slot_free && op_due == '0;
+
+  generate
+    for (g = 0; g < CTX_N; g = g + 1) begin : g_urgent
+      a_urgent_order :
+      assert property (disable iff (!rst_n) urgent_pick && grant[g] && urgent_ref[g] |->
+          !overtakes[g]);
+    end
+  endgenerate
+
+  c_urgent_pair :
+  cover property (disable iff (!rst_n) urgent_pick && $countones(urgent_ref) >= 2);
+  c_urgent_pair_unequal :
+  cover property (disable iff (!rst_n) urgent_pick && (urgent_ref & urgent_unequal) != '0);
+
   // allowance as the specification states it, for the rate tier
   localparam ALLOW_W = WEIGHT_W + `JV_CTX_W + 5;
   logic signed [ALLOW_W-1:0] allow_ref_reg[CTX_N];
