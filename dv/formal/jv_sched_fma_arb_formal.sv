@@ -287,8 +287,7 @@ module jv_sched_fma_arb_formal (
   always @* assume (csr_weight == 16'h1111);
 `endif
 
-  // the trap-latency wait: a conflict-free op that is its context's oldest entry, with
-  // nothing holding it off, counted from the cycle it becomes oldest
+  // wait of the tracked op as its context's oldest entry
   reg [WAIT_W-1:0] oldest_wait_reg;
   wire track_oldest = op_oldest[track_ctx_reg];
   wire [SLOTS_W-1:0] oldest_slots = op_slots[track_ctx_reg*SLOTS_W+:SLOTS_W];

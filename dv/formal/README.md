@@ -45,7 +45,7 @@ The `reach` and `reach_contract` tasks are cover runs that show the assumptions 
 - Load-store request queue: every input is free, writes to a full queue, pops of an empty one and traps included.
 - Load-store TLB: the walker answers only a walk that it has taken, once, with a free translation, permissions and no-mapping flag, and may answer walks in any order. Lookups, kills and invalidations are free in every cycle. The page followed (a context and VPN) is picked by the solver and fixed after reset, so a pass covers every page. A held answer counts as legal until an invalidation of its context and page after its response, so the proof does not check that a kill or the next lookup drops it.
 - Load-store load unit: access generation opens an op only with `ld_room`, reads only with `rd_room` while its context has an op opened and not closed, and closes only an op that it has opened. The subordinate returns read data only for bursts that it has taken, of any length and in any order across contexts, and never with an error response. The read-address and load-stream ready signals are free. The op followed is picked by the solver at its open, and its close marks (dead, fault vector) label its beats.
-- FMA arbiter: the arbiter alone, with its inputs as the scheduler presents them, and a free hold per context. Weights are fixed after reset and never 0. A head op holds two to six read cycles, and keeps that figure while it waits, unless it is flushed or a dispatch into an empty queue was noticed the cycle before. The read cycles announced for the next cycle are the head op's, except while a dispatch into an empty queue gives notice or comes to a held context, and they are those of the head op in the next cycle, unless a grant or a flush changes the head. A grant of an op holds the slot for the op's read cycles after the grant cycle, each of which convert reads may delay by up to two cycles, except while the op is its context's oldest entry (which it stays once it is) or another context's oldest op is near urgent by the arbiter's own flag, and a flush of the owner frees it. A grant of a held context is an empty turn, and so may be any other grant. An empty turn holds the slot for exactly its read cycles, a grant in the owner's flush cycle for one, and a flush does not end it, but a turn kept for a hold ends in the cycle the hold ends without a flush. A context does not flush in two cycles running. Eligible is a subset of free, free of ready. A held context gives no notice of readiness. A notice is followed by readiness in the next cycle (two for a booked writeback) unless the context is flushed, except that a dispatch into an empty queue may give notice without it, and a hold may withdraw the notices given before it, each once per op (a grant that is not an empty turn, or a flush). A due op is one-hot, comes only with a free slot and an unheld context, and only after two cycles in which the context was the free pick and its first read cycle was claimed, counted since its op was granted or flushed. The oldest-entry tasks add the specification's conditions, with lead and urgency recomputed from the ports by the documented rules: from the cycle the tracked op becomes oldest until its grant it keeps its read cycles, two to six, and is eligible and not held, its context's lead is below its step, and no other context has a due or urgent op. An op in the slot is older than the ops behind it in its queue, so while a grant that is not an empty turn holds the slot, its context's head op is not the oldest entry. A due op is never an empty turn. A notice comes only while the context's op is not ready and never in its flush cycle, and a ready op stays ready until a grant that is not an empty turn, a flush or a hold. The exception is a turn kept from the flush cycle on: while it stands for the op, a dispatch into the empty queue may give its notice once, as the dispatch exception of its op, and readiness may end with the turn. The progress tasks fix the weights at 1:1:1:1 or at 4:2:1:1, and in them a context whose op is or has waited as its oldest entry is not held and gets no empty turn, except in its flush cycle. A hold needs an older op of the context in flight or trapping, and a turn kept after the flush has no head op, so the scheduler never gives an oldest op an empty turn. The twin is bound to the scheduler's FMA side, so that it also checks the holds, the empty turns, the slot's convert waits, its op's oldest state and the head op behind it.
+- FMA arbiter: the arbiter alone, with its inputs as the scheduler presents them, and a free hold per context. Weights are fixed after reset and never 0. A head op holds two to six read cycles, and keeps that figure while it waits, unless it is flushed or a dispatch into an empty queue was noticed the cycle before. The read cycles announced for the next cycle are the head op's, except while a dispatch into an empty queue gives notice or comes to a held context, and they are those of the head op in the next cycle, unless a grant or a flush changes the head. A grant of an op holds the slot for the op's read cycles after the grant cycle, each of which convert reads may delay by up to two cycles, except while the op is its context's oldest entry (which it stays once it is) or another context's oldest op is near urgent by the arbiter's own flag, and a flush of the owner frees it. A grant of a held context is an empty turn, and so may be any other grant. An empty turn holds the slot for exactly its read cycles, a grant in the owner's flush cycle for one, and a flush does not end it, but a turn kept for a hold ends in the cycle the hold ends without a flush. A context does not flush in two cycles running. Eligible is a subset of free, free of ready. A held context gives no notice of readiness. A notice is followed by readiness in the next cycle (two for a booked writeback) unless the context is flushed, except that a dispatch into an empty queue may give notice without it, and a hold may withdraw the notices given before it, each once per op (a grant that is not an empty turn, or a flush). A due op is one-hot, comes only with a free slot and an unheld context, and only after two cycles in which the context was the free pick and its first read cycle was claimed, counted since its op was granted or flushed. The oldest-entry tasks add the specification's conditions, with lead and urgency recomputed from the ports by the documented rules: from the cycle the tracked op becomes oldest until its grant it keeps its read cycles, two to six, and is eligible and not held, its context's urgent lead is below its step, and no other context has a due or urgent op. An op in the slot is older than the ops behind it in its queue, so while a grant that is not an empty turn holds the slot, its context's head op is not the oldest entry. A due op is never an empty turn. A notice comes only while the context's op is not ready and never in its flush cycle, and a ready op stays ready until a grant that is not an empty turn, a flush or a hold. The exception is a turn kept from the flush cycle on: while it stands for the op, a dispatch into the empty queue may give its notice once, as the dispatch exception of its op, and readiness may end with the turn. The progress tasks fix the weights at 1:1:1:1 or at 4:2:1:1, and in them a context whose op is or has waited as its oldest entry is not held and gets no empty turn, except in its flush cycle. A hold needs an older op of the context in flight or trapping, and a turn kept after the flush has no head op, so the scheduler never gives an oldest op an empty turn. The twin is bound to the scheduler's FMA side, so that it also checks the holds, the empty turns, the slot's convert waits, its op's oldest state and the head op behind it.
 
 ## FMA progress bound
 
