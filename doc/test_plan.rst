@@ -5,6 +5,8 @@ Joinville-VPU is verified at the top level by one Verilator testbench. A C++ har
 
 The convert-latency monitor follows the groups that enter the convert unit (``cvt_in_valid``), and it checks every group whose source was written back by the FMA no earlier than the convert's dispatch. It also takes every convert select from the scheduler's group count event, which is high the cycle after the select. Each select must be followed by its group entering the unit one cycle after that event, unless a flush of its context comes first, so no group is lost and no squashed select is checked. A late group is excused only for the cycles in which it waited behind an older convert of its context, the unit selected another group (squashed ones included), a write buffer it needs could be full, or its source's read port was busy after the bypass window. The lane-utilization tests allow none of these. Every load-write request of the memory path (``ld_wr_req`` and ``ld_wr_pd``) must name the destination of a renamed LD that is still live, except in the flush cycle of its context.
 
+The select hold is checked against the harness's own copy of the register data, which holds every word written since each register was allocated. At every FMA grant, ``a_select_hold_predicted`` (``dv/checkers/jv_sched_predict_chk.sv``) takes from the harness the op's prediction, recomputed from that copy by the rule of the architecture document (Exponent summary) with a half not yet written counted as set. The scheduler must start a select hold in the next cycle when the op's captured trap enable is set and the prediction holds, and must not start one otherwise.
+
 ``make test`` runs every suite. ``make coverage`` builds the same testbench twice, once with line and user coverage and once with toggle coverage, runs the whole top-level list on both and checks the figures and cover points below.
 
 Top-level tests

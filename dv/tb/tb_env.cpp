@@ -1431,6 +1431,44 @@ int Env::expected_mark(const RobEntry& e, int group) const {
   return undecided ? -1 : 0;
 }
 
+// exponent summaries of the halves that an FMA op reads, from the words written since allocation, with a half not
+// yet written counted as set like the reset summary
+bool Env::predicted_overflow(const RobEntry& e) const {
+  unsigned opc = base_opcode(e.op.opcode);
+  bool widening = opc == OPC_FMAW_VV || opc == OPC_FMAW_VF;
+
+  // a field of at least limit in an odd slot (bits 30 to 23 of a word), or in an even one (bits 14 to 7)
+  auto reaches = [&](int p, unsigned limit, bool even_slots) {
+    if (p < 0 || p >= kPhysRegs) return false;
+    for (int word = 0; word < 16; word++) {
+      if (!((phys_written_[p] >> word) & 1)) return true;
+      uint32_t v = phys_data_[p][word];
+      if (((v >> 23) & 0xff) >= limit || (even_slots && ((v >> 7) & 0xff) >= limit)) return true;
+    }
+    return false;
+  };
+
+  if (widening) {
+    bool scalar = opc == OPC_FMAW_VF && ((e.op.scalar >> 7) & 0xff) >= 190;
+    bool product = reaches(e.src[0], 190, true) || scalar || (opc == OPC_FMAW_VV && reaches(e.src[2], 190, true));
+    return product || reaches(e.src[3], 254, false) || reaches(e.src[4], 254, false);
+  }
+  return reaches(e.src[0], 190, false) || reaches(e.src[2], 190, false) || reaches(e.src[3], 254, false);
+}
+
+// the select hold that an FMA op granted in this cycle must start, from its captured trap enable and its sources
+int Env::select_hold_expected(int ctx, int rob) {
+  const RobEntry& e = rob_[ctx][rob];
+  if (!e.live || !is_fma(base_opcode(e.op.opcode))) {
+    error("ctx %d: FMA grant of reorder entry %d, which holds no live FMA op", ctx, rob);
+    return -1;
+  }
+  bool hold = e.trap_en && predicted_overflow(e);
+  hold_checked++;
+  hold_expected += hold;
+  return hold;
+}
+
 // fma_mark in cycle t+1 against the group that entered in t; a flush of its context in t+1 may leave it high
 void Env::check_mark() {
   if (!mark_entered_) {
@@ -1917,6 +1955,9 @@ void Env::final_checks() {
           "marked; %lld undecided on unwritten source words, %lld not checked for a flush in the mark cycle",
           (long long)mark_groups, (long long)mark_checked, (long long)mark_expected, (long long)mark_undecided,
           (long long)mark_flushed);
+  measure("select hold: %lld FMA grants checked against their sources, %lld of them trap-enabled and predicted to "
+          "overflow",
+          (long long)hold_checked, (long long)hold_expected);
   measure("mirror: %lld dispatches, %lld group events, %lld done events, %lld register writes checked, %lld committed "
           "words compared with the model; store packets %lld",
           (long long)disp_count_, (long long)group_events.size(), (long long)done_count_, (long long)vrf_write_count_,
@@ -2028,3 +2069,5 @@ void jv_mon_ld_wr(int pd, int half, int gnt) {
 void jv_mon_fail(const char* what, int ctx) {
   if (tb::g_env) tb::g_env->on_fail(what, ctx);
 }
+
+int jv_tb_select_hold(int ctx, int rob) { return tb::g_env ? tb::g_env->select_hold_expected(ctx, rob) : -1; }

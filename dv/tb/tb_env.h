@@ -218,6 +218,8 @@ class Env {
   int64_t mark_checked = 0;
   int64_t mark_undecided = 0;    // a source word the mirror has not seen, and no known lane marked
   int64_t mark_flushed = 0;      // the group's context flushed in the mark cycle
+  int64_t hold_checked = 0;      // FMA grants whose select hold was compared with the register data
+  int64_t hold_expected = 0;     // of those, trap-enabled ops predicted to overflow
   int64_t committed_words = 0;   // destination words of committed ops compared with the model
   // convert groups of an urgent CVT.N (oldest entry, trap enabled, O254 in a source word), and of those the ones
   // selected while another context's oldest FMA op, not yet issued, had been oldest for eight cycles and reads the
@@ -293,6 +295,7 @@ class Env {
   void on_ld_wr(int pd, int half, int gnt);
   void on_mark(int mark);
   void on_fail(const char* what, int ctx);
+  int select_hold_expected(int ctx, int rob);
 
   jv::Model model;
 
@@ -341,6 +344,7 @@ class Env {
   void handle_disp(const Disp& d);
   void handle_xtag(const Xtag& x);
   int expected_mark(const RobEntry& e, int group) const;
+  bool predicted_overflow(const RobEntry& e) const;
   void check_mark();
   void handle_done(const Done& d);
   void handle_store_beat();
