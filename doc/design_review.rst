@@ -383,4 +383,4 @@ The urgent rule that counts the waiting op's own read cycles, and the order amon
      - At 4:2:1:1 a weight-1 context's op Y with three read cycles has been oldest since O-6 and turns urgent in O+8 only, after its urgent lead falls below its step, with a wait of 14, so it is already late. Context 0's conflict-free op X, oldest in O, is urgent in O+8 too. Longest wait first sends Y ahead, X is selected in O+11 and recorded at O+21, and one miss becomes two, where the previous order met X's bound.
      - medium
      - Urgent ops that can still be selected within their wait of 12 - k go first, the longest wait first, and urgent ops already past it follow in the order of the rest of the arbitration (architecture document, Arbitration and isolation).
-     - Not covered by a directed test. The trap-latency monitor in every top-level test, and ``trap_latency_weight1/1``, where two urgent ops that are both still in time go longest wait first.
+     - ``a_urgent_order`` in the FMA arbiter's twin, in every top-level test (two eligible urgent ops competed in 159 of the 435 runs), and ``trap_latency_weight1/1``, where two urgent ops that are both still in time go longest wait first. Not covered by a directed test.

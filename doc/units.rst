@@ -106,4 +106,4 @@ Counter events
 Observation points
 ------------------
 
-The testbench monitors bind to ``jv_top`` and read only these wires: ``disp_valid`` and ``disp_bus`` (rename), ``fma_in_valid`` and ``fma_in_tag`` (an FMA group enters the lanes), ``fma_out_valid`` and ``fma_out_tag`` (FMA writeback), ``cvt_in_valid`` and ``cvt_in_tag`` (a convert group enters, two cycles after its select), ``fma_mark`` (the group that entered in the cycle before is marked), the four completion ports, ``cvt_pending``, ``rob_head``, ``rob_head_valid``, ``flush`` and the register-file ports.
+The testbench monitors bind to ``jv_top`` and read only these wires: ``disp_valid`` and ``disp_bus`` (rename), ``fma_in_valid`` and ``fma_in_tag`` (an FMA group enters the lanes), ``fma_out_valid`` and ``fma_out_tag`` (FMA writeback), ``cvt_in_valid`` and ``cvt_in_tag`` (a convert group enters, two cycles after its select), ``fma_mark`` (the group that entered in the cycle before is marked), the four completion ports, ``cvt_pending``, ``rob_head``, ``rob_head_valid``, ``flush`` and the register-file ports. The one exception is the select-hold check, which is bound inside ``jv_sched_fma`` and reads the select hold of the issue stage, because no port shows it.
