@@ -265,16 +265,43 @@ The trap record appears at most 20 cycles after the trapping entry becomes the o
 
 For an FMA op that becomes the oldest entry in cycle O and is selected in O + w, with k read cycles, the record appears in O + w + k + 8 (see Pipeline and budgets), where k counts any cycle in which convert reads hold a read cycle back. The bound needs w + k <= 12, so every FMA op must have issued its read cycles by O + 12, whatever k is. A conflict-free op (k = 2) spends ten cycles from its select to its record, which leaves a wait of ten cycles: the op must be selected no later than O + 10, and its read cycles must not be held by convert reads. An op with bank conflicts has a wait of 12 - k cycles, nine to six.
 
-Three rules serve this wait. The op turns urgent at a wait of eight cycles less its own overrun (its read cycles less two) and less the longest overrun of the other head ops, and near urgent two cycles before that, except that an op with six read cycles is near urgent from the cycle after it becomes oldest. Counting its own overrun makes an op with k read cycles urgent k - 2 cycles earlier than a conflict-free one, so that its wait ends by O + 12 - k. The near-urgent flag is registered, so it cannot be set in O itself, and two cycles before an urgent wait of four would be O + 2 for an op with six read cycles when no other head op overruns. Convert reads could then hold the read cycle of another context's op in the slot in O and O + 1, and an op selected in O - 1 with six read cycles would issue its last read cycle in O + 6, one cycle after the wait of six ends. Set from O + 1, the flag leaves convert reads only O, and that op frees the slot by O + 6. By the read-port meetings of Pipeline and budgets, the read cycles of the op in the slot go before convert reads while another context's oldest op is near urgent or the op in the slot is its context's oldest entry, and the first read cycle of the urgent op that goes first goes before convert groups that are not urgent. The urgent op that goes first is the first by the order among several urgent ops given below as it stood in the cycle before, so that a convert waits for the first read cycle of one urgent op at a time. When that order changes from one cycle to the next, for example because an allowance turns positive, the op kept clear can differ from the urgent op selected. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets). This exemption and those of Convert ops follow the registered urgent flag, which lags the wait by one cycle in two cases: in O itself for an op with six read cycles beside another head op with six, and in the cycle after another context's grant exposes a head op with more read cycles. A convert claim can hold the op in that cycle. In the first case the op is still selected by O + 6, and in the second the slot is taken by the op just granted. Both flags also lag by a cycle when a grant of another context lowers the op's urgent lead below its step, because they are worked out from the urgent lead before that grant. In that cycle a convert read can take a read cycle of the op in the slot, which adds a cycle to the wait.
+Three rules serve this wait. The op turns urgent at a wait of eight cycles less its own overrun (its read cycles less two) and less the longest overrun of the other head ops, and near urgent two cycles before that, except that an op with six read cycles is near urgent from the cycle after it becomes oldest. Counting its own overrun makes an op with k read cycles urgent k - 2 cycles earlier than a conflict-free one, so that its wait ends by O + 12 - k. The near-urgent flag is registered, so it cannot be set in O itself, and two cycles before an urgent wait of four would be O + 2 for an op with six read cycles when no other head op overruns. Convert reads could then hold the read cycle of another context's op in the slot in O and O + 1, and an op selected in O - 1 with six read cycles would issue its last read cycle in O + 6, one cycle after the wait of six ends. Set from O + 1, the flag leaves convert reads only O, and that op frees the slot by O + 6. By the read-port meetings of Pipeline and budgets, the read cycles of the op in the slot go before convert reads while another context's oldest op is near urgent or the op in the slot is its context's oldest entry, and the first read cycle of the urgent op that goes first goes before convert groups that are not urgent. The urgent op that goes first is the first by the order among several urgent ops given below as it stood in the cycle before, so that a convert waits for the first read cycle of one urgent op at a time. When that order changes from one cycle to the next, for example because an allowance turns positive, the op kept clear can differ from the urgent op selected. An urgent op is not held off by a convert that has waited eight cycles for its write buffer (see Pipeline and budgets).
 
-The wait of 12 - k cycles then holds whenever, from O until the select, the op's context is not a whole step ahead (its urgent lead is below its step), no other context has a due or urgent op, no urgent convert op claims the op's banks, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns near urgent was a head op whose read cycles count in the overrun, and from then on no convert holds its read cycles, so it frees the slot by a wait of 11 - k cycles at most, and the urgent op is selected then. The scheduler checker asserts the wait of 12 - k cycles under exactly these conditions, and a formal proof of the FMA arbiter uses the same figures and conditions.
+The grant follows the urgent rule in its own cycle. The read-port meetings, the convert claims of Convert ops and the exemptions from the write holds of waiting convert results (see Pipeline and budgets) follow registered flags instead. Each flag is worked out in the cycle before, from that cycle's wait plus one, the context's urgent lead and step, and the read cycles of that cycle's head ops, among which an op dispatched into an empty queue already counts. A head op that is granted or flushed therefore still counts in the next cycle, and the op behind it counts only from the cycle after. A flag can thus be a cycle late or a cycle early against the rule, in the cycles that the table gives. A late urgent flag leaves the op's first ports to convert groups that are not urgent and leaves the op to the convert claims and to those write holds, so another op can take a free slot in its place. A late near-urgent flag lets a convert read hold a read cycle of the op in the slot. An early urgent flag frees the op from the convert claims for that cycle.
+
+.. list-table:: Cycles in which the registered flags differ from the urgent rule
+   :header-rows: 1
+
+   * - cycle
+     - flags
+     - effect on the waiting op
+   * - O, when the overruns alone make the op near urgent or urgent
+     - both late
+     - Convert reads can hold the op in the slot in O. An op with six read cycles beside another head op with six is urgent in O, another op can take the slot in its place for six read cycles, and the op is still selected by O + 6.
+   * - after a grant of another context, when the op behind the granted one has more read cycles than every head op of the cycle before
+     - both late
+     - A convert read can hold the second read cycle of the op just granted. When that op's context is flushed in this cycle, the slot is free and another op can take it in place of the urgent op. Its read cycles counted in the flags of the cycle before, so the wait still ends by O + 12 - k.
+   * - after a grant of another context that lowers the urgent lead below the step
+     - both late
+     - A convert read can hold a read cycle of the op in the slot, which adds a cycle. When the slot is free in this cycle, because the granted op's context is flushed or a kept turn ends with its hold, another op can be granted in place of the urgent op and adds its read cycles, up to six. This is a case left out below.
+   * - the first cycle of a lower weight that raises the step above the urgent lead
+     - both late
+     - As in the row above.
+   * - after a grant or a flush that removes the head op with the longest overrun
+     - both early
+     - Convert reads keep off the second read cycle of an op just granted, which the wait of 12 - k needs (see below). An op whose urgent flag is early is not held by the convert claims.
+   * - the first cycle of a higher weight that lowers the step to the urgent lead or below
+     - both early
+     - The op is not held by the convert claims, although its context is a whole step ahead.
+
+The wait of 12 - k cycles then holds whenever, from O until the select, the op's context is not a whole step ahead (its urgent lead is below its step), no other context has a due or urgent op, no urgent convert op claims the op's banks, and no aged load write or store read blocks the op's banks. An op granted before the waiting op turns urgent was a head op whose read cycles counted in the overrun. From the cycle after its grant they no longer count, so the waiting op can drop out of near urgency until its own wait brings it back, and convert reads can hold the granted op in between. The granted op still frees the slot by a wait of 12 - k, with no cycle to spare, because the near-urgent flag of the cycle after its grant still counts it. For example, a conflict-free op is oldest in O, another context dispatches an op with six read cycles into its empty queue in O+2, and that op is granted by lead in O+3, when the waiting op is near urgent but not urgent. The waiting op's flag keeps convert reads off the granted op's read cycle in O+4 but not in O+5, so the granted op reads until O+9 and the waiting op is selected in O+10. A flag that followed the head ops of its own cycle would leave O+4 to convert reads as well, and the op would be selected in O+11 and recorded in O+21. The scheduler checker asserts the wait of 12 - k cycles under these conditions, with another context's urgent op taken from its registered flag, and a formal proof of the FMA arbiter, in which convert reads hold the slot by the arbiter's own near-urgent flag, uses the same figures and conditions.
 
 The urgent rule compares the step with the context's urgent lead, not with its lead. The urgent lead is kept beside the lead and falls with it at every grant, by the same advance and down to zero. A grant raises it by the step only for an op that issues, so an empty kept turn does not raise it, and the context's flush clears it. Squashed ops and the turns kept for them therefore never withhold an urgent grant, and after a trap the first op of the handler that becomes the oldest entry has the full wait. Ops granted by the rate tier do raise the urgent lead. The reserved rate is counted in ops, and a context within its rate whose ops are oldest as soon as they are ready would otherwise take urgent grants on top of its rate grants: with rate-tier grants left out, a weight-1 context went to 14.0 to 15.0% of the slots at 4:2:1:1 in the stimulus of ``share_early_beats``, against 12.5 plus or minus 2 points. Because every grant that raises the urgent lead is an op that executed, a context whose urgent lead is below its step is less than one executed op ahead of the least-served ready context, so urgent grants move a share by at most one op in any window.
 
 The cases left out miss the wait by the cycles stated:
 
 - each due or urgent op of another context that goes first adds its read cycles, two to six. Several urgent ops that can still be selected within their own wait of 12 - k go first, the longest wait as the oldest entry first, because each must issue its read cycles by its own O + 12. Ops of equal wait, and after them the urgent ops whose wait is already past 12 - k, go in the order of the rest of the arbitration (rate, lead, ready order). With two conflict-free urgent ops that became oldest in the same cycle the second is selected at a wait of 11 and traps at 21 cycles. With the order of the rest of the arbitration for every urgent op, an op with four read cycles that became oldest two cycles later could go first and leave a weight-1 op with three read cycles, oldest first, at a wait of 10 and 21 cycles. With the longest wait first for every urgent op, an op already late, such as a weight-1 op whose urgent lead kept it from the urgent rule until a wait of 14, could go first and make a second op late as well;
-- a context a whole step ahead waits until other grants lower its urgent lead below its step;
+- a context a whole step ahead waits until other grants lower its urgent lead below its step, or a lower weight raises its step above it, and then for its late flags as the table above gives;
 - an urgent convert op (see Convert ops below) whose source or destination banks meet the op's banks keeps the op from being selected until it turns urgent, and urgent convert groups may then take the op's first ports in two cycles at most, because those two cycles make the op due and a due op's first read cycle goes before every convert group. In each of those two cycles another op may take the free slot and hold it for up to six read cycles, so the op is selected by a wait of 24 - k (the slot free by 12 - k, then two such ops of six read cycles), and recorded 32 cycles after it became oldest, however many such convert ops there are;
 - an aged load write or store read on the op's banks delays it until that request is served, at most 16 cycles after it turned aged.
 
@@ -291,10 +318,10 @@ A CVT.N that traps has both groups to select when it becomes the oldest entry in
 
 A convert op is urgent from O+1 while it is the oldest entry of its context, its captured trap enable is set and it is predicted to overflow (see Exponent summary). CVT.W and MOV are never urgent. The convert queue entry carries the captured trap enable for this. An urgent group goes first in the convert pick, ahead of a group in the last cycle of its bypass window. Among urgent groups that can be selected in the same cycle the round-robin pointer decides, and the pointer stays on an op after its group 0, so group 1 follows as soon as it can be selected. An urgent op whose next group cannot be selected in a cycle, because its write buffer is full or a port is taken, does not keep the unit, and another urgent op goes in that cycle. While an op is urgent:
 
-- no new FMA op is granted that writes the bank of its destination, nor, while its next group has its source ready, one whose read cycles use a bank that its remaining groups read. Neither claim holds an urgent FMA op, due or not, and a due op that is not urgent is held like any other;
+- no new FMA op is granted that writes the bank of its destination, nor, while its next group has its source ready, one whose read cycles use a bank that its remaining groups read. Neither claim holds an FMA op whose registered urgent flag is set (see Trap latency), due or not, and a due op that is not urgent is held like any other;
 - its register-file reads meet FMA and memory reads as the read-port meetings of Pipeline and budgets give. Because of the claim, a new FMA op that reads its source banks is an urgent op, and when its first read cycle meets one of its groups, the op goes first only once it is due.
 
-From O+1 the op's next group is selected in every cycle except one in which an FMA read cycle takes one of its source ports, another urgent group is selected, or a case left out below applies. The FMA read cycles on those ports after O belong to the op selected in O or holding the slot then, which has at most five read cycles left, and to urgent FMA ops of other contexts selected after O, because the claim holds every other op that reads the banks of the remaining groups, from O+1 on, since every source of the oldest entry is ready. An urgent FMA op is its context's oldest entry, so its read cycles go first, up to six, its first read cycle included when it is due. With u such urgent FMA ops and the groups of v urgent convert ops of other contexts selected ahead of the op's, group 1 is selected by O + 7 + 6u + 2v and the record appears by O + 13 + 6u + 2v. That is O+13 with neither, O+19 with one urgent FMA op or with urgent convert ops in all four contexts, and O+25 with an urgent FMA op ahead of three other urgent convert ops. The bound of 20 cycles therefore holds while 6u + 2v is at most 7.
+From O+1 the op's next group is selected in every cycle except one in which an FMA read cycle takes one of its source ports, another urgent group is selected, or a case left out below applies. The FMA read cycles on those ports after O belong to the op selected in O or holding the slot then, which has at most five read cycles left, and to FMA ops of other contexts selected after O with their urgent flag set, because the claim holds every other op that reads the banks of the remaining groups, from O+1 on, since every source of the oldest entry is ready. An urgent FMA op is its context's oldest entry, so its read cycles go first, up to six, its first read cycle included when it is due. With u such FMA ops, which include an op whose urgent flag is a cycle early, and the groups of v urgent convert ops of other contexts selected ahead of the op's, group 1 is selected by O + 7 + 6u + 2v and the record appears by O + 13 + 6u + 2v. That is O+13 with neither, O+19 with one urgent FMA op or with urgent convert ops in all four contexts, and O+25 with an urgent FMA op ahead of three other urgent convert ops. The bound of 20 cycles therefore holds while 6u + 2v is at most 7.
 
 The cases left out miss that bound by the cycles stated:
 

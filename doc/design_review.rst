@@ -384,3 +384,33 @@ The urgent rule that counts the waiting op's own read cycles, and the order amon
      - medium
      - Urgent ops that can still be selected within their wait of 12 - k go first, the longest wait first, and urgent ops already past it follow in the order of the rest of the arbitration (architecture document, Arbitration and isolation).
      - Not covered by a directed test. The trap-latency monitor in every top-level test, and ``trap_latency_weight1/1``, where two urgent ops that are both still in time go longest wait first.
+
+Registered urgent flags
+-----------------------
+
+The text of Trap latency on the registered urgent and near-urgent flags, which records how the RTL works them out, was reviewed against the arbiter RTL and against Trap latency, Convert ops, the read-port meetings and Arbitration and isolation, with each bound recomputed cycle by cycle. Rows 46 to 48 are the faults found. The fixes are in the specification, and none needs an RTL change.
+
+.. list-table:: Review of the registered urgent flags
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 46
+     - A conflict-free op X becomes oldest in O. Another context dispatches an op W with six read cycles into its empty queue in O+2, so X is near urgent from O+3, and W is granted by lead in O+3, before X is urgent. By the near-urgent rule as written, from the overrun of the current head ops, X is not near urgent in O+4 and O+5, because W has left the head. Convert reads hold W's second read cycle in both, W reads until O+10, and X is selected in O+11 and recorded at O+21. Trap latency described the flags only as late and said that an op granted before the waiting op turns near urgent frees the slot by a wait of 11 - k, but such an op with six read cycles granted in O is held in O+1, O+2, O+4 and O+5 and frees the slot in O+10.
+     - medium
+     - Trap latency states that each flag is worked out in the cycle before from that cycle's head ops, so the flag of O+4 still counts W and convert reads can hold W only in O+5. W frees the slot in O+10, and the argument of the wait gives 12 - k with no cycle to spare. The RTL already works the flags out this way.
+     - The arbiter's ``oldest_equal`` and ``oldest_4211`` proofs, whose harness lets convert reads hold the slot by the arbiter's own near-urgent flag, pass. With the holds keyed instead to near urgency worked out from the head ops of its own cycle, the bounded check of ``oldest_equal`` fails ``a_oldest_wait`` at step 10: an op with five read cycles waits behind a six-cycle op granted in the cycle it became oldest, whose read cycle is held in O+1 and O+2, and is selected at a wait of 8 against 7. ``a_oldest_granted`` runs in every top-level test. No directed test reaches this case.
+   * - 47
+     - Trap latency listed three cases in which the flags are late. The near-urgent flag is late with the urgent flag when a grant uncovers a head op with more read cycles, both are late in the first cycle of a lower weight that raises the step above the urgent lead, and both are a cycle early after a grant or a flush removes the head op with the longest overrun, or at a higher weight. An early urgent flag passes the convert claims. Context 1's urgent CVT.N is oldest in O, and the op holding the slot at O reads its source ports until O+4. Context 2's FMA op F with five read cycles on the same banks becomes oldest in O+4 beside context 3's head op with six read cycles, and context 3 is flushed in O+4. F's flag for O+5 counts context 3's op, so F passes the claim and is granted by rate in O+5, though its wait makes it urgent only in O+9, and reads the convert's ports until O+9. Group 1 is selected in O+11 and recorded at O+17, or at O+21 with two other urgent convert ops whose groups go first, where Convert ops gave O+13 + 2v and said the bound holds while 6u + 2v is at most 7.
+     - medium
+     - Trap latency gives every cycle in which the flags differ from the rule in one table, with its effect. The convert claims hold no FMA op whose registered urgent flag is set, and u counts the FMA ops selected with that flag set, an early one included (architecture document, Convert ops). Trap latency says that the scheduler checker takes another context's urgent op from its registered flag.
+     - Worked by hand from the flag logic of ``jv_sched_fma_arb``. No directed test reaches these cases.
+   * - 48
+     - In ``random_mix`` with seed 233, context 1's op with three read cycles (tag f6) is oldest from 2515 and still a whole step ahead in 2519. A turn that context 3 keeps while it is held is granted in 2519 and lowers context 1's urgent lead below its step, and the hold ends in 2520, which frees the slot. Context 1's op is urgent by its wait in 2520, but its flags are not set, so a convert group of context 2 takes its first port and context 2's op with four read cycles is granted in its place. The op is selected in 2524 instead of 2520, and an op with six read cycles in its place would have cost six cycles, where Trap latency said the late flags add one cycle. For the late flags after a grant that uncovers a longer head op, Trap latency said likewise that the op just granted holds the slot, which a flush of its context in the next cycle frees.
+     - low
+     - The table states that when the slot is free in such a cycle another op can take it in place of the urgent op. For a context that was a whole step ahead this adds that op's read cycles, up to six, in a case left out of the wait. After a grant that uncovers a longer head op, the op granted instead counted in the flags of the cycle before, so the wait of 12 - k still holds (architecture document, Trap latency).
+     - ``random_mix/233`` reaches the first case in 2520 and passes, because the op still meets its wait of 12 - k. No check fails on it, and no directed test reaches the case of the uncovered head op.
