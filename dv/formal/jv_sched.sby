@@ -4,7 +4,7 @@ reach
 
 [options]
 aged: mode prove
-aged: depth 18
+aged: depth 4
 reach: mode cover
 reach: depth 13
 vcd_sim on

@@ -1,4 +1,5 @@
 `include "jv_defs.vh"
+`include "jv_sched_fma.vh"
 
 module jv_sched_formal (
     input wire                              clk,
@@ -272,6 +273,249 @@ module jv_sched_formal (
   assert property (@(posedge clk) init_reg || !ld_wr_gnt || ld_wr_req);
   a_st_gnt :
   assert property (@(posedge clk) init_reg || !st_rd_gnt || st_rd_req);
+
+  // invariants that close the induction
+  localparam BANK_W = `JV_BANK_W;
+  localparam PORT_W = BANK_W + 1;
+  localparam TAG_PD = `JV_XTAG_PD_LSB;
+  localparam TAG_CTX = `JV_XTAG_CTX_LSB;
+  localparam RESV_N = 7;
+  localparam STAGE_N = 4;
+  localparam KIND_W = `JV_FQ_KIND_W;
+  localparam PHASE_W = `JV_PHASE_W;
+  localparam [KIND_W-1:0] KIND_FMAW_VF = `JV_FQ_KIND_FMAW_VF;
+  localparam [KIND_W-1:0] KIND_FMA_VV = `JV_FQ_KIND_FMA_VV;
+
+  wire [BANK_W-1:0] ld_bank = ld_pd_reg[BANK_W-1:0];
+  wire [PORT_W-1:0] ld_port = {ld_bank, ld_half_reg};
+  wire [BANK_W-1:0] st_bank = st_pd_reg[BANK_W-1:0];
+  wire [PORT_W-1:0] st_port = {st_bank, st_half_reg};
+  wire ld_waiting = ld_aged_wait_reg != {WAIT_W{1'b0}};
+  wire st_waiting = st_aged_wait_reg != {WAIT_W{1'b0}};
+
+  // the op in the slot
+  wire slot_busy = u_sched.u_fma.u_issue.slot_busy_reg;
+  wire slot_group = u_sched.u_fma.u_issue.slot_group_reg;
+  wire [PHASE_W-1:0] slot_phase = u_sched.u_fma.u_issue.slot_phase_reg;
+  wire [PHASE_W-1:0] slot_last = u_sched.u_fma.u_issue.slot_last_phase;
+  // only the kind and the banks are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`JV_FQ_W-1:0] slot_entry = u_sched.u_fma.u_issue.slot_entry_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [KIND_W-1:0] slot_kind = slot_entry[`JV_FQ_KIND+:KIND_W];
+  wire slot_fmaw = slot_kind != KIND_FMA_VV;
+  wire [BANK_W-1:0] slot_bank_d0 = slot_entry[`JV_FQ_PD0+:BANK_W];
+  wire [BANK_W-1:0] slot_bank_d1 = slot_entry[`JV_FQ_PD1+:BANK_W];
+  wire [BANK_W-1:0] slot_bank_a = slot_entry[`JV_FQ_PA0+:BANK_W];
+  wire [BANK_W-1:0] slot_bank_b = slot_entry[`JV_FQ_PB+:BANK_W];
+  wire [BANK_W-1:0] slot_bank_c0 = slot_entry[`JV_FQ_PC0+:BANK_W];
+  wire [BANK_W-1:0] slot_bank_c1 = slot_entry[`JV_FQ_PC1+:BANK_W];
+  wire [PHASE_W-1:0] slot_last1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] slot_plan1;
+  wire [PORT_N-1:0] slot_ports1_a;
+  wire [PORT_N-1:0] slot_ports1_b;
+  wire [PORT_N-1:0] slot_ports1_c;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jv_sched_fma_plan u_slot_plan1 (
+      .kind      (slot_kind),
+      .bank_a    (slot_bank_a),
+      .bank_b    (slot_bank_b),
+      .bank_c    (slot_bank_c1),
+      .group     (1'b1),
+      .phase     ({PHASE_W{1'b0}}),
+      .plan      (slot_plan1),
+      .last_phase(slot_last1),
+      .ports_a   (slot_ports1_a),
+      .ports_b   (slot_ports1_b),
+      .ports_c   (slot_ports1_c)
+  );
+
+  wire [3:0] slot_left = !slot_busy ? 4'd0 :
+      {2'b00, slot_last} - {2'b00, slot_phase} + 4'd1 +
+      ((slot_fmaw && !slot_group) ? {2'b00, slot_last1} + 4'd1 : 4'd0);
+  wire slot_reads_st = (slot_bank_a == st_bank) || (slot_bank_c0 == st_bank) ||
+      (slot_kind != KIND_FMAW_VF && slot_bank_b == st_bank) || (slot_fmaw && slot_bank_c1 == st_bank);
+  wire slot_writes_ld = (slot_bank_d0 == ld_bank) || (slot_fmaw && slot_bank_d1 == ld_bank);
+  wire [1:0] slot_ld_groups = !slot_busy ? 2'd0 :
+      slot_group ? {1'b0, slot_bank_d1 == ld_bank} :
+      {1'b0, slot_bank_d0 == ld_bank} + {1'b0, slot_fmaw && slot_bank_d1 == ld_bank};
+
+  a_slot_group :
+  assert property (@(posedge clk) init_reg || !slot_busy || !slot_group || slot_fmaw);
+  a_slot_phase :
+  assert property (@(posedge clk) init_reg || !slot_busy || slot_phase <= slot_last);
+  a_slot_started :
+  assert property (@(posedge clk) init_reg || !slot_busy || slot_group ||
+                   slot_phase != {PHASE_W{1'b0}});
+  a_slot_left :
+  assert property (@(posedge clk) init_reg || slot_left <= 4'd5);
+
+  // one grant at a time
+  wire [CTX_N-1:0] arb_waiting = u_sched.u_fma.u_arb.waiting_reg;
+  wire [CTX_N*CTX_N-1:0] arb_ahead = u_sched.u_fma.u_arb.ahead_reg;
+
+  genvar first;
+  genvar second;
+  genvar third;
+  generate
+    for (first = 0; first < CTX_N; first = first + 1) begin : g_first
+      for (second = 0; second < CTX_N; second = second + 1) begin : g_second
+        if (first != second) begin : g_pair
+          a_ahead_pair :
+          assert property (@(posedge clk) init_reg || !arb_waiting[first] || !arb_waiting[second] ||
+                           arb_ahead[first*CTX_N+second] != arb_ahead[second*CTX_N+first]);
+          for (third = 0; third < CTX_N; third = third + 1) begin : g_third
+            if (third != first && third != second) begin : g_chain
+              a_ahead_chain :
+              assert property (@(posedge clk) init_reg || !arb_waiting[first] ||
+                               !arb_waiting[second] || !arb_waiting[third] ||
+                               !arb_ahead[first*CTX_N+second] || !arb_ahead[second*CTX_N+third] ||
+                               arb_ahead[first*CTX_N+third]);
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  a_grant_one :
+  assert property (@(posedge clk) init_reg || (u_sched.fma_grant & (u_sched.fma_grant - 1'b1)) == '0);
+
+  // fma bookings against the read, data and lane stages
+  wire [RESV_N-1:0] resv_valid = u_sched.u_fma.u_issue.resv_valid_reg;
+  wire [RESV_N*BANK_W-1:0] resv_bank = u_sched.u_fma.u_issue.resv_bank_reg;
+  wire [RESV_N*CTX_W-1:0] resv_ctx = u_sched.u_fma.u_issue.resv_ctx_reg;
+  wire [STAGE_N-1:0] stage_valid = u_fma.stage_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [STAGE_N*XTAG_W-1:0] stage_tag = u_fma.stage_tag_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  a_resv_read :
+  assert property (@(posedge clk) init_reg ||
+                   resv_valid[6] == (u_sched.u_fma.u_issue.read_valid_reg &&
+                   u_sched.u_fma.u_issue.read_last_reg) && (!resv_valid[6] ||
+                   (resv_bank[6*BANK_W+:BANK_W] == u_sched.u_fma.u_issue.read_pd_reg[BANK_W-1:0] &&
+                   resv_ctx[6*CTX_W+:CTX_W] == u_sched.u_fma.u_issue.read_ctx_reg)));
+  a_resv_data :
+  assert property (@(posedge clk) init_reg ||
+                   resv_valid[5] == (u_sched.u_fma.u_issue.data_valid_reg &&
+                   u_sched.u_fma.u_issue.data_last_reg) && (!resv_valid[5] ||
+                   (resv_bank[5*BANK_W+:BANK_W] == u_sched.u_fma.u_issue.data_pd_reg[BANK_W-1:0] &&
+                   resv_ctx[5*CTX_W+:CTX_W] == u_sched.u_fma.u_issue.data_ctx_reg)));
+
+  genvar stage;
+  generate
+    for (stage = 0; stage < STAGE_N; stage = stage + 1) begin : g_stage
+      a_resv_lane :
+      assert property (@(posedge clk) init_reg ||
+                       resv_valid[4-stage] == stage_valid[stage] && (!stage_valid[stage] ||
+                       (resv_bank[(4-stage)*BANK_W+:BANK_W] ==
+                       stage_tag[stage*XTAG_W+TAG_PD+:BANK_W] &&
+                       resv_ctx[(4-stage)*CTX_W+:CTX_W] == stage_tag[stage*XTAG_W+TAG_CTX+:CTX_W])));
+    end
+  endgenerate
+
+  a_resv_out :
+  assert property (@(posedge clk) init_reg || resv_valid[0] == u_fma.out_valid_reg &&
+                   (!resv_valid[0] || (resv_bank[0+:BANK_W] == u_fma.out_tag_reg[TAG_PD+:BANK_W] &&
+                   resv_ctx[0+:CTX_W] == u_fma.out_tag_reg[TAG_CTX+:CTX_W])));
+
+  // convert lanes against the scheduler's stages
+  a_cvt_lane :
+  assert property (@(posedge clk) init_reg || u_cvt.lane_valid_reg == u_sched.u_cvt.lane_valid_reg &&
+                   (!u_cvt.lane_valid_reg ||
+                   (u_cvt.lane_tag_reg[TAG_PD+:BANK_W] == u_sched.u_cvt.lane_bank_reg &&
+                   u_cvt.lane_tag_reg[TAG_CTX+:CTX_W] == u_sched.u_cvt.lane_ctx_reg)));
+  a_cvt_out :
+  assert property (@(posedge clk) init_reg || u_cvt.out_valid_reg == u_sched.u_cvt.out_valid_reg &&
+                   (!u_cvt.out_valid_reg ||
+                   (u_cvt.out_tag_reg[TAG_PD+:BANK_W] == u_sched.u_cvt.out_bank_reg &&
+                   u_cvt.out_tag_reg[TAG_CTX+:CTX_W] == u_sched.u_cvt.out_ctx_reg)));
+
+  // ops granted during an aged wait
+  reg  ld_fresh_reg;
+  reg  st_fresh_reg;
+  wire granted = |u_sched.fma_grant;
+
+  always @(posedge clk) begin
+    if (!rst_n || !(ld_wr_req && ld_wr_aged) || ld_wr_gnt) begin
+      ld_fresh_reg <= 1'b0;
+    end else begin
+      ld_fresh_reg <= granted || (ld_waiting && ld_fresh_reg);
+    end
+    if (!rst_n || !(st_rd_req && st_rd_aged) || st_rd_gnt) begin
+      st_fresh_reg <= 1'b0;
+    end else begin
+      st_fresh_reg <= granted || (st_waiting && st_fresh_reg);
+    end
+  end
+
+  a_ld_wait :
+  assert property (@(posedge clk) init_reg || !ld_waiting || (ld_wait_reg && ld_aged_reg));
+  a_st_wait :
+  assert property (@(posedge clk) init_reg || !st_waiting || (st_wait_reg && st_aged_reg));
+  a_ld_fresh :
+  assert property (@(posedge clk) init_reg || !ld_waiting || !slot_busy || !ld_fresh_reg ||
+                   !slot_writes_ld);
+  a_st_fresh :
+  assert property (@(posedge clk) init_reg || !st_waiting || !slot_busy || !st_fresh_reg ||
+                   !slot_reads_st);
+
+  // aged load
+  wire [PORT_N-1:0] drain_slot;
+
+  genvar drain_port;
+  generate
+    for (drain_port = 0; drain_port < PORT_N; drain_port = drain_port + 1) begin : g_drain
+      assign drain_slot[drain_port] = u_sched.u_wbuf.g_port[drain_port].drain_slot_reg;
+    end
+  endgenerate
+
+  a_ld_drain :
+  assert property (@(posedge clk) init_reg || !ld_waiting || !drain_slot[ld_port]);
+  a_ld_cvt_read :
+  assert property (@(posedge clk) init_reg || !ld_waiting || !(u_sched.u_cvt.read_valid_reg &&
+                   u_sched.u_cvt.read_pd_reg[BANK_W-1:0] == ld_bank &&
+                   u_sched.u_cvt.read_direct_reg[ld_half_reg]));
+  a_ld_cvt_data :
+  assert property (@(posedge clk) init_reg || ld_aged_wait_reg < 2 || !(u_sched.u_cvt.data_valid_reg &&
+                   u_sched.u_cvt.data_pd_reg[BANK_W-1:0] == ld_bank &&
+                   u_sched.u_cvt.data_direct_reg[ld_half_reg]));
+  a_ld_cvt_lane :
+  assert property (@(posedge clk) init_reg || ld_aged_wait_reg < 3 || !(u_sched.u_cvt.lane_valid_reg &&
+                   u_sched.u_cvt.lane_bank_reg == ld_bank && u_sched.u_cvt.lane_direct_reg[ld_half_reg]));
+  a_ld_cvt_out :
+  assert property (@(posedge clk) init_reg || ld_aged_wait_reg < 4 || !(u_sched.u_cvt.out_valid_reg &&
+                   u_sched.u_cvt.out_bank_reg == ld_bank && u_sched.u_cvt.out_direct_reg[ld_half_reg]));
+
+  // only the op that held the slot when the wait began books the load's bank, and it has
+  // two groups at most
+  reg [3:0] ld_booked;
+  integer entry;
+
+  always @* begin
+    ld_booked = ld_fresh_reg ? 4'd0 : {2'b00, slot_ld_groups};
+    for (entry = 0; entry < RESV_N; entry = entry + 1) begin
+      if (resv_valid[entry] && resv_bank[entry*BANK_W+:BANK_W] == ld_bank &&
+          ld_aged_wait_reg >= WAIT_W'(RESV_N - entry)) begin
+        ld_booked = ld_booked + 4'd1;
+      end
+    end
+  end
+
+  a_ld_booked :
+  assert property (@(posedge clk) init_reg || !ld_waiting || ld_booked <= 4'd2);
+
+  // aged store, whose port only the op that held the slot when the wait began reads, in at
+  // most five read cycles after its grant
+  wire st_read_busy = u_sched.rd_en_reg[st_port];
+
+  a_st_reads :
+  assert property (@(posedge clk) init_reg || !st_waiting || !st_read_busy ||
+                   (st_aged_wait_reg <= 5 && (!slot_busy || st_fresh_reg ||
+                   {1'b0, st_aged_wait_reg} + {2'b00, slot_left} <= 6'd5)));
 
   // reachability
   c_ld_aged_late :

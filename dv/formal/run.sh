@@ -23,15 +23,12 @@ run_task() {
   sby -f -d "$out/$1_$2" "$1.sby" "$2" > "$out/$1_$2.log" 2>&1
 }
 
-# the aged-request proof of the scheduler needs about 17 GB, so it runs after the others
-alone=jv_sched/aged
 for proof in "${proofs[@]}"; do
   for task in $(tasks_of "$proof"); do
-    [ "$proof/$task" = "$alone" ] || run_task "$proof" "$task" &
+    run_task "$proof" "$task" &
   done
 done
 wait
-run_task "${alone%/*}" "${alone#*/}"
 
 # a task without a PASS verdict fails, whatever the reason, unless it is listed as a known failure
 # ("proof/task<tab>verdicts<tab>reason") and ended with one of the verdicts its entry accepts;

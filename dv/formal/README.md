@@ -18,7 +18,7 @@ A BMC task is reported as "BMC at depth N" and a prove task as proved. A task li
 | `jv_rename/counters` | free count and per-context held counts equal the vectors they count | BMC at depth 6 (the reset cycle and 5 more) | `a_free_count`, `a_held` in `jv_rename_chk` |
 | `jv_rename/chain` | at the reduced size, with the partition and both counts, the invariants that an induction on the partition needs: the reorder window, valid bits and head verdicts, the payload row read for commit, each written half replacing the register of the writer it follows (or the committed mapping for the oldest writer) with no writer of the same name between them, the speculative map at the youngest writer, each allocation mask holding exactly the new registers of its entries, each once, free and held counts adding up to the spare registers, the free count covering the unused reserves, and the registered allocation tests matching the counts | BMC at depth 5 (the reset cycle and 4 more) | `jv_rename_chain_chk`, `jv_rename_rob_chk`, `a_reserve_cover` in `jv_rename_chk` |
 | `jv_rename/hold` | a trap record stays on the port, unchanged, until its acknowledge, and the trapped context renames and retires nothing meanwhile | k-induction at depth 3, unbounded | `a_trap_hold` in `jv_rename_chk`, `jv_rename_trap_twin` |
-| `jv_sched/aged` | an aged load write or store read is granted within 16 cycles, with the real FMA and convert pipelines attached, built with four lanes (`JV_LANE_N=4`), because at sixteen the solver outgrew the machine and the lane width does not enter the port arbitration; run after the other tasks because it needs about 17 GB | k-induction at depth 18, unbounded | `a_ld_aged_served`, `a_st_aged_served` in `jv_sched_chk` |
+| `jv_sched/aged` | an aged load write or store read is granted within 16 cycles, with the real FMA and convert pipelines attached, built with four lanes (`JV_LANE_N=4`), because the lane width does not enter the port arbitration | k-induction at depth 4, unbounded | `a_ld_aged_served`, `a_st_aged_served` in `jv_sched_chk` |
 | `jv_csr/counters` | every counter register of every context reads back, without an error, as the number of its events since reset modulo 2^32 (a read in an event's cycle returns the value before it), and a write to it completes without an error and changes nothing, so only reset clears it | k-induction at depth 2, unbounded | `jv_csr_count_twin` |
 | `jv_vmem_store/order` | store reads per context in program order: the next half of the oldest store that has not read both, half 0 then half 1 back to back, each once, and only when every older entry is a store that has read both halves, so no store of a squashed op is read; done the cycle after the second read; beats leave in read order, each exactly once, with the data read and the context as the id | k-induction at depth 2, unbounded | `jv_vmem_store_twin` |
 | `jv_vmem_store/drain` | with the sink always ready and every read granted at once, a store reads its second half at most 9 cycles after it becomes eligible (oldest, or behind a store that has read both halves) and each beat leaves 2 cycles after its read; an eligible store is never squashed | k-induction at depth 2, unbounded | `a_store_drained`, `a_beat_drained` in `jv_vmem_store_twin` |
@@ -70,6 +70,8 @@ The closed progress bound still grows with every flush and hold start of another
 The rename proofs are bounded. For the rename partition the harness records, in two registers per written half and per architectural register, which writer each written half of a reorder entry follows and which writer of each name is the youngest, so the chain invariants compare fixed pairs of entries and never search the buffer. With every invariant of the chain task asserted, the induction step at the reduced size was still undecided after 28 minutes of yices. A 16-minute bitwuzla run with the done bits and the share test cut to free values, and a 20-minute yices run with four-entry reorder buffers, did not decide it either. The reorder-buffer invariants alone (window, head verdicts, payload row, writer chain and speculative map), which need nothing from the free list, were still undecided after 19 minutes of yices. At full size bitwuzla needed more than 3 GB by the fifth cycle of the chain invariants, so the chain task runs at the reduced size, where five cycles take about three minutes and the sixth took more than five. Six cycles after reset cover renames, completions, commits, the reuse of a freed register and traps with rollback in several contexts at once, but not a full reorder buffer or an empty free list.
 
 The load-beat proof is closed by invariants that place every live beat by its position among the live beats of its context, two per load. The positions written, read from the landing area, landed and next to arrive follow from the reference counters and the pointers of the load path, and every request-buffer entry, the landing read in flight and every load-queue entry holds the position that follows the older entries of its context. For each owed load the reference keeps its live index and whether a flush has come since its note, and the invariants on them relate neighbouring load numbers only, because with a count over all owed loads the induction step was still undecided after five minutes. Data and fault lanes are checked on the tracked load, whose beats are placed in the skid stage, a landing row, the read in flight or a request-buffer entry, so a pass covers every beat. The harness reads the landing rows through a probe bound into the macro model, because the slang front end cannot name a memory word in another module. Context 3 stays idle, so the round-robin landing read is proved with three contexts competing, and the task takes about 25 minutes. With all four contexts active the induction step was still undecided after 29 minutes. The twin checks the same placement on every beat in simulation.
+
+The aged-request proof closes by induction at depth 4 with invariants that the same task proves. The FMA writeback bookings match the read and data stages and the valid bits and tags of the FMA lane pipeline, and the lane and output stages of the convert unit match those of the scheduler. While an aged load waits, its port has no write-buffer drain booked and no direct convert write in flight that was selected after the load turned aged. Only the op that held the slot when the wait began can book the load's bank, so the bookings made on that bank since then, together with the groups on it that this op has still to read, number two at most. The op in the slot is within the read cycles of its plan and has at most five left. While an aged store waits with its read port busy, the read was issued by that op, so the store has waited at most five cycles, and those cycles plus the op's remaining read cycles are at most five. An op granted during a wait never writes the load's bank or reads the store's bank, and the ready order of the arbiter's waiting contexts is a strict total order, so one op is granted at a time. At depth 3 the step fails with two bookings on the load's bank after 14 cycles of waiting. Run alone, the task takes about 2 minutes and 1.2 GB.
 
 The TLB proof closes with invariants that tie each walk slot to the walk channel (a slot is walking exactly while its request is valid or answered is owed, with the page sent and the overtaken flag of the harness), each held slot to the harness's held answer, each slot's copy vector to the entries holding its page, and every entry of the followed page to the shadow translation. At full size (four contexts, 32 entries) the base case passed at depth 3 but the induction step was still undecided after ten minutes of bitwuzla, so the task runs at the reduced size.
 
