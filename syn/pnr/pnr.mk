@@ -24,6 +24,11 @@ pnr_macros_jv_sched    := fakeregfile_64x64
 pnr_defines_jv_sched   = $(PNR_REDUCED_DEFINES)
 pnr_defines_jv_rename  = $(PNR_REDUCED_DEFINES)
 
+# jv_sched is spread out because at 50% and 0.60 its detailed route stalled on
+# pin-access violations in M2 and M3, while M4 to M7 were 15% used or less
+pnr_utilization_jv_sched := 40
+pnr_density_jv_sched     := 0.45
+
 pnr:
 	status=0; \
 	for unit in $(PNR_UNITS); do \
