@@ -161,7 +161,9 @@ jv_net jv_vmem.st_done 400 25 jv_rename.st_done
 
 # memory path access to the register file. each request passes the flush gate
 # of its context in jv_vmem and then the scheduler's port arbitration, so its
-# budget sits between the two, and the grants follow the writeback claims
+# budget sits between the two, and the grants follow the writeback claims. load
+# data pass the same write-port select as the results on their way to the
+# register-file macros, so they are held 40 ps too
 jv_net jv_vmem.ld_wr_req 550 25 jv_sched.ld_wr_req
 jv_net jv_vmem.ld_wr_pd 200 25 jv_sched.ld_wr_pd
 jv_net jv_vmem.ld_wr_half 200 25 jv_sched.ld_wr_half

@@ -104,42 +104,42 @@ Measured by `make test` against the specification's targets (load-store document
 
 ## Synthesis, gate-level simulation and layout
 
-Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the RTL of commit d03f9ab, before the scheduler's urgent-flag and convert-port changes that followed it: 280,306 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +90.1 ps and worst hold slack +47.8 ps. The run takes about 30 minutes, so it is not part of CI.
+Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the RTL of commit 919bb4c: 367,612 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +182.2 ps, on the path from the reset input to `s_apb_pslverr`, and worst hold slack +47.8 ps. The RTL of this commit differs from 919bb4c only in comments, in two signal names of the FMA arbiter and in the configuration checks of `rtl/jv_config_check.v`, which create no logic. The run takes about 47 minutes, so it is not part of CI.
 
-Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from the same RTL: `jv_sched` 101,789 and 1 macro, `jv_rename` 40,704 and 4 macros, `jv_vmem` 21,419 and 4 macros, `jv_issue` 10,272, `jv_csr` 5,820, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the port delays of `syn/jv.sdc` on what are internal wires of the block, so only its register-to-register slack is meaningful there. The submodules below come from `make synth TOP=jv_sched KEEP_HIERARCHY=1` and `make synth TOP=jv_rename KEEP_HIERARCHY=1` on the same RTL, which keep the hierarchy and so count 104,724 and 42,819 cells, a little more than the flattened units.
+Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from 919bb4c: `jv_sched` 173,026 and 1 macro, `jv_rename` 41,396 and 4 macros, `jv_vmem` 35,570 and 4 macros, `jv_issue` 10,686, `jv_csr` 6,122, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the port delays of `syn/jv.sdc` on what are internal wires of the block, so its printed slack (`jv_rename` -347.3 ps, on the path from `iq_uop` to `disp_bus`) is not a timing figure of the block. The submodules below come from `make synth TOP=jv_sched KEEP_HIERARCHY=1` and `make synth TOP=jv_rename KEEP_HIERARCHY=1` on the same RTL, which keep the hierarchy and so count 179,104 and 44,076 cells, a little more than the flattened units. Each figure is the module's own count, without its submodules.
 
 | unit | submodule or structure | cells |
 |---|---|---|
-| `jv_sched` | FMA operand crossbar and holding registers (`jv_sched_fma_opnd`), the largest structure | 19,165 |
-| `jv_sched` | ready bits, register-file port control and bypass in `jv_sched` itself, the second largest | 18,896 |
-| `jv_sched` | convert write buffers (`jv_sched_wbuf`), the third largest | 17,222 |
-| `jv_sched` | convert select (`jv_sched_cvt`) and its queues in one macro (`jv_sched_shared_queue`) | 14,584 and 2,281 |
-| `jv_sched` | four FMA queues (`jv_sched_queue`) | 14,232 |
-| `jv_sched` | four FMA head evaluations (`jv_sched_fma_head` with their read plans) | 12,456 |
-| `jv_sched` | FMA arbiter (`jv_sched_fma_arb`) | 3,887 |
-| `jv_sched` | FMA issue and read stages (`jv_sched_fma_issue` with its plans), kept turns (`jv_sched_fma_turn`) and the rest of `jv_sched_fma` | 1,535, 343 and 123 |
-| `jv_rename` | map tables, their reads for the head ops, physical-register decoders, allocation masks and the completion-event merge, all in `jv_rename` itself | 28,903 |
-| `jv_rename` | four reorder buffers (`jv_rename_rob`) with their payload macros | 12,107 |
+| `jv_sched` | four FMA head evaluations (`jv_sched_fma_head` with their read plans) | 55,776 |
+| `jv_sched` | convert select (`jv_sched_cvt`) and its queues in one macro (`jv_sched_shared_queue`) | 33,212 and 2,672 |
+| `jv_sched` | ready bits, register-file port control and bypass in `jv_sched` itself | 24,686 |
+| `jv_sched` | FMA operand crossbar and holding registers (`jv_sched_fma_opnd`) | 19,165 |
+| `jv_sched` | convert write buffers (`jv_sched_wbuf`) | 17,114 |
+| `jv_sched` | four FMA queues (`jv_sched_queue`) | 14,230 |
+| `jv_sched` | FMA arbiter (`jv_sched_fma_arb`) | 9,414 |
+| `jv_sched` | FMA issue and read stages (`jv_sched_fma_issue` with its plan), kept turns (`jv_sched_fma_turn`) and the rest of `jv_sched_fma` | 1,747, 651 and 434 |
+| `jv_rename` | map tables, their reads for the head ops, physical-register decoders, allocation masks and the completion-event merge, all in `jv_rename` itself | 29,233 |
+| `jv_rename` | four reorder buffers (`jv_rename_rob`) with their payload macros | 13,034 |
 | `jv_rename` | free list (`jv_rename_free`) | 1,809 |
 
-The three largest structures of `jv_rename` sit in its own module: the physical-register decoders and allocation masks, the map reads of the head ops and the completion-event merge. Two structures were larger than their job. The reorder-buffer fields read only at commit (tag, destination and the new and old registers) now sit in one macro per context behind the RAM wrapper, which took `jv_rename` from 61,356 to 40,566 cells. The four convert queues, which see one dispatch and one pop per cycle, share one macro, and the write buffers and map updates are written as and-or selects, which took `jv_sched` from 103,575 to 93,155 cells. Both changes keep every cycle figure of the specification, and the top-level test logs matched the ones before cycle for cycle.
+The FMA heads are the largest structure of `jv_sched` because each plans its op's first read cycle and meets its ports with those of every convert head, so that the grant and the convert pick only select among the results. The three largest structures of `jv_rename` sit in its own module. The reorder-buffer fields read only at commit (tag, destination and the new and old registers) sit in one macro per context behind the RAM wrapper, and the four convert queues, which see one dispatch and one pop per cycle, share one macro.
 
-Gate-level simulation (`make gates`) of that netlist: started from X in Icarus with the ASAP7 cell models, it leaves reset with every control output known (81 s), and it passes the top-level `smoke` test in Verilator (20 minutes to build, under a second to run). `make gates` now also runs `trap_rollback` on the netlist, eight overflow traps of one context rolled back beside a streaming context, whose checks need only the ports. On the RTL built without the bound checkers and run with `+jv_ports_only`, `smoke` and `trap_rollback` pass. On the netlist of commit d03f9ab, `make gates` passed the reset check from X (152 s), `smoke` and `trap_rollback` (6 s), after a Verilator build of 79 minutes on a shared machine. The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
+Gate-level simulation (`make gates`) of that netlist: the reset check, started from X in Icarus with the ASAP7 cell models and with every port of `jv_top` connected and every input driven, leaves reset with every output known and STATUS and ERROR at their reset values (123 s). On the netlist, `smoke` (212 cycles) and `trap_rollback` (eight overflow traps of one context rolled back beside a streaming context, 692 cycles) pass in Verilator, with no error. The Verilator build of the netlist needs about 8 GB. In this run it was stopped once by a memory guard while a layout held 17 GB of the machine and was finished in the same build folder with the same make command (49 and 8 minutes), so `make gates` has not been seen to pass in one go on this netlist. The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). On the RTL built without the bound checkers and run with `+jv_ports_only`, `smoke` and `trap_rollback` pass. For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
 
-Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast corner BC, one configuration `syn/pnr/config.mk` and the constraints `syn/jv.sdc` with separate minimum and maximum delays on every port): each unit is laid out alone, `jv_fma` as one of its sixteen identical lanes, and `jv_sched` and `jv_rename` at the reduced size of the layout build (specification, Configuration). The ports of the block itself get 900 ps of input and output delay, with a minimum of 50 ps at the inputs and 0 ps at the outputs. Every net between two units has one budget in `syn/jv.sdc`, the latest and the earliest arrival at the driving unit's port. The driving unit is held to both by its output delay, and every receiving unit assumes both as its input delay with 100 ps of wire added to the latest, so that driver, wire and receiver share the 2,500 ps cycle. Register outputs arrive by 200 ps (150 ps for `flush`), outputs behind a few gates by 400 to 650 ps, and outputs that follow the unit's own inputs (dispatch, operands, grants, completion, register-file ports) by 800 to 1,500 ps. The earliest arrival is 25 ps, below a register's clock-to-output at the fast corner, except on nets that reach a macro, whose hold time is 50 ps: 50 ps at the register file's inputs, 40 ps for the results that reach it through one gate of the write-port select, 60 ps for `iq_uop` and `disp_bus`, and 150 ps for the register file's read data, which leaves its macros 218 ps after the clock. Six unit outputs that are gated by `rst_n` (`iq_valid` and the valid, flags and overflow outputs of `jv_fma` and `jv_cvt`) have a false path from the reset, with its reason in the SDC. The port delays count from the clock at one of the unit's own registers, because the logic on the far side of every port sits on the same clock tree. The ports of `jv_vrf` count from the clock pin of the macro that each one reaches or leaves, because with 32 macros the skew inside the unit's own tree is larger than the macros' hold time, and a single reference made it a hold violation at every port behind a later clock pin (after the clock tree of the run below the macro clock pins are reached from 206 to 324 ps at the fast corner, and the old reference fails 187 write-data pins by up to 24 ps where the new one fails none). `jv_vrf` is not sized by utilization: `syn/pnr/jv_vrf_place.tcl` places its macros in one row per bank, in pairs that face each other across a routing channel on their pin edge (every signal pin of the macro is on one edge), and puts the ports of banks 0 and 1 on the bottom edge and those of banks 2 and 3 on the top, each pair's ports across the end of its own channel. The whole-block synthesis above times these paths end to end. The reset is timed from placement on. `syn/pnr/report.sh` prints one line per unit from the flow's reports and fails on a missing report or a missed unit.
+Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast corner BC, one configuration `syn/pnr/config.mk` and the constraints `syn/jv.sdc` with separate minimum and maximum delays on every port): each unit is laid out alone, `jv_fma` as one of its sixteen identical lanes, and `jv_sched` and `jv_rename` at the reduced size of the layout build (specification, Configuration). The ports of the block itself get 900 ps of input and output delay, with a minimum of 50 ps at the inputs and 0 ps at the outputs. Every net between two units has one budget in `syn/jv.sdc`, the latest and the earliest arrival at the driving unit's port. The driving unit is held to both by its output delay, and every receiving unit assumes both as its input delay with 100 ps of wire added to the latest, so that driver, wire and receiver share the 2,500 ps cycle. Register outputs arrive by 200 ps (150 ps for `flush`), outputs behind a few gates by 400 to 650 ps, and outputs that follow the unit's own inputs (dispatch, operands, grants, completion, register-file ports) by 800 to 1,500 ps. The earliest arrival is 25 ps, below a register's clock-to-output at the fast corner, except on nets that reach a macro, whose hold time is 50 ps: 50 ps at the register file's inputs, 40 ps for the results and the load data that reach it through one gate of the write-port select, 60 ps for `iq_uop` and `disp_bus`, and 150 ps for the register file's read data, which leaves its macros 218 ps after the clock. Six unit outputs that are gated by `rst_n` (`iq_valid`, the valid, flags and overflow outputs of `jv_fma` and the valid output of `jv_cvt`) have a false path from the reset, with its reason in the SDC. The port delays count from the clock at one of the unit's own registers, because the logic on the far side of every port sits on the same clock tree. The ports of `jv_vrf` count from the clock pin of the macro that each one reaches or leaves, because with 32 macros the skew inside the unit's own tree is larger than the macros' hold time, and a single reference made it a hold violation at every port behind a later clock pin (after the clock tree of the run below the macro clock pins are reached from 206 to 324 ps at the fast corner, and the old reference fails 187 write-data pins by up to 24 ps where the new one fails none). `jv_vrf` is not sized by utilization: `syn/pnr/jv_vrf_place.tcl` places its macros in one row per bank, in pairs that face each other across a routing channel on their pin edge (every signal pin of the macro is on one edge), and puts the ports of banks 0 and 1 on the bottom edge and those of banks 2 and 3 on the top, each pair's ports across the end of its own channel. The whole-block synthesis above times these paths end to end. The reset is timed from placement on. `syn/pnr/report.sh` prints one line per unit from the flow's reports and fails on a missing report or a missed unit.
 
-| unit | cells | macros | utilization | routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | commit |
-|---|---|---|---|---|---|---|---|---|
-| `jv_issue` | 10,904 | 0 | 53% | yes | 0 | +224.9 / +82.9 | +473.0 / +50.1 | 58ed3bd |
-| `jv_fma_lane` | 7,183 | 0 | 51% | yes | 0 | +213.2 / +38.7 | +474.6 / +31.9 | 58ed3bd |
-| `jv_csr` | 6,253 | 0 | 53% | yes | 0 | +141.7 / +72.5 | +447.5 / +51.2 | 0197b8b |
-| `jv_cvt` | 4,727 | 0 | 58% | yes | 0 | +549.7 / +38.6 | +630.4 / +27.3 | 0197b8b |
-| `jv_vmem` | 23,177 | 4 | 53% | yes | 0 | +367.3 / +68.1 | +606.5 / +11.6 | 0197b8b |
-| `jv_rename`, layout build | 17,839 | 2 | 51% | yes | 0 | +27.3 / +57.3 | +370.0 / +5.8 | 1fae9cf |
-| `jv_sched`, layout build | 35,318 at global route | 1 | 52% | not finished | | +9.3 setup at global route, hold +19.9 at BC | | bcb9fde, d03f9ab |
-| `jv_vrf` | 6,503 after the clock tree | 32 | 39%, macros placed by hand | not finished: no overflow at global route | | +1,280.2 / +20.0 at global route | | 15d4ded |
+| unit | commit | attempt | cells | macros | utilization | routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | run time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `jv_issue` | 417e221 | 1 | 11,498 | 0 | 53% | yes | 0 | +10.0 / +65.0 | +118.2 / +37.4 | 91 min |
+| `jv_rename`, layout build | 417e221 | 1 | 18,426 | 2 | 51% | yes | 0 | +6.3 / +64.4 | +86.7 / +3.6 | 245 min |
+| `jv_fma_lane` | 417e221 | 1 | 7,189 | 0 | 51% | yes | 0 | +215.7 / +13.3 | +475.3 / +17.5 | 40 min |
+| `jv_cvt` | 417e221 | 1 | 4,735 | 0 | 58% | yes | 0 | +45.8 / +10.2 | +126.6 / +16.8 | 28 min |
+| `jv_csr` | 417e221 | 1 | 6,546 | 0 | 53% | yes | 0 | +41.7 / +56.4 | +127.2 / +38.1 | 49 min |
+| `jv_vrf` | 7f1e76c | 3 | 12,539 | 32 | 39%, macros placed by hand | yes | 0 | +73.9 / +43.1 | +122.2 / +19.1 | 75 min |
+| `jv_vmem` | 7f1e76c | 1 | 37,065 at global route | 4 | 52% | not finished: 8,837 violations after the first pass of the detailed route | | +1.6 / +19.7 at global route | | detailed route still running when this commit was made |
+| `jv_sched`, layout build | 3fd5e51 | 3 | 56,964 at global route | 1 | 41% | not finished: 2,790 violations after three passes of the detailed route | | +3.2 / +16.3 at global route | | 47 min to global route, stopped after 161 min of detailed route |
 
-Every unit's RTL files are the same in this commit as in the commit it ran on, and the `jv_sched` RTL is the same in bcb9fde and d03f9ab. Since those commits only `jv_sched` and the FMA unit's output stage (`rtl/jv_fma.v`, outside the lane) changed, and `rtl/jv_defs.vh` gives the same values as at 4a3180a, before its widths were derived. The units that ran before the 400 ps budgets were added to `syn/jv.sdc` saw 900 ps on more of their inputs, which is stricter. Each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it. Run times on two or three cores of a shared machine were 18 to 147 minutes for the units that finished. `jv_sched` had two attempts. The first missed setup by 192 ps at global route, every failing path starting at an input port with 900 ps of input delay. The second, with the per-port budgets, met setup (+9.3 ps) and hold at global route, and its detailed route had 11,825 violations left at the first optimization pass after 45 minutes when it was stopped to free the machine for the closing checks. The same configuration was run again on d03f9ab with the same global-route result and left to finish its detailed route. Its global route has no overflow, with M2 and M3 47% and 44% used and M4 to M7 15% or less, so the violations are in the pin access of the lower layers. `jv_vrf` had two attempts with the macros placed by the flow: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit with 1,082 write-data endpoints failing (worst -167 ps). The third, with the placement and port references above, needed 66 hold buffers after the clock tree, routed globally without overflow and had 503 violations left after the first pass of its detailed route.
+Every row ran on the RTL and constraints that its unit has in this commit. Since 417e221 and 7f1e76c, `rtl/` changed only in the scheduler and in the configuration checks of `jv_top`, which create no logic. Commit 3fd5e51 is 919bb4c with the scheduler's layout settings, and since then the scheduler changed only in comments and in two signal names of its FMA arbiter. `syn/jv.sdc` changed only in a comment. Each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it. Run times are the sums of the flow's steps on two cores (four for `jv_sched`) of a shared machine. `jv_vrf` ran with the placement and port references above, its third configuration. Its earlier two attempts placed the macros by the flow: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit. `jv_sched` had two attempts on earlier RTL at 52% utilization and a placement density of 0.60, which met setup at global route and stalled in detailed route with 7,000 to 11,800 violations in the pin access of M2 and M3. The third, on the current RTL at 40% and 0.45, met setup (+3.2 ps) and hold (+16.3 ps) at global route with no overflow (M2 51%, M3 44%, M4 21%, the layers above 9% or less). Its detailed route went from 20,306 violations after the first pass to 3,738 and 2,790, most of them end-of-line keep-out on M2 (1,515) and spacing on M3 (310) and M1 (78), and it was stopped in its fourth pass (2,040 at 30%), after 161 minutes and at 17.5 GB, to free the machine for the closing checks. Whether it would have ended with no violation, and with what setup slack after routing from +3.2 ps at global route, is not known. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 
 ## Checks
 
@@ -172,10 +172,9 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 - `corner_multi_trap/14` misses the trap-latency bound by two cycles (22, bound 20). Context 2's conflict-free op (tag 5e) becomes oldest in 5204 with a lead and an urgent lead of 1,024, its step, because its previous op was granted while contexts 0, 1 and 3 had no ready op, so it is a whole step ahead and is not urgent, a case the specification leaves out (Trap latency). A notice of context 3 withholds it in 5204, context 3's op with four read cycles holds the slot from 5205 to 5208, a notice of context 1 withholds it in 5209, context 1's op with four read cycles holds the slot from 5210 to 5213 and context 0's urgent op from 5214 to 5215. Each of them is granted at lead 0, which leaves context 2's urgent lead at its step, so the op is selected in 5216 (w = 12 = 1 + 4 + 1 + 4 + 2) and recorded at 5216 + 2 + 8 = 5226. Letting a context exactly one step ahead take urgent grants passes this run but moves `target_trap_isolation_4211` past its bound and `trap_latency_weight1/1` and `trap_latency_4211_conflict_w2/3` to 21 cycles.
 - The trap-latency bound of 20 cycles is not met in two cases that the specification leaves out (Trap latency and Convert ops), both found by working the read-port rule through by hand. An urgent convert op of another context whose banks meet an FMA op's banks holds that op until it is urgent, and its groups may then take the op's first ports in two cycles, in each of which another op may take the free slot for up to six read cycles, so the op is selected by a wait of 24 - k for k read cycles and recorded up to 32 cycles after it became oldest. A CVT.N that traps is recorded by O + 13 + 6u + 2v, where u counts urgent FMA ops of other contexts on its source ports and v other urgent convert ops, which passes 20 when 6u + 2v is more than 7. No directed test reaches the FMA case.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. Such waits reach 61 cycles in the random mixes (`random_mix/11`) and 755 in the stress tests (`stress_backpressure/12`).
-- `make pnr` has not passed for two units. `jv_vrf`, with its macros placed by hand and its ports timed from the clock of the macro each reaches (15d4ded), met setup (+1,280.2 ps) and hold (+20.0 ps) at global route with no overflow, and its detailed route had 503 violations left after the first pass and 436 after the second, when it was stopped unfinished. `jv_sched` in the layout build met setup (+9.3 ps) and hold at global route (bcb9fde, and again on d03f9ab), and its detailed route, at 80% of its first pass with 7,026 violations, was stopped unfinished too. Neither has finished a detailed route, and the scheduler changes since d03f9ab have not been laid out. The next attempt for `jv_sched` lowers `PLACE_DENSITY` together with the utilization, because the layers above M3 are 15% used or less and the violations are in the pin access of M2 and M3. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
-- Synthesis of the whole block has not been run since the scheduler changes that followed commit d03f9ab. `jv_sched` alone meets 400 MHz at the slow corner with the budgets of `syn/jv.sdc`: `syn/run_synth.sh jv_sched` gives 172,468 cells, a worst setup slack of +58.9 ps (from a register to the output `fma_in_tag`) and a worst hold slack of +26.1 ps. Timed by OpenSTA on the same netlist, its worst register-to-register path has +613.3 ps, from the convert heads through the convert pick and the FMA grant to the FMA select hold, and its worst path from an input port +157.2 ps (`cvt_out_valid`).
-- The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks.
-- The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context and by 360 to 1,080 more with every trap, depending on that context's weight. The scheduler's aged-request proof runs with four lanes, because at sixteen its solver outgrew the machine.
+- `make pnr` has not passed for `jv_sched` after three attempts. On the current RTL, at 40% utilization and a placement density of 0.45 (3fd5e51), it met setup (+3.2 ps) and hold (+16.3 ps) at global route with no overflow, and its detailed route was stopped in its fourth pass with 2,040 violations left, falling from 20,306, 3,738 and 2,790 after the first three, most of them end-of-line keep-out on M2. The two earlier attempts, on earlier RTL at 52% and 0.60, stalled in detailed route with 7,000 to 11,800 violations. Its detailed route needs about 18 GB with four threads at the reduced size, so it cannot run beside the other closing checks on this machine. `jv_vmem`, which gained its index and check units and a reworked store unit since its last finished layout (0197b8b), met setup (+1.6 ps) and hold (+19.7 ps) at global route with no overflow on the current RTL (7f1e76c, first attempt at the default 50% utilization), and its detailed route had 8,837 violations after its first pass; it had not finished when this list was written.
+- The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks. On the netlist of 919bb4c, `make gates` has not been seen to pass in one run: its Verilator build, which needs about 8 GB, was stopped once by a memory guard while a layout held the machine, and was finished in the same folder by the same make command, after which the reset check, `smoke` and `trap_rollback` passed.
+- The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context and by 360 to 1,080 more with every trap, depending on that context's weight.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
 - Two of the 25 load-store mutants drawn so far survive their unit tests, and both are proved equivalent by SymbiYosys miters with k-induction (`dv/mutants/equivalent.tsv`, `dv/mutants/equiv/run.sh 38` and `46`). Mutant 38 sets the default of the request decode to ones, which every field of the request then overwrites, and its miter closes at depth 4 at full size. Mutant 46 sets the reset value of the TLB's drop bits to ones, which are read only while a slot walks and are written when the walk starts. Its miter closes at depth 2 with all four contexts and eight walk slots but four TLB entries, because at 32 entries the induction step was still undecided when the script's 15-minute limit stopped it. The other 23 are killed (`dv/mutants/run.sh jv_lsu_req jv_lsu_tlb jv_lsu_load jv_lsu_csr`). The five rows of access generation and the store unit are not drawn yet.
