@@ -136,7 +136,7 @@ Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast
 | `jv_cvt` | 417e221 | 1 | 4,735 | 0 | 58% | yes | 0 | +45.8 / +10.2 | +126.6 / +16.8 | 28 min |
 | `jv_csr` | 417e221 | 1 | 6,546 | 0 | 53% | yes | 0 | +41.7 / +56.4 | +127.2 / +38.1 | 49 min |
 | `jv_vrf` | 7f1e76c | 3 | 12,539 | 32 | 39%, macros placed by hand | yes | 0 | +73.9 / +43.1 | +122.2 / +19.1 | 75 min |
-| `jv_vmem` | 7f1e76c | 1 | 37,065 at global route | 4 | 52% | not finished: 8,837 violations after the first pass of the detailed route | | +1.6 / +19.7 at global route | | detailed route still running when this commit was made |
+| `jv_vmem` | 7f1e76c | 1 | 37,065 | 4 | 52% | yes | 0 | +15.9 / +53.1 | +89.7 / +14.6 | 259 min |
 | `jv_sched`, layout build | 3fd5e51 | 3 | 56,964 at global route | 1 | 41% | not finished: 2,790 violations after three passes of the detailed route | | +3.2 / +16.3 at global route | | 47 min to global route, stopped after 161 min of detailed route |
 
 Every row ran on the RTL and constraints that its unit has in this commit. Since 417e221 and 7f1e76c, `rtl/` changed only in the scheduler and in the configuration checks of `jv_top`, which create no logic. Commit 3fd5e51 is 919bb4c with the scheduler's layout settings, and since then the scheduler changed only in comments and in two signal names of its FMA arbiter. `syn/jv.sdc` changed only in a comment. Each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it. Run times are the sums of the flow's steps on two cores (four for `jv_sched`) of a shared machine. `jv_vrf` ran with the placement and port references above, its third configuration. Its earlier two attempts placed the macros by the flow: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit. `jv_sched` had two attempts on earlier RTL at 52% utilization and a placement density of 0.60, which met setup at global route and stalled in detailed route with 7,000 to 11,800 violations in the pin access of M2 and M3. The third, on the current RTL at 40% and 0.45, met setup (+3.2 ps) and hold (+16.3 ps) at global route with no overflow (M2 51%, M3 44%, M4 21%, the layers above 9% or less). Its detailed route went from 20,306 violations after the first pass to 3,738 and 2,790, most of them end-of-line keep-out on M2 (1,515) and spacing on M3 (310) and M1 (78), and it was stopped in its fourth pass (2,040 at 30%), after 161 minutes and at 17.5 GB, to free the machine for the closing checks. Whether it would have ended with no violation, and with what setup slack after routing from +3.2 ps at global route, is not known. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
@@ -172,7 +172,7 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 - `corner_multi_trap/14` misses the trap-latency bound by two cycles (22, bound 20). Context 2's conflict-free op (tag 5e) becomes oldest in 5204 with a lead and an urgent lead of 1,024, its step, because its previous op was granted while contexts 0, 1 and 3 had no ready op, so it is a whole step ahead and is not urgent, a case the specification leaves out (Trap latency). A notice of context 3 withholds it in 5204, context 3's op with four read cycles holds the slot from 5205 to 5208, a notice of context 1 withholds it in 5209, context 1's op with four read cycles holds the slot from 5210 to 5213 and context 0's urgent op from 5214 to 5215. Each of them is granted at lead 0, which leaves context 2's urgent lead at its step, so the op is selected in 5216 (w = 12 = 1 + 4 + 1 + 4 + 2) and recorded at 5216 + 2 + 8 = 5226. Letting a context exactly one step ahead take urgent grants passes this run but moves `target_trap_isolation_4211` past its bound and `trap_latency_weight1/1` and `trap_latency_4211_conflict_w2/3` to 21 cycles.
 - The trap-latency bound of 20 cycles is not met in two cases that the specification leaves out (Trap latency and Convert ops), both found by working the read-port rule through by hand. An urgent convert op of another context whose banks meet an FMA op's banks holds that op until it is urgent, and its groups may then take the op's first ports in two cycles, in each of which another op may take the free slot for up to six read cycles, so the op is selected by a wait of 24 - k for k read cycles and recorded up to 32 cycles after it became oldest. A CVT.N that traps is recorded by O + 13 + 6u + 2v, where u counts urgent FMA ops of other contexts on its source ports and v other urgent convert ops, which passes 20 when 6u + 2v is more than 7. No directed test reaches the FMA case.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. Such waits reach 61 cycles in the random mixes (`random_mix/11`) and 755 in the stress tests (`stress_backpressure/12`).
-- `make pnr` has not passed for `jv_sched` after three attempts. On the current RTL, at 40% utilization and a placement density of 0.45 (3fd5e51), it met setup (+3.2 ps) and hold (+16.3 ps) at global route with no overflow, and its detailed route was stopped in its fourth pass with 2,040 violations left, falling from 20,306, 3,738 and 2,790 after the first three, most of them end-of-line keep-out on M2. The two earlier attempts, on earlier RTL at 52% and 0.60, stalled in detailed route with 7,000 to 11,800 violations. Its detailed route needs about 18 GB with four threads at the reduced size, so it cannot run beside the other closing checks on this machine. `jv_vmem`, which gained its index and check units and a reworked store unit since its last finished layout (0197b8b), met setup (+1.6 ps) and hold (+19.7 ps) at global route with no overflow on the current RTL (7f1e76c, first attempt at the default 50% utilization), and its detailed route had 8,837 violations after its first pass; it had not finished when this list was written.
+- `make pnr` has not passed for `jv_sched` after three attempts. On the current RTL, at 40% utilization and a placement density of 0.45 (3fd5e51), it met setup (+3.2 ps) and hold (+16.3 ps) at global route with no overflow, and its detailed route was stopped in its fourth pass with 2,040 violations left, falling from 20,306, 3,738 and 2,790 after the first three, most of them end-of-line keep-out on M2. The two earlier attempts, on earlier RTL at 52% and 0.60, stalled in detailed route with 7,000 to 11,800 violations. Its detailed route needs about 18 GB with four threads at the reduced size, so it cannot run beside the other closing checks on this machine.
 - The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks. On the netlist of 919bb4c, `make gates` has not been seen to pass in one run: its Verilator build, which needs about 8 GB, was stopped once by a memory guard while a layout held the machine, and was finished in the same folder by the same make command, after which the reset check, `smoke` and `trap_rollback` passed.
 - The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context and by 360 to 1,080 more with every trap, depending on that context's weight.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
