@@ -124,7 +124,7 @@ Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from 919bb4c
 
 The FMA heads are the largest structure of `jv_sched` because each plans its op's first read cycle and meets its ports with those of every convert head, so that the grant and the convert pick only select among the results. The three largest structures of `jv_rename` sit in its own module. The reorder-buffer fields read only at commit (tag, destination and the new and old registers) sit in one macro per context behind the RAM wrapper, and the four convert queues, which see one dispatch and one pop per cycle, share one macro.
 
-Gate-level simulation (`make gates`) of that netlist: the reset check, started from X in Icarus with the ASAP7 cell models and with every port of `jv_top` connected and every input driven, leaves reset with every output known and STATUS and ERROR at their reset values (123 s). On the netlist, `smoke` (212 cycles) and `trap_rollback` (eight overflow traps of one context rolled back beside a streaming context, 692 cycles) pass in Verilator, with no error. The Verilator build of the netlist needs about 8 GB. In this run it was stopped once by a memory guard while a layout held 17 GB of the machine and was finished in the same build folder with the same make command (49 and 8 minutes), so `make gates` has not been seen to pass in one go on this netlist. The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). On the RTL built without the bound checkers and run with `+jv_ports_only`, `smoke` and `trap_rollback` pass. For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
+Gate-level simulation (`make gates`) of that netlist, in one run of 50 minutes with a peak of 8.2 GB: the reset check, started from X in Icarus with the ASAP7 cell models and with every port of `jv_top` connected and every input driven, leaves reset with every output known and STATUS and ERROR at their reset values (94 s). After a Verilator build of the netlist of 48 minutes, `smoke` (212 cycles) and `trap_rollback` (eight overflow traps of one context rolled back beside a streaming context, 692 cycles) pass on the netlist with no error. The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). On the RTL built without the bound checkers and run with `+jv_ports_only`, `smoke` and `trap_rollback` pass. For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
 
 Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast corner BC, one configuration `syn/pnr/config.mk` and the constraints `syn/jv.sdc` with separate minimum and maximum delays on every port): each unit is laid out alone, `jv_fma` as one of its sixteen identical lanes, and `jv_sched` and `jv_rename` at the reduced size of the layout build (specification, Configuration). The ports of the block itself get 900 ps of input and output delay, with a minimum of 50 ps at the inputs and 0 ps at the outputs. Every net between two units has one budget in `syn/jv.sdc`, the latest and the earliest arrival at the driving unit's port. The driving unit is held to both by its output delay, and every receiving unit assumes both as its input delay with 100 ps of wire added to the latest, so that driver, wire and receiver share the 2,500 ps cycle. Register outputs arrive by 200 ps (150 ps for `flush`), outputs behind a few gates by 400 to 650 ps, and outputs that follow the unit's own inputs (dispatch, operands, grants, completion, register-file ports) by 800 to 1,500 ps. The earliest arrival is 25 ps, below a register's clock-to-output at the fast corner, except on nets that reach a macro, whose hold time is 50 ps: 50 ps at the register file's inputs, 40 ps for the results and the load data that reach it through one gate of the write-port select, 60 ps for `iq_uop` and `disp_bus`, and 150 ps for the register file's read data, which leaves its macros 218 ps after the clock. Six unit outputs that are gated by `rst_n` (`iq_valid`, the valid, flags and overflow outputs of `jv_fma` and the valid output of `jv_cvt`) have a false path from the reset, with its reason in the SDC. The port delays count from the clock at one of the unit's own registers, because the logic on the far side of every port sits on the same clock tree. The ports of `jv_vrf` count from the clock pin of the macro that each one reaches or leaves, because with 32 macros the skew inside the unit's own tree is larger than the macros' hold time, and a single reference made it a hold violation at every port behind a later clock pin (after the clock tree of the run below the macro clock pins are reached from 206 to 324 ps at the fast corner, and the old reference fails 187 write-data pins by up to 24 ps where the new one fails none). `jv_vrf` is not sized by utilization: `syn/pnr/jv_vrf_place.tcl` places its macros in one row per bank, in pairs that face each other across a routing channel on their pin edge (every signal pin of the macro is on one edge), and puts the ports of banks 0 and 1 on the bottom edge and those of banks 2 and 3 on the top, each pair's ports across the end of its own channel. The whole-block synthesis above times these paths end to end. The reset is timed from placement on. `syn/pnr/report.sh` prints one line per unit from the flow's reports and fails on a missing report or a missed unit.
 
@@ -173,7 +173,7 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 - The trap-latency bound of 20 cycles is not met in two cases that the specification leaves out (Trap latency and Convert ops), both found by working the read-port rule through by hand. An urgent convert op of another context whose banks meet an FMA op's banks holds that op until it is urgent, and its groups may then take the op's first ports in two cycles, in each of which another op may take the free slot for up to six read cycles, so the op is selected by a wait of 24 - k for k read cycles and recorded up to 32 cycles after it became oldest. A CVT.N that traps is recorded by O + 13 + 6u + 2v, where u counts urgent FMA ops of other contexts on its source ports and v other urgent convert ops, which passes 20 when 6u + 2v is more than 7. No directed test reaches the FMA case.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. Such waits reach 61 cycles in the random mixes (`random_mix/11`) and 755 in the stress tests (`stress_backpressure/12`).
 - `make pnr` has not passed for `jv_sched` after three attempts. On the current RTL, at 40% utilization and a placement density of 0.45 (3fd5e51), it met setup (+3.2 ps) and hold (+16.3 ps) at global route with no overflow, and its detailed route was stopped in its fourth pass with 2,040 violations left, falling from 20,306, 3,738 and 2,790 after the first three, most of them end-of-line keep-out on M2. The two earlier attempts, on earlier RTL at 52% and 0.60, stalled in detailed route with 7,000 to 11,800 violations. Its detailed route needs about 18 GB with four threads at the reduced size, so it cannot run beside the other closing checks on this machine.
-- The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks. On the netlist of 919bb4c, `make gates` has not been seen to pass in one run: its Verilator build, which needs about 8 GB, was stopped once by a memory guard while a layout held the machine, and was finished in the same folder by the same make command, after which the reset check, `smoke` and `trap_rollback` passed.
+- The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks.
 - The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context and by 360 to 1,080 more with every trap, depending on that context's weight.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
