@@ -2,7 +2,7 @@
 
 Joinville-VPU is a vector floating-point unit shared by four scalar cores of a language-model inference chip. It has sixteen fused bf16 x bf16 + fp32 multiply-add lanes, a chained fp32-to-bf16 narrowing convert, and 512-bit vector registers renamed over a 160-entry physical register file. Overflow traps are precise per context, and four contexts share the unit by weighted fair arbitration. Beside it sits a vector load-store unit (`jv_lsu`) for the same four contexts, with strided and indexed access, a shared TLB with faults precise to the element, and one AXI4 manager port. The cluster top (`jv_cluster`) joins the two and gives each core one issue port. It is written in Verilog-2005 for ASAP7 at 400 MHz.
 
-The vector unit (`jv_top`) is release 1.0 with its scheduler defects fixed and the memory ops of the load-store unit added. The load-store unit and the cluster are new and not yet released: the load-store unit passes most of its own testbench, and most cluster tests still fail. The targets that are missed and the checks that do not pass are listed under Known issues.
+The vector unit (`jv_top`) is release 1.0 with its scheduler defects fixed and the memory ops of the load-store unit added. The load-store unit and the cluster are new and not yet released: 4 of the 35 cluster runs and 1 of the 51 runs of the load-store unit's testbench fail, each listed under Known issues. The targets that are missed and the checks that do not pass are listed under Known issues.
 
 ```
  core 0..3 --issue--> jv_issue --> jv_rename --dispatch--> jv_sched --select--> jv_vrf --operands--> jv_fma (16 lanes, 5 stages)
