@@ -169,7 +169,7 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles cannot be guaranteed for bank-conflicting ops of a weight-1 context at 4:2:1:1, the case the specification exempts. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). No test fails on it: with one conflict per op the worst is 19 cycles (`trap_latency_weight1`).
 - The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 by four traps, of 21, 21, 25 and 27 cycles, each in a case that the specification leaves out (Trap latency). Context 3's op with four read cycles (tag a9) becomes oldest in 1153 with an urgent lead of 768, below its step. Context 0's op with three read cycles is granted by its smaller lead in 1153 and holds the slot to 1155, and context 1's op with four read cycles is granted by its lead in 1156, a cycle before context 3's op turns urgent, and holds the slot to 1159. Context 2's urgent op has been oldest since 1151 and goes first in 1160 and 1161, so context 3's op is selected in 1162 (w = 9 = 3 + 4 + 2) and recorded at 1162 + 4 + 8 = 1174. Context 3's conflict-free op (tag 20) becomes oldest in 1717, in the same cycle as context 2's op with three read cycles. A notice of context 0 withholds the grant in 1717, and context 0's ops with three and four read cycles, both granted by lead before the two ops turn urgent in 1722, hold the slot from 1718 to 1720 and from 1721 to 1724. Both urgent ops have then waited eight cycles, and context 2's goes first by its smaller lead (257 against 1,280) from 1725 to 1727, so context 3's op is selected in 1728 (w = 11 = 1 + 3 + 4 + 3) and recorded at 1728 + 2 + 8 = 1738. Context 1 (weight 2) becomes oldest in 1782 with an op of three read cycles (tag a5) and an urgent lead of 512, its step, raised by its own grants in 1755 and 1770, so it is a whole step ahead and not urgent. Context 2's op with five read cycles, granted in 1778, holds the slot to 1782. Context 0's op with four read cycles is granted at lead 0 in 1783 and holds the slot to 1789, because context 0's own convert groups take its read ports in 1785, 1786 and 1788, which the read-port meetings allow while no other context's oldest op is near urgent. A notice of context 0 withholds the grant in 1790. Context 0's next op with four read cycles is granted in 1791 at lead 256, which lowers context 1's urgent lead to 256, and it holds the slot to 1795. A convert group of context 2 takes one of those cycles (1792), because the registered near-urgent flag follows the lowered urgent lead a cycle late (specification, Trap latency). Context 1's op is selected in 1796 (w = 14 = 1 + 7 + 1 + 5) and recorded at 1796 + 3 + 8 = 1807. Context 3 (weight 1) becomes oldest in 2457 with an op of four read cycles (tag d6) and an urgent lead of 1,792 built from its own executed grants, rate-tier grants included (specification, Trap latency). The grants of contexts 2, 0, 0 and 1 in 2458, 2465, 2467 and 2470 lower it by 256 each, to 768 in 2471, below the step of 1,024, so the op is selected in 2472 (w = 15) and recorded at 2472 + 4 + 8 = 2484.
-- `corner_multi_trap/14` misses the trap-latency bound by two cycles (22, bound 20). Context 2's conflict-free op (tag 5e) becomes oldest in 5204 with a lead and an urgent lead of 1,024, its step, because its previous op was granted while contexts 0, 1 and 3 had no ready op, so it is a whole step ahead and is not urgent, a case the specification leaves out (Trap latency). A notice of context 3 withholds it in 5204, context 3's op with four read cycles holds the slot from 5205 to 5208, a notice of context 1 withholds it in 5209, context 1's op with four read cycles holds the slot from 5210 to 5213 and context 0's urgent op from 5214 to 5215. Each of them is granted at lead 0, which leaves context 2's urgent lead at its step, so the op is selected in 5216 (w = 12 = 1 + 4 + 1 + 4 + 2) and recorded at 5216 + 2 + 8 = 5226. Letting a context exactly one step ahead take urgent grants passes this run but moves `target_trap_isolation_4211` past its bound and `trap_latency_weight1/1` and `trap_latency_4211_conflict_w2/3` to 21 cycles.
+- `corner_multi_trap/14` misses the trap-latency bound by two cycles (22, bound 20). It passed in release 1.0 and with the scheduler changes alone, and fails since they were merged with the memory ops of the load-store unit. Context 2's conflict-free op (tag 5e) becomes oldest in 5204 with a lead and an urgent lead of 1,024, its step, because its previous op was granted while contexts 0, 1 and 3 had no ready op, so it is a whole step ahead and is not urgent, a case the specification leaves out (Trap latency). A notice of context 3 withholds it in 5204, context 3's op with four read cycles holds the slot from 5205 to 5208, a notice of context 1 withholds it in 5209, context 1's op with four read cycles holds the slot from 5210 to 5213 and context 0's urgent op from 5214 to 5215. Each of them is granted at lead 0, which leaves context 2's urgent lead at its step, so the op is selected in 5216 (w = 12 = 1 + 4 + 1 + 4 + 2) and recorded at 5216 + 2 + 8 = 5226. Letting a context exactly one step ahead take urgent grants passes this run but moves `target_trap_isolation_4211` past its bound and `trap_latency_weight1/1` and `trap_latency_4211_conflict_w2/3` to 21 cycles.
 - The trap-latency bound of 20 cycles is not met in two cases that the specification leaves out (Trap latency and Convert ops), both found by working the read-port rule through by hand. An urgent convert op of another context whose banks meet an FMA op's banks holds that op until it is urgent, and its groups may then take the op's first ports in two cycles, in each of which another op may take the free slot for up to six read cycles, so the op is selected by a wait of 24 - k for k read cycles and recorded up to 32 cycles after it became oldest. A CVT.N that traps is recorded by O + 13 + 6u + 2v, where u counts urgent FMA ops of other contexts on its source ports and v other urgent convert ops, which passes 20 when 6u + 2v is more than 7. No directed test reaches the FMA case.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. Such waits reach 61 cycles in the random mixes (`random_mix/11`) and 755 in the stress tests (`stress_backpressure/12`).
 - `make pnr` has not passed for `jv_sched` after three attempts. On the current RTL, at 40% utilization and a placement density of 0.45 (3fd5e51), it met setup (+3.2 ps) and hold (+16.3 ps) at global route with no overflow, and its detailed route was stopped in its fourth pass with 2,040 violations left, falling from 20,306, 3,738 and 2,790 after the first three, most of them end-of-line keep-out on M2. The two earlier attempts, on earlier RTL at 52% and 0.60, stalled in detailed route with 7,000 to 11,800 violations. Its detailed route needs about 18 GB with four threads at the reduced size, so it cannot run beside the other closing checks on this machine.
