@@ -135,11 +135,11 @@ Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast
 | `jv_fma_lane` | 417e221 | 1 | 7,189 | 0 | 51% | yes | 0 | +215.7 / +13.3 | +475.3 / +17.5 | 40 min |
 | `jv_cvt` | 417e221 | 1 | 4,735 | 0 | 58% | yes | 0 | +45.8 / +10.2 | +126.6 / +16.8 | 28 min |
 | `jv_csr` | 417e221 | 1 | 6,546 | 0 | 53% | yes | 0 | +41.7 / +56.4 | +127.2 / +38.1 | 49 min |
-| `jv_vrf` | 7f1e76c | 3 | 12,539 | 32 | 39%, macros placed by hand | yes | 0 | +73.9 / +43.1 | +122.2 / +19.1 | 75 min |
-| `jv_vmem` | 7f1e76c | 1 | 37,065 | 4 | 52% | yes | 0 | +15.9 / +53.1 | +89.7 / +14.6 | 259 min |
+| `jv_vrf` | 445390b | 3 | 12,539 | 32 | 39%, macros placed by hand | yes | 0 | +73.9 / +43.1 | +122.2 / +19.1 | 25 min |
+| `jv_vmem` | 445390b | 1 | 37,065 | 4 | 52% | yes | 0 | +15.9 / +53.1 | +89.7 / +14.6 | 57 min |
 | `jv_sched`, layout build | 3fd5e51 | 3 | 56,964 at global route | 1 | 41% | not finished: 2,790 violations after three passes of the detailed route | | +3.2 / +16.3 at global route | | 47 min to global route, stopped after 161 min of detailed route |
 
-Every row ran on the RTL and constraints that its unit has in this commit. Since 417e221 and 7f1e76c, `rtl/` changed only in the scheduler and in the configuration checks of `jv_top`, which create no logic. Commit 3fd5e51 is 919bb4c with the scheduler's layout settings, and since then the scheduler changed only in comments and in two signal names of its FMA arbiter. `syn/jv.sdc` changed only in a comment. Each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it. Run times are the sums of the flow's steps on two cores (four for `jv_sched`) of a shared machine. `jv_vrf` ran with the placement and port references above, its third configuration. Its earlier two attempts placed the macros by the flow: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit. `jv_sched` had two attempts on earlier RTL at 52% utilization and a placement density of 0.60, which met setup at global route and stalled in detailed route with 7,000 to 11,800 violations in the pin access of M2 and M3. The third, on the current RTL at 40% and 0.45, met setup (+3.2 ps) and hold (+16.3 ps) at global route with no overflow (M2 51%, M3 44%, M4 21%, the layers above 9% or less). Its detailed route went from 20,306 violations after the first pass to 3,738 and 2,790, most of them end-of-line keep-out on M2 (1,515) and spacing on M3 (310) and M1 (78), and it was stopped in its fourth pass (2,040 at 30%), after 161 minutes and at 17.5 GB, to free the machine for the closing checks. Whether it would have ended with no violation, and with what setup slack after routing from +3.2 ps at global route, is not known. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
+The commit of each row is the commit that the layout ran on, and each is in the history of this branch. At that commit the unit's RTL, `syn/jv.sdc`, `syn/pnr/config.mk` and the unit's settings in `syn/pnr/pnr.mk` are those of the run, and `make pnr-UNIT` at that commit repeats it. Since 417e221, `rtl/` changed only in the scheduler and in the configuration checks of `jv_top`, which create no logic, `syn/jv.sdc` only in a comment, and `syn/pnr/pnr.mk` only in the scheduler's settings. Commit 3fd5e51 is 919bb4c with the scheduler's layout settings, and since then the scheduler changed only in comments and in two signal names of its FMA arbiter. Each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it. Run times are the sums of the flow's steps on two cores (three for `jv_vmem`, four for `jv_sched`) of a shared machine. The detailed route of `jv_vmem` was stopped once by the machine's out-of-memory killer and started again from the global route, and its run time counts the second run. `jv_vrf` ran with the placement and port references above, its third configuration. Its earlier two attempts placed the macros by the flow: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit. `jv_sched` had two attempts on earlier RTL at 52% utilization and a placement density of 0.60, which met setup at global route and stalled in detailed route with 7,000 to 11,800 violations in the pin access of M2 and M3. The third, on the current RTL at 40% and 0.45, met setup (+3.2 ps) and hold (+16.3 ps) at global route with no overflow (M2 51%, M3 44%, M4 21%, the layers above 9% or less). Its detailed route went from 20,306 violations after the first pass to 3,738 and 2,790, most of them end-of-line keep-out on M2 (1,515) and spacing on M3 (310) and M1 (78), and it was stopped in its fourth pass (2,040 at 30%), after 161 minutes and at 17.5 GB, to free the machine for the closing checks. Whether it would have ended with no violation, and with what setup slack after routing from +3.2 ps at global route, is not known. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 
 ## Checks
 
