@@ -29,22 +29,26 @@ module jv_sched_predict_chk (
   generate
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin : g_ctx
       logic granted_reg;
-      int   expected_reg;
+      logic [ROB_W-1:0] rob_reg;
+      logic checked_reg;
+      logic wait_reg;
+      int expected_reg;
 
-      // the sources of a granted op were written before its grant cycle, so the testbench holds
-      // their data when the grant is sampled
+      // a source drained from a write buffer in the grant cycle reaches the testbench's copy of the
+      // register data at the end of that cycle, so the prediction is asked for a cycle later
       always_ff @(posedge clk) begin
         granted_reg  <= rst_n && op_grant[ctx] && !flush[ctx];
+        rob_reg      <= head_entry[ctx*ENTRY_W+`JV_FQ_ROB+:ROB_W];
+        checked_reg  <= rst_n && granted_reg;
+        wait_reg     <= select_wait[ctx];
         expected_reg <= -1;
-        if (rst_n && op_grant[ctx] && !flush[ctx])
-          expected_reg <= jv_tb_select_hold(ctx, int'(head_entry[ctx*ENTRY_W+`JV_FQ_ROB+:ROB_W]));
+        if (rst_n && granted_reg) expected_reg <= jv_tb_select_hold(ctx, int'(rob_reg));
       end
 
       a_select_hold_predicted :
-      assert property (disable iff (!rst_n) granted_reg && expected_reg >= 0 |->
-          select_wait[ctx] == expected_reg[0])
+      assert property (disable iff (!rst_n) checked_reg && expected_reg >= 0 |-> wait_reg == expected_reg[0])
       else $error("ctx %0d: select hold %0d after an FMA grant, the testbench's register data give %0d", ctx,
-                  select_wait[ctx], expected_reg);
+                  wait_reg, expected_reg);
     end
   endgenerate
 
