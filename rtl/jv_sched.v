@@ -79,6 +79,7 @@ module jv_sched (
   localparam CNT_W = $clog2(`JV_UQ_DEPTH) + 1;
   localparam RESV_N = 7;
   localparam RESV_AHEAD = 4;
+  localparam SUM_W = `JV_SUM_W;
 
   function automatic [BANK_N-1:0] port_banks;
     input [PORT_N-1:0] ports;
@@ -113,7 +114,6 @@ module jv_sched (
   reg [2*PREG_N-1:0] ready_next;
 
   // exponent summaries, three per register half
-  localparam SUM_W = 3;
   reg [SUM_W*2*PREG_N-1:0] summary_reg;
   reg [SUM_W*2*PREG_N-1:0] summary_next;
 
@@ -152,6 +152,15 @@ module jv_sched (
   wire [PORT_N-1:0] drain;
   reg [PORT_N-1:0] load_write;
 
+  // halves of the arriving convert result that enter a write buffer with their drain booked for
+  // the next cycle, and their summaries, which the drain writes a cycle after the ready bits
+  reg [1:0] booked_halves;
+  wire [PREG_W-1:0] arrive_pd = cvt_out_tag[`JV_XTAG_PD];
+  reg [1:0] booked_halves_reg;
+  reg [PREG_W-1:0] booked_pd_reg;
+  reg [2*SUM_W-1:0] booked_summary;
+  reg [2*SUM_W-1:0] booked_summary_reg;
+
   jv_sched_fma u_fma (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -165,6 +174,9 @@ module jv_sched (
       .fma_room          (fma_room),
       .ready             (ready_reg),
       .summary           (summary_reg),
+      .booked_halves     (booked_halves_reg),
+      .booked_pd         (booked_pd_reg),
+      .booked_summary    (booked_summary_reg),
       .block_rd_bank     (port_banks(st_block_port)),
       .block_wr_bank     (port_banks(ld_block_port)),
       .cvt_wr_bank       (cvt_block_wr_bank),
@@ -176,6 +188,8 @@ module jv_sched (
       .wb_overflow       (fma_out_valid & fma_out_ovf),
       .note              (cvt_write | drain | load_write),
       .note_row          (vrf_wr_row),
+      .note_booked       (booked_halves),
+      .note_booked_pd    (arrive_pd),
       .hold_port         (fma_hold_port),
       .urgent_hold_port  (fma_urgent_hold_port),
       .rd_en_next        (fma_rd_en_next),
@@ -216,6 +230,7 @@ module jv_sched (
   wire [    2*PORT_N-1:0] buffer_count;
   wire [      PORT_N-1:0] buffer_aged;
   wire                    arrive_valid;
+  wire                    arrive_due;
   wire [             1:0] arrive_halves;
   wire [             1:0] arrive_direct;
   wire [      PORT_N-1:0] direct_next;
@@ -235,6 +250,9 @@ module jv_sched (
       .cvt_room        (cvt_room),
       .ready_next      (ready_next),
       .summary         (summary_reg),
+      .booked_halves   (booked_halves_reg),
+      .booked_pd       (booked_pd_reg),
+      .booked_summary  (booked_summary_reg),
       .rob_head        (rob_head),
       .rob_head_valid  (rob_head_valid),
       .hold_port       (fma_hold_port),
@@ -260,6 +278,7 @@ module jv_sched (
       .cvt_in_data     (cvt_in_data),
       .cvt_out_valid   (cvt_out_valid),
       .arrive_valid    (arrive_valid),
+      .arrive_due      (arrive_due),
       .arrive_halves   (arrive_halves),
       .arrive_direct   (arrive_direct),
       .direct_next     (direct_next),
@@ -274,15 +293,17 @@ module jv_sched (
   );
 
   // a narrowed group sits in the low half of the result whichever half it writes
-  wire [PREG_W-1:0] arrive_pd = cvt_out_tag[`JV_XTAG_PD];
   wire [ROW_W-1:0] arrive_row = arrive_pd[PREG_W-1:BANK_W];
   wire arrive_narrow = cvt_out_kind == `JV_CVTK_NARROW;
   wire [    2*HALF_W-1:0] arrive_data = arrive_narrow ?
                                         {cvt_out_result[0+:HALF_W], cvt_out_result[0+:HALF_W]} :
                                         cvt_out_result;
   reg [PORT_N-1:0] buffer_insert;
+  reg [PORT_N-1:0] direct_due;
   wire [PORT_N*ROW_W-1:0] drain_row;
   wire [PORT_N*HALF_W-1:0] drain_data;
+  wire [PORT_N-1:0] book_next;
+  reg [PORT_N-1:0] booked_ports;
   // the state below is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2*PORT_N-1:0] buffer_valid;
@@ -294,13 +315,30 @@ module jv_sched (
   integer write_port;
   integer read_port;
   integer set_port;
+  integer booked_port;
 
   always @* begin
     for (port = 0; port < PORT_N; port = port + 1) begin
       cvt_write[port] = arrive_valid & (arrive_pd[BANK_W-1:0] == port[PORT_W-1:1]) &
                         arrive_halves[port[0]] & arrive_direct[port[0]];
+      direct_due[port] = arrive_due & (arrive_pd[BANK_W-1:0] == port[PORT_W-1:1]) &
+                         arrive_halves[port[0]] & arrive_direct[port[0]];
       buffer_insert[port] = arrive_valid & (arrive_pd[BANK_W-1:0] == port[PORT_W-1:1]) &
                             arrive_halves[port[0]] & ~arrive_direct[port[0]];
+    end
+  end
+
+  // a result that misses its direct write but drains in the next cycle sets its ready bits and
+  // notice now, as the direct write would have, because a reader selected in the next cycle
+  // reads the file one cycle after its select. the test leaves out the convert's valid, which
+  // the out stage already knows, to keep its fanout off the write-port grants
+  always @* begin
+    booked_halves = 2'b00;
+    for (booked_port = 0; booked_port < PORT_N; booked_port = booked_port + 1) begin
+      booked_ports[booked_port] = arrive_due & arrive_halves[booked_port[0]] &
+          ~arrive_direct[booked_port[0]] & (arrive_pd[BANK_W-1:0] == booked_port[PORT_W-1:1]) &
+          book_next[booked_port];
+      booked_halves[booked_port[0]] = booked_halves[booked_port[0]] | booked_ports[booked_port];
     end
   end
 
@@ -317,6 +355,7 @@ module jv_sched (
       .direct_next(direct_next),
       .block_port(ld_block_port),
       .drain(drain),
+      .book_next(book_next),
       .drain_row(drain_row),
       .drain_data(drain_data),
       .count(buffer_count),
@@ -329,15 +368,19 @@ module jv_sched (
   // write ports: fma writeback, convert result, write buffer, load beat
   reg [PORT_N-1:0] fma_write;
   reg [PORT_N-1:0] port_taken;
+  reg [PORT_N-1:0] load_blocked;
 
+  // the load grant takes a direct convert write from the scheduler's own out stage, because
+  // the convert's valid comes late and also drives the wide write-data selects
   always @* begin
     for (taken_port = 0; taken_port < PORT_N; taken_port = taken_port + 1) begin
-      fma_write[taken_port]  = wb_valid & (wb_pd[BANK_W-1:0] == taken_port[PORT_W-1:1]);
+      fma_write[taken_port] = wb_valid & (wb_pd[BANK_W-1:0] == taken_port[PORT_W-1:1]);
       port_taken[taken_port] = fma_write[taken_port] | cvt_write[taken_port] | drain[taken_port];
+      load_blocked[taken_port] = fma_write[taken_port] | direct_due[taken_port] | drain[taken_port];
     end
   end
 
-  assign ld_wr_gnt = ld_wr_req & ~port_taken[ld_port];
+  assign ld_wr_gnt = ld_wr_req & ~load_blocked[ld_port];
 
   always @* begin
     for (write_port = 0; write_port < PORT_N; write_port = write_port + 1) begin
@@ -405,6 +448,7 @@ module jv_sched (
                                                   disp_opc == `JV_UOPC_CVT_W);
 
   integer row;
+  integer preg;
 
   always @* begin
     ready_next = ready_reg;
@@ -413,6 +457,11 @@ module jv_sched (
         if (vrf_wr_en[set_port] && vrf_wr_row[set_port*ROW_W+:ROW_W] == row[ROW_W-1:0]) begin
           ready_next[2*(BANK_N*row+(set_port>>1))+(set_port&1)] = 1'b1;
         end
+      end
+    end
+    for (preg = 0; preg < PREG_N; preg = preg + 1) begin
+      if (arrive_pd == preg[PREG_W-1:0]) begin
+        ready_next[2*preg+:2] = ready_next[2*preg+:2] | booked_halves;
       end
     end
 
@@ -438,28 +487,36 @@ module jv_sched (
   localparam SLOT_N = HALF_W / 16;
   localparam [7:0] FIELD_PRODUCT = 8'd190;
   localparam [7:0] FIELD_ADDEND = 8'd254;
+
+  function automatic [SUM_W-1:0] half_summary;
+    input [HALF_W-1:0] data;
+    integer slot;
+    reg [7:0] field;
+    begin
+      half_summary = {SUM_W{1'b0}};
+      for (slot = 0; slot < SLOT_N; slot = slot + 1) begin
+        field = data[16*slot+7+:8];
+        if (slot % 2 == 0) begin
+          half_summary[`JV_SUM_E190] = half_summary[`JV_SUM_E190] | (field >= FIELD_PRODUCT);
+        end else begin
+          half_summary[`JV_SUM_O190] = half_summary[`JV_SUM_O190] | (field >= FIELD_PRODUCT);
+          half_summary[`JV_SUM_O254] = half_summary[`JV_SUM_O254] | (field >= FIELD_ADDEND);
+        end
+      end
+    end
+  endfunction
+
   reg [PORT_N*SUM_W-1:0] write_summary;
-  reg [7:0] field;
   integer sum_port;
-  integer slot;
   integer sum_row;
 
   always @* begin
     for (sum_port = 0; sum_port < PORT_N; sum_port = sum_port + 1) begin
-      write_summary[sum_port*SUM_W+:SUM_W] = {SUM_W{1'b0}};
-      for (slot = 0; slot < SLOT_N; slot = slot + 1) begin
-        field = vrf_wr_data[sum_port*HALF_W+16*slot+7+:8];
-        if (slot % 2 == 0) begin
-          write_summary[sum_port*SUM_W+`JV_SUM_E190] = write_summary[sum_port*SUM_W+`JV_SUM_E190] |
-              (field >= FIELD_PRODUCT);
-        end else begin
-          write_summary[sum_port*SUM_W+`JV_SUM_O190] = write_summary[sum_port*SUM_W+`JV_SUM_O190] |
-              (field >= FIELD_PRODUCT);
-          write_summary[sum_port*SUM_W+`JV_SUM_O254] = write_summary[sum_port*SUM_W+`JV_SUM_O254] |
-              (field >= FIELD_ADDEND);
-        end
-      end
+      write_summary[sum_port*SUM_W+:SUM_W] = half_summary(vrf_wr_data[sum_port*HALF_W+:HALF_W]);
     end
+    booked_summary = {
+      half_summary(arrive_data[HALF_W+:HALF_W]), half_summary(arrive_data[0+:HALF_W])
+    };
 
     summary_next = summary_reg;
     for (sum_port = 0; sum_port < PORT_N; sum_port = sum_port + 1) begin
@@ -475,10 +532,17 @@ module jv_sched (
   // a register read before its first write counts as able to overflow
   always @(posedge clk) begin
     if (!rst_n) begin
-      summary_reg <= {(SUM_W * 2 * PREG_N) {1'b1}};
+      summary_reg       <= {(SUM_W * 2 * PREG_N) {1'b1}};
+      booked_halves_reg <= 2'b00;
     end else begin
-      summary_reg <= summary_next;
+      summary_reg       <= summary_next;
+      booked_halves_reg <= booked_halves;
     end
+  end
+
+  always @(posedge clk) begin
+    booked_pd_reg      <= arrive_pd;
+    booked_summary_reg <= booked_summary;
   end
 
   // completion reports

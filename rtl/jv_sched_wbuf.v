@@ -12,6 +12,7 @@ module jv_sched_wbuf (
     input  wire [            `JV_PORT_N-1:0] direct_next,
     input  wire [            `JV_PORT_N-1:0] block_port,
     output wire [            `JV_PORT_N-1:0] drain,
+    output wire [            `JV_PORT_N-1:0] book_next,
     output wire [  `JV_PORT_N*`JV_ROW_W-1:0] drain_row,
     output wire [ `JV_PORT_N*`JV_HALF_W-1:0] drain_data,
     output wire [          2*`JV_PORT_N-1:0] count,
@@ -53,6 +54,7 @@ module jv_sched_wbuf (
       reg     [  WAIT_W-1:0] young_wait_reg;
       reg     [  WAIT_W-1:0] young_wait_next;
       reg     [   CTX_N-1:0] owed;
+      reg                    book;
 
       wire                   drain_now = drain_slot_reg & valid_reg[0] & ~flush[ctx_reg[0+:CTX_W]];
       wire                   keep_old = valid_reg[0] & ~drain_now & ~flush[ctx_reg[0+:CTX_W]];
@@ -91,6 +93,10 @@ module jv_sched_wbuf (
         // the next cycle's slot is known now, so the drain is booked a cycle ahead
         drain_slot_next = valid_next[0] & ~fma_next_bank[gport>>1] & ~direct_next[gport] &
                           ~block_port[gport];
+
+        // a result inserted now would drain in the next cycle
+        book = ~keep_old & ~keep_young & ~fma_next_bank[gport>>1] & ~direct_next[gport] &
+               ~block_port[gport];
 
         // cycles each entry has waited since it entered, up to the aged count
         if (keep_old) begin
@@ -137,6 +143,7 @@ module jv_sched_wbuf (
 
       assign owed_next[gport*CTX_N+:CTX_N]     = owed;
       assign drain[gport]                      = drain_now;
+      assign book_next[gport]                  = book;
       assign aged[gport]                       = wait_reg == AGED_WAIT;
       assign drain_row[gport*ROW_W+:ROW_W]     = row_reg[0+:ROW_W];
       assign drain_data[gport*HALF_W+:HALF_W]  = data_reg[0+:HALF_W];

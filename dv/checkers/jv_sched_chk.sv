@@ -54,6 +54,9 @@ module jv_sched_chk (
     input wire [                      2*`JV_PORT_N-1:0] buffer_valid,
     input wire [            2*`JV_PORT_N*`JV_CTX_W-1:0] buffer_ctx,
     input wire [                        `JV_PORT_N-1:0] buffer_insert,
+    input wire [                        `JV_PORT_N-1:0] booked_ports,
+    input wire [                                   1:0] booked_halves,
+    input wire [                        `JV_PREG_W-1:0] arrive_pd,
     input wire [                        `JV_PORT_N-1:0] drain,
     input wire [                        `JV_PORT_N-1:0] fma_write,
     input wire [                        `JV_PORT_N-1:0] cvt_write,
@@ -96,7 +99,8 @@ module jv_sched_chk (
     return index < 2 * `JV_PREG_N && bits[index];
   endfunction
 
-  // ready bits that the writes of this cycle set
+  // ready bits that the writes of this cycle set, and those of a convert result that enters a
+  // write buffer with its drain booked for the next cycle
   logic [2*`JV_PREG_N-1:0] write_mask;
   always_comb begin
     write_mask = '0;
@@ -104,6 +108,9 @@ module jv_sched_chk (
       if (vrf_wr_en[port] && vrf_wr_row[port*ROW_W+:ROW_W] < `JV_ROW_N) begin
         write_mask[2*(4*int'(vrf_wr_row[port*ROW_W+:ROW_W])+port/2)+port%2] = 1'b1;
       end
+    end
+    for (int half = 0; half < 2; half++) begin
+      if (booked_halves[half] && arrive_pd < `JV_PREG_N) write_mask[2*int'(arrive_pd)+half] = 1'b1;
     end
   end
 
@@ -223,8 +230,33 @@ module jv_sched_chk (
       a_same_row :
       assert property (disable iff (!rst_n)
         !(vrf_rd_en[port] && vrf_wr_en[port] && read_row == write_row));
+      // a result booked as it enters the buffer is ready from the drain cycle, and its drain is
+      // made in that cycle unless its context is flushed. one that enters unbooked does not
+      // drain in the next cycle
+      logic booked_reg;
+      logic unbooked_reg;
+      logic [ROW_W-1:0] booked_row_reg;
+      logic [CTX_W-1:0] booked_ctx_reg;
+      always_ff @(posedge clk) begin
+        booked_reg <= rst_n && booked_ports[port];
+        unbooked_reg <= rst_n && buffer_insert[port] && !booked_ports[port];
+        booked_row_reg <= arrive_pd[`JV_PREG_W-1:BANK_W];
+        booked_ctx_reg <= cvt_out_tag[`JV_XTAG_CTX];
+      end
+
+      a_booked_inserted :
+      assert property (disable iff (!rst_n) booked_ports[port] |-> buffer_insert[port]);
+      a_booked_drained :
+      assert property (disable iff (!rst_n) booked_reg |->
+          (drain[port] && write_row == booked_row_reg) || flush[booked_ctx_reg]);
+      a_unbooked_waits :
+      assert property (disable iff (!rst_n) unbooked_reg |-> !(drain[port] && write_row == booked_row_reg));
+      a_booked_ready :
+      assert property (disable iff (!rst_n) booked_reg && drain[port] |-> half_ready(
+          ready_reg, port, write_row
+      ));
       a_write_not_ready :
-      assert property (disable iff (!rst_n) vrf_wr_en[port] |-> !half_ready(
+      assert property (disable iff (!rst_n) vrf_wr_en[port] && !(booked_reg && drain[port]) |-> !half_ready(
           ready_reg, port, write_row
       ));
       a_read_ready :
@@ -383,6 +415,10 @@ module jv_sched_summary_chk (
     input wire [                  `JV_PORT_N-1:0] vrf_wr_en,
     input wire [        `JV_PORT_N*`JV_ROW_W-1:0] vrf_wr_row,
     input wire [       `JV_PORT_N*`JV_HALF_W-1:0] vrf_wr_data,
+    input wire [                  `JV_PORT_N-1:0] booked_ports,
+    input wire [                  `JV_PORT_N-1:0] drain,
+    input wire [                  `JV_PREG_W-1:0] booked_pd_reg,
+    input wire [               2*`JV_SUM_W-1:0] booked_summary_reg,
     input wire [`JV_SUM_W*2*`JV_PREG_N-1:0] summary_reg
 );
 
@@ -429,6 +465,18 @@ module jv_sched_summary_chk (
       else
         $error("summary of half %0d: %b, expected %b from the data written", written_index_reg, written_got,
                written_expected_reg);
+
+      // in the drain cycle of a result booked as it entered the buffer, the readers take its
+      // summary from the copy registered at the booking, which must match the data drained
+      logic booked_reg;
+      always_ff @(posedge clk) booked_reg <= rst_n && booked_ports[port];
+      wire [SUM_W-1:0] booked_got = booked_summary_reg[(port%2)*SUM_W+:SUM_W];
+
+      a_summary_booked :
+      assert property (disable iff (!rst_n) booked_reg && drain[port] |->
+          int'(booked_pd_reg) == half_index / 2 && booked_got == expected)
+      else $error("summary copy of p%0d half %0d in its drain cycle: %b, expected %b from the data drained to p%0d",
+                  booked_pd_reg, port % 2, booked_got, expected, half_index / 2);
     end
   endgenerate
 
