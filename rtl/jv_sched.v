@@ -370,13 +370,16 @@ module jv_sched (
   reg [PORT_N-1:0] port_taken;
   reg [PORT_N-1:0] load_blocked;
 
-  // the load grant takes a direct convert write from the scheduler's own out stage, because
-  // the convert's valid comes late and also drives the wide write-data selects
+  // the load grant takes the fma writeback from its booking and a direct convert write from
+  // the scheduler's own out stage, because both units' valids come late and also drive the wide
+  // write-data selects
   always @* begin
     for (taken_port = 0; taken_port < PORT_N; taken_port = taken_port + 1) begin
       fma_write[taken_port] = wb_valid & (wb_pd[BANK_W-1:0] == taken_port[PORT_W-1:1]);
       port_taken[taken_port] = fma_write[taken_port] | cvt_write[taken_port] | drain[taken_port];
-      load_blocked[taken_port] = fma_write[taken_port] | direct_due[taken_port] | drain[taken_port];
+      load_blocked[taken_port] = (resv_valid[0] & ~flush[resv_ctx[0+:CTX_W]] &
+                                  (resv_bank[0+:BANK_W] == taken_port[PORT_W-1:1])) |
+          direct_due[taken_port] | drain[taken_port];
     end
   end
 
