@@ -350,7 +350,7 @@ The rule for every meeting of two requests on one register-file read port, with 
      - Convert ops says that a new FMA op on the urgent convert's source banks is urgent, and that when its first read cycle meets one of the convert's groups it goes first only once it is due.
      - The convert bound that follows, in ``corner_convert_trap_latency``, ``trap_latency_urgent_convert_bank`` and ``trap_latency_two_urgent_converts`` and the trap-latency monitor in every top-level test.
    * - 42
-     - Group 1's destination half has a full write buffer, and a load write to that half has waited eight cycles. The last FMA writeback passes in O+12, the load write takes O+13, the drain booked in that cycle still gives way to it, and group 1 is selected after O+13, where the full-buffer case gave O+13 and a record by O+19.
+     - Group 1's destination half has a full write buffer, and a load write to that half has waited eight cycles. The last FMA writeback passes in O+12, the load write takes O+13, no drain is booked while it waits, and group 1 is selected after O+13, where the full-buffer case gave O+13 and a record by O+19.
      - low
      - The full-buffer case adds up to two cycles for each load write to the destination half that has waited eight cycles (architecture document, Convert ops).
      - Not covered by a directed test. The aged load write's own bound is asserted by ``a_ld_aged_served`` in every top-level test.
@@ -414,3 +414,38 @@ The text of Trap latency on the registered urgent and near-urgent flags, which r
      - low
      - The table states that when the slot is free in such a cycle another op can take it in place of the urgent op. For a context that was a whole step ahead this adds that op's read cycles, up to six, in a case left out of the wait. After a grant that uncovers a longer head op, the op granted instead counted in the flags of the cycle before, so the wait of 12 - k still holds (architecture document, Trap latency).
      - ``random_mix/233`` reaches the first case in 2520 and passes, because the op still meets its wait of 12 - k. No check fails on it, and no directed test reaches the case of the uncovered head op.
+
+Convert writes that keep their ready time
+-----------------------------------------
+
+The convert result that keeps its ready time when its write waits one cycle was reviewed against the whole architecture document, the unit interfaces document, the write meetings of the interface document and the requirements, before its RTL. The change serves the trap-isolation target of the chain tests (``trap_isolation_equal_chain_*`` and ``trap_isolation_4211_chain_*``), where the write meetings of the trapping context let a trap move another context's commits. Rows 49 to 52 are the faults found by the review. The fixes are in the specification.
+
+.. list-table:: Review of convert writes that keep their ready time
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 49
+     - A load write to bank 1 half 0 has waited seven cycles in D. Convert result R (register p, same half) misses its direct write in D because of an FMA writeback, its drain is booked for D+1, and p is set ready in D. In D+1 the load write turns aged and, as Pipeline and budgets then read, blocks convert writes to the half, so the load is written in D+1 and R drains in D+3 behind an FMA writeback in D+2. An FMA op selected in D+1 on p's early ready bit reads p in D+2 and gets its previous value.
+     - high
+     - A booked drain is always made in its cycle unless its context is flushed. An aged load write only stops new bookings, and its grant yields to a booked drain. Only a result that enters its buffer as the older entry with its drain booked for the next cycle sets its ready bits early (architecture document, Pipeline and budgets).
+     - The scheduler checker fails a booked drain that is not made in its cycle while its context is not flushed, and a write to a register half that is already ready other than such a drain. With these assertions the full top-level list ran with the RTL of this change: 412 runs passed, none failed, and the 23 runs of the known-failures list failed as listed. No directed test makes a load write turn aged in the cycle after a missed convert write.
+   * - 50
+     - In D an FMA writeback writes register q in bank 1 half 0 and sets its ready bits, summaries and notice, while convert result p of the same half, which missed its write, sets its ready bits and notice early. The half then sees two sets in one cycle, and the readiness notice, which feeds the grant in the FMA select path, compares one more register with each head op.
+     - low
+     - The early set is stated as a second ready-bit set per bank half, suppressed in its context's flush cycle like every ready-bit set. At most one result sets early per cycle, because one convert group leaves the unit per cycle. Its summaries are written at the drain, and in the drain cycle the overflow prediction and the convert's urgent test read them from a copy registered in the cycle of the early set (architecture document, Pipeline and budgets and Exponent summary).
+     - The scheduler checker compares the registered copy with the summaries of the drained data in every such drain cycle, and its ready-bit assertions run, in every top-level test (row 49). The timing of the added compare has not been measured.
+   * - 51
+     - ``cvt_pending`` also gates the start of an index packet, and an index read drives its read port in its grant cycle. If ``cvt_pending`` fell in the drain cycle and the packet's read were granted in that cycle, it would read the row in the cycle it is written.
+     - low
+     - ``cvt_pending`` is worked out a cycle ahead and leaves out an entry whose drain is booked, for the commit and the index packet alike. A packet starts through a register, so its first read comes in the cycle after its start at the earliest, after the drain (architecture document, Pipeline and budgets, and the unit interfaces document, Completion and Memory path and scheduler).
+     - The register-file checker fails a read and a write of one row on one port in one cycle, in every top-level test. No directed test starts an index packet in a drain cycle.
+   * - 52
+     - Context 0 has convert result X parked on bank 2 half 1 behind its FMA writebacks in D-1 and D. Context 1's result Y misses its write in D, X drains in D+1 and Y in D+2, so Y is ready a cycle later than with no meeting. After a trap of context 0, X and its writebacks are gone and Y is written directly in D. A result that meets FMA writebacks in consecutive cycles likewise drains after the next cycle.
+     - low
+     - Only a result that enters its buffer as the older entry with its drain booked for the next cycle keeps its ready time. The other cases are stated as left out (architecture document, Arbitration and isolation).
+     - No directed test reaches this case. In the chain tests context 0 writes only FMAW.VV, so it parks no convert result. With this change ``trap_isolation_equal_chain_ack0``, ``trap_isolation_equal_chain_ack16``, ``trap_isolation_4211_chain_ack0`` and ``trap_isolation_4211_chain_ack16`` pass, while ``trap_isolation_equal_chain_ack64``, ``trap_isolation_equal_chain_ack140``, ``trap_isolation_4211_chain_ack64`` and ``trap_isolation_4211_chain_ack140`` still fail on register placement and stay on the known-failures list.

@@ -919,7 +919,7 @@ Requests that meet
    * - traps in several contexts and commits in others
      - all take place; each context's rollback touches only that context
    * - an FMA writeback and a convert write or load beat on one bank half
-     - the FMA writes; the other waits in its buffer (see the architecture document, section Pipeline and budgets). A convert result that has waited three cycles holds new FMA selects that would write its bank off, except an urgent op's, and sends every convert result selected after that for its half into the buffer behind it. A load write that has waited eight cycles goes before a buffered convert result, and a younger one after it.
+     - the FMA writes; the other waits in its buffer (see the architecture document, section Pipeline and budgets). A convert result that enters the buffer as its older entry with its drain booked for the next cycle is ready, and its op can commit, as if it had been written in this cycle. Its exponent summaries are written at the drain. A convert result that has waited three cycles holds new FMA selects that would write its bank off, except an urgent op's, and sends every convert result selected after that for its half into the buffer behind it. A booked drain is made in its cycle unless its context is flushed. A load write that has waited eight cycles stops new drain bookings on the half and goes after a drain already booked, and a load write that has waited less goes after the buffered convert results.
    * - two of an FMA read, a convert read and a store or index read on one bank-half read port of the register file
      - each reads its own register; one reads in that cycle and the other waits, in the order of the read-port meetings (see the architecture document, section Pipeline and budgets)
    * - a counter read and its increment

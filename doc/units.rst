@@ -68,7 +68,7 @@ Four ports report element groups done to the reorder buffers: ``fma_done`` and `
 - ``ld_done`` is high in the cycle the beat is written to the register file.
 - ``st_done`` is high in the cycle the second half of the store has been read (both beats are then in the output buffer), or the cycle after the store's check arrived at the head of its context with a fault bit. Rename treats an ST as done on any event. A fault report has the exception bit set, and its group bit and lane give the lowest faulting 16-bit slot (slot = 16 x group + lane). A flush of the store's context withdraws a fault report in the flush cycle.
 
-``cvt_pending[c]`` is high while a convert result of context c waits in a write buffer. Rename does not commit context c while it is high.
+``cvt_pending[c]`` is high in every cycle in which a convert result of context c is in a write buffer and is not drained in that cycle. It is worked out in the cycle before, and leaves out an entry whose drain is booked for the cycle. Rename does not commit context c, and the memory path starts no index packet of context c, while it is high.
 
 Reorder state and rollback
 --------------------------
@@ -96,7 +96,7 @@ Memory path and scheduler
 
 ``st_rd_req``, ``st_rd_pd``, ``st_rd_half`` and ``st_rd_aged`` ask for one store read, held until ``st_rd_gnt`` (combinational). The read port is driven in the grant cycle and ``st_rd_data`` is valid the next cycle. Index reads share this port. A store and an index read take the request register in turn when both wait, and the two halves of a store follow each other. An index read whose context is flushed while it waits for its grant is withdrawn, and its beat is sent without a read.
 
-Inside the memory path, ``jv_vmem_check`` takes the check stream in its arrival cycle and holds the checks of live stores, sixteen per context, which is enough because the load-store unit sends the check of a live store only while the store holds one of its sixteen pending entries, and the store takes its check before it retires. It presents each context's oldest held check to the store unit (``chk_valid``, ``chk_fault``, ``chk_slot``), which takes it with ``chk_pop``. ``jv_vmem_index`` keeps the index order, the credit and the index queues, and hands the reads of one packet at a time to the store unit's request register (``ix_req_*``, taken with ``ix_req_take``, answered with ``ix_rsp_valid``).
+Inside the memory path, ``jv_vmem_check`` takes the check stream in its arrival cycle and holds the checks of live stores, sixteen per context, which is enough because the load-store unit sends the check of a live store only while the store holds one of its sixteen pending entries, and the store takes its check before it retires. It presents each context's oldest held check to the store unit (``chk_valid``, ``chk_fault``, ``chk_slot``), which takes it with ``chk_pop``. ``jv_vmem_index`` keeps the index order, the credit and the index queues, and hands the reads of one packet at a time to the store unit's request register (``ix_req_*``, taken with ``ix_req_take``, answered with ``ix_rsp_valid``). A packet starts through a register, so its first read is granted in the cycle after its start at the earliest.
 
 Counter events
 --------------
