@@ -77,9 +77,9 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | trap isolation, all four backlogged, acknowledge at once | at most 4 cycles | 0 at 1:1:1:1 (`target_trap_isolation_backlog_equal`); 0 to +10 at 4:2:1:1: missed (`target_trap_isolation_backlog_4211`) |
 | trap isolation, all four backlogged, acknowledge after 2, 16 and 64 cycles, four seeds each | at most 4 cycles | 0 to +4 in 8 of 12 runs at 1:1:1:1; +6 with 16 cycles where context 0 ends first, and -70, -168 and -340 in three runs where register placement changes after the rollback: missed; at 4:2:1:1 -10 to +12 with 2 cycles, -21 to +22 with 16 and -37 to +55 with 64: missed (`trap_isolation_*_backlog_*`) |
 | kept turns after a flush under TURN_LIMIT, all four backlogged at 1:1:1:1, 64-cycle acknowledge | more commits of contexts 1 to 3 in the 88 cycles after the flush when the turns end early, none when the limit exceeds h + 3 | +6 with 0, +6 with 256 rewritten to 4 during the turns, +3 with 32, +0 with 1023, each against the reset value 256 (`turn_limit`) |
-| trap isolation, context 1's dependent FMAW.VV/CVT.N chain beside context 0's FMAW.VV stream, two contexts active, acknowledge after 0, 16, 64 and 140 cycles | at most 4 cycles | -2 to +3 and -1 to +1 at 4:2:1:1 with 0 and 16 cycles; -9 to 0 with 64 and -14 to 0 with 140: missed; at 1:1:1:1 -7 to +3, -7 to +2, -6 to 0 and -11 to 0: missed (`trap_isolation_*_chain_*`) |
+| trap isolation, context 1's dependent FMAW.VV/CVT.N chain beside context 0's FMAW.VV stream, two contexts active, acknowledge after 0, 16, 64 and 140 cycles | at most 4 cycles | -3 to +2 and -2 to +2 at 1:1:1:1, -3 to +3 and -3 to 0 at 4:2:1:1 with 0 and 16 cycles; -6 to 0 and -8 to 0 at 1:1:1:1, -10 to 0 and -13 to 0 at 4:2:1:1 with 64 and 140 cycles: missed (`trap_isolation_*_chain_*`, commit d1d2225) |
 | trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
-| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 19 with bank conflicts, 19 at 4:2:1:1, 20 and 19 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 19 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 8 to 9 for a CVT.N overflow on a register-file source behind three streaming contexts (`corner_convert_trap_latency`); 15 and 10 with an urgent convert beside an urgent FMAW or a second urgent convert (`trap_latency_urgent_convert_bank`, `trap_latency_two_urgent_converts`); 19 in `corner_trap_ack` and 20 in `random_mix/197`; 19 with conflicts in every context at 4:2:1:1 (`target_trap_latency/16`); 20, 18, 19 and 20 for bank-conflicting ops in `random_mix/581`, `corner_multi_trap/3` and `/12` and `corner_chain_memory/10`; 27 in a chained random mix at 4:2:1:1: missed (`random_mix/254`); 22 with traps in several contexts: missed (`corner_multi_trap/14`) |
+| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 19 with bank conflicts, 19 at 4:2:1:1, 20 and 19 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 19 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 8 to 9 for a CVT.N overflow on a register-file source behind three streaming contexts (`corner_convert_trap_latency`); 15 and 10 with an urgent convert beside an urgent FMAW or a second urgent convert (`trap_latency_urgent_convert_bank`, `trap_latency_two_urgent_converts`); 19 in `corner_trap_ack` and 20 in `random_mix/197`; 19 with conflicts in every context at 4:2:1:1 (`target_trap_latency/16`); 20, 18, 19 and 20 for bank-conflicting ops in `random_mix/581`, `corner_multi_trap/3` and `/12` and `corner_chain_memory/10`; 24 in a chained random mix at 4:2:1:1: missed (`random_mix/254`); 22 with traps in several contexts: missed (`corner_multi_trap/14`) |
 | select of an FMA op with k read cycles after it becomes its context's oldest entry, under the conditions of the specification (Trap latency) | at most 12 - k cycles | proved for k = 2 to 6 by the arbiter's oldest-entry proofs (`make formal`), and asserted by the scheduler's wait checker in every top-level test, no failure, including `random_mix/572`, `/704` and `/885`, `corner_load_fault_mix/60`, `corner_chain_memory/239`, `stress_backpressure/194` and `/218`, `stress_apb/24`, `stress_contract/31` and `stress_reset_random/35`, where an op dispatched into an empty queue raises the overrun in the cycle the wait runs out |
 | flooding bound (specification, Arbitration and isolation) | at most 8 cycles added | worst +7 (`flooding`); +7 for contexts 0 to 2 while context 3 floods early-beat loads and traps (`share_early_beats`); under a move flood on shared banks 17 cycles write to retire against 12 alone (`cov_convert_flood`); a move parked in its write buffer while another context floods moves into its bank half +7 (`convert_buffer_flood`), and a paced convert stream beside an unpaced one into the same bank +1 (`convert_one_bank_two_contexts`) |
 | load beats of one context while another traps with load writes queued | no change against the trap-free run | no change in 26 run pairs per seed (`trap_load_latency`) |
@@ -104,9 +104,9 @@ Measured by `make test` against the specification's targets (load-store document
 
 ## Synthesis, gate-level simulation and layout
 
-Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the RTL of commit 919bb4c: 367,612 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +182.2 ps, on the path from the reset input to `s_apb_pslverr`, and worst hold slack +47.8 ps. The RTL of this commit differs from 919bb4c only in comments, in two signal names of the FMA arbiter and in the configuration checks of `rtl/jv_config_check.v`, which create no logic. The run takes about 47 minutes, so it is not part of CI.
+Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the RTL of commit 7642f76, which is the RTL of this commit: 370,134 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +201.5 ps and worst hold slack +47.9 ps. The run takes about 47 minutes, so it is not part of CI.
 
-Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from 919bb4c: `jv_sched` 173,026 and 1 macro, `jv_rename` 41,396 and 4 macros, `jv_vmem` 35,570 and 4 macros, `jv_issue` 10,686, `jv_csr` 6,122, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the port delays of `syn/jv.sdc` on what are internal wires of the block, so its printed slack (`jv_rename` -347.3 ps, on the path from `iq_uop` to `disp_bus`) is not a timing figure of the block. The submodules below come from `make synth TOP=jv_sched KEEP_HIERARCHY=1` and `make synth TOP=jv_rename KEEP_HIERARCHY=1` on the same RTL, which keep the hierarchy and so count 179,104 and 44,076 cells, a little more than the flattened units. Each figure is the module's own count, without its submodules.
+Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from 919bb4c, except `jv_sched` from 7642f76: `jv_sched` 171,960 and 1 macro, `jv_rename` 41,396 and 4 macros, `jv_vmem` 35,570 and 4 macros, `jv_issue` 10,686, `jv_csr` 6,122, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the port delays of `syn/jv.sdc` on what are internal wires of the block, so its printed slack (`jv_rename` -347.3 ps, on the path from `iq_uop` to `disp_bus`) is not a timing figure of the block. The submodules below, of 919bb4c, come from `make synth TOP=jv_sched KEEP_HIERARCHY=1` and `make synth TOP=jv_rename KEEP_HIERARCHY=1` on the same RTL, which keep the hierarchy and so count 179,104 and 44,076 cells, a little more than the flattened units. Each figure is the module's own count, without its submodules.
 
 | unit | submodule or structure | cells |
 |---|---|---|
@@ -124,7 +124,7 @@ Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from 919bb4c
 
 The FMA heads are the largest structure of `jv_sched` because each plans its op's first read cycle and meets its ports with those of every convert head, so that the grant and the convert pick only select among the results. The three largest structures of `jv_rename` sit in its own module. The reorder-buffer fields read only at commit (tag, destination and the new and old registers) sit in one macro per context behind the RAM wrapper, and the four convert queues, which see one dispatch and one pop per cycle, share one macro.
 
-Gate-level simulation (`make gates`) of that netlist, in one run of 50 minutes with a peak of 8.2 GB: the reset check, started from X in Icarus with the ASAP7 cell models and with every port of `jv_top` connected and every input driven, leaves reset with every output known and STATUS and ERROR at their reset values (94 s). After a Verilator build of the netlist of 48 minutes, `smoke` (212 cycles) and `trap_rollback` (eight overflow traps of one context rolled back beside a streaming context, 692 cycles) pass on the netlist with no error. The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). On the RTL built without the bound checkers and run with `+jv_ports_only`, `smoke` and `trap_rollback` pass. For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
+Gate-level simulation (`make gates`) of the netlist of 919bb4c (the netlist of 7642f76 was not simulated), in one run of 50 minutes with a peak of 8.2 GB: the reset check, started from X in Icarus with the ASAP7 cell models and with every port of `jv_top` connected and every input driven, leaves reset with every output known and STATUS and ERROR at their reset values (94 s). After a Verilator build of the netlist of 48 minutes, `smoke` (212 cycles) and `trap_rollback` (eight overflow traps of one context rolled back beside a streaming context, 692 cycles) pass on the netlist with no error. The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). On the RTL built without the bound checkers and run with `+jv_ports_only`, `smoke` and `trap_rollback` pass. For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
 
 Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast corner BC, one configuration `syn/pnr/config.mk` and the constraints `syn/jv.sdc` with separate minimum and maximum delays on every port): each unit is laid out alone, `jv_fma` as one of its sixteen identical lanes, and `jv_sched` and `jv_rename` at the reduced size of the layout build (specification, Configuration). The ports of the block itself get 900 ps of input and output delay, with a minimum of 50 ps at the inputs and 0 ps at the outputs. Every net between two units has one budget in `syn/jv.sdc`, the latest and the earliest arrival at the driving unit's port. The driving unit is held to both by its output delay, and every receiving unit assumes both as its input delay with 100 ps of wire added to the latest, so that driver, wire and receiver share the 2,500 ps cycle. Register outputs arrive by 200 ps (150 ps for `flush`), outputs behind a few gates by 400 to 650 ps, and outputs that follow the unit's own inputs (dispatch, operands, grants, completion, register-file ports) by 800 to 1,500 ps. The earliest arrival is 25 ps, below a register's clock-to-output at the fast corner, except on nets that reach a macro, whose hold time is 50 ps: 50 ps at the register file's inputs, 40 ps for the results and the load data that reach it through one gate of the write-port select, 60 ps for `iq_uop` and `disp_bus`, and 150 ps for the register file's read data, which leaves its macros 218 ps after the clock. Six unit outputs that are gated by `rst_n` (`iq_valid`, the valid, flags and overflow outputs of `jv_fma` and the valid output of `jv_cvt`) have a false path from the reset, with its reason in the SDC. The port delays count from the clock at one of the unit's own registers, because the logic on the far side of every port sits on the same clock tree. The ports of `jv_vrf` count from the clock pin of the macro that each one reaches or leaves, because with 32 macros the skew inside the unit's own tree is larger than the macros' hold time, and a single reference made it a hold violation at every port behind a later clock pin (after the clock tree of the run below the macro clock pins are reached from 206 to 324 ps at the fast corner, and the old reference fails 187 write-data pins by up to 24 ps where the new one fails none). `jv_vrf` is not sized by utilization: `syn/pnr/jv_vrf_place.tcl` places its macros in one row per bank, in pairs that face each other across a routing channel on their pin edge (every signal pin of the macro is on one edge), and puts the ports of banks 0 and 1 on the bottom edge and those of banks 2 and 3 on the top, each pair's ports across the end of its own channel. The whole-block synthesis above times these paths end to end. The reset is timed from placement on. `syn/pnr/report.sh` prints one line per unit from the flow's reports and fails on a missing report or a missed unit.
 
@@ -137,9 +137,9 @@ Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast
 | `jv_csr` | 417e221 | 1 | 6,546 | 0 | 53% | yes | 0 | +41.7 / +56.4 | +127.2 / +38.1 | 49 min |
 | `jv_vrf` | 445390b | 3 | 12,539 | 32 | 39%, macros placed by hand | yes | 0 | +73.9 / +43.1 | +122.2 / +19.1 | 25 min |
 | `jv_vmem` | 445390b | 1 | 37,065 | 4 | 52% | yes | 0 | +15.9 / +53.1 | +89.7 / +14.6 | 57 min |
-| `jv_sched`, layout build | 3fd5e51 | 3 | 56,964 at global route | 1 | 41% | not finished: 2,790 violations after three passes of the detailed route | | +3.2 / +16.3 at global route | | 47 min to global route, stopped after 161 min of detailed route |
+| `jv_sched`, layout build | 7642f76 | 4 | 58,111 | 1 | 41% | yes | 0 | +25.7 / +32.5 | +118.9 / +15.5 | 71 min |
 
-The commit of each row is the commit that the layout ran on, and each is in the history of this branch. At that commit the unit's RTL, `syn/jv.sdc`, `syn/pnr/config.mk` and the unit's settings in `syn/pnr/pnr.mk` are those of the run, and `make pnr-UNIT` at that commit repeats it. Since 417e221, `rtl/` changed only in the scheduler and in the configuration checks of `jv_top`, which create no logic, `syn/jv.sdc` only in a comment, and `syn/pnr/pnr.mk` only in the scheduler's settings. Commit 3fd5e51 is 919bb4c with the scheduler's layout settings, and since then the scheduler changed only in comments and in two signal names of its FMA arbiter. Each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it. Run times are the sums of the flow's steps on two cores (three for `jv_vmem`, four for `jv_sched`) of a shared machine. The detailed route of `jv_vmem` was stopped once by the machine's out-of-memory killer and started again from the global route, and its run time counts the second run. `jv_vrf` ran with the placement and port references above, its third configuration. Its earlier two attempts placed the macros by the flow: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit. `jv_sched` had two attempts on earlier RTL at 52% utilization and a placement density of 0.60, which met setup at global route and stalled in detailed route with 7,000 to 11,800 violations in the pin access of M2 and M3. The third, on the current RTL at 40% and 0.45, met setup (+3.2 ps) and hold (+16.3 ps) at global route with no overflow (M2 51%, M3 44%, M4 21%, the layers above 9% or less). Its detailed route went from 20,306 violations after the first pass to 3,738 and 2,790, most of them end-of-line keep-out on M2 (1,515) and spacing on M3 (310) and M1 (78), and it was stopped in its fourth pass (2,040 at 30%), after 161 minutes and at 17.5 GB, to free the machine for the closing checks. Whether it would have ended with no violation, and with what setup slack after routing from +3.2 ps at global route, is not known. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
+The commit of each row is the commit that the layout ran on, and each is in the history of this branch. At that commit the unit's RTL, `syn/jv.sdc`, `syn/pnr/config.mk` and the unit's settings in `syn/pnr/pnr.mk` are those of the run, and `make pnr-UNIT` at that commit repeats it. Since 417e221, `rtl/` changed only in the scheduler and in the configuration checks of `jv_top`, which create no logic, `syn/jv.sdc` only in a comment, and `syn/pnr/pnr.mk` only in the scheduler's settings. Since 445390b and 7642f76 nothing in `rtl/`, `syn/jv.sdc` or `syn/pnr/` changed. Each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it. Run times are the sums of the flow's steps on two cores (three for `jv_vmem`, four for `jv_sched`) of a shared machine. The detailed route of `jv_vmem` was stopped once by the machine's out-of-memory killer and started again from the global route, and its run time counts the second run. `jv_vrf` ran with the placement and port references above, its third configuration. Its earlier two attempts placed the macros by the flow: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit. `jv_sched` had two attempts on earlier RTL at 52% utilization and a placement density of 0.60, which stalled in detailed route with 7,000 to 11,800 violations in the pin access of M2 and M3, and a third at 40% and 0.45 on the RTL of 3fd5e51, whose detailed route was stopped with 2,040 violations left. The fourth, on the current RTL at 40% and 0.45, routed with no violation in 52 minutes of detailed route at a peak of 18.0 GB with four threads. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 
 ## Checks
 
@@ -165,14 +165,13 @@ Coverage (`make coverage`, of the vector unit `jv_top` over its top-level tests,
 Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` with a pattern of their failing lines and their reason, so a listed run that fails on anything else still fails (test plan, Top-level tests). Failing proofs are listed in `dv/formal/known_failures.txt` with the verdicts that each may end with and its reason. The list below is the complete known-issues list.
 
 - Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: 0 to +10 cycles with h = 0, -10 to +12 with h = 2, -21 to +22 with h = 16, -37 to +55 with h = 64 (target 4, `target_trap_isolation_backlog_4211`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the trap run adds idle FMA slot cycles only in context 0's empty kept turns, so an op of another context moves by the kept-turn cycles before it, plus the change in read cycles of the ops granted ahead of it, plus the read cycles of ops that the trap moves ahead of it, less those of ops that it moves behind it. The kept turns come to about (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles and were measured at 6, 6 to 8, 13 to 16 and 37 to 40 empty cycles. They can exceed the formula because every turn kept during the hold lasts as many cycles as context 0's head op has read cycles, and with seed 3 two turns of four cycles stand for ops of four and two. Ops of the others moved ahead add 0 to 6 cycles, and every later move stays within (h + 11) x w0 / W plus one op period (16 cycles for a weight-1 context), that is 21.5, 22.5, 29.5 and 53.5 cycles, except +55 at h = 64, seed 1. In that run context 0's head op has three read cycles, so the hold leaves the slot empty for three cycles after the trapping op's last read cycle, and 17 two-cycle turns follow the flush, 37 cycles in all. After the rollback, rename places more results of contexts 1 to 3 outside bank r mod 4 (21, 9 and 18 against 13, 0 and 17), and their ops take 617, 609 and 619 read cycles against 609, 600 and 618. For example, context 2's FMAW.VV on v14:v15 renamed 1,595 cycles after the trap record finds bank 2 empty and gets p116 in bank 0, so the next op on v14:v15 reads that accumulator with v20 (p48) from bank 0 half 0 and needs an extra read cycle, which recurs every 16 ops, nine times. The last ops of contexts 2 and 3 are the last FMA ops of both runs, so they commit exactly 37 + 18 = 55 cycles later, with no op moved ahead of them. The 1.5 cycles above 37.5 + 16 are therefore the 18 read cycles of changed register placement, which that sum leaves out, while the kept turns stay 0.5 cycles below 37.5 and no op period is added. Moves earlier have the same causes with the other sign. Context 0's ops take about three read cycles each (905 to 945 for its 300 ops), and a turn kept after the flush stands for one of them with two cycles, so until context 0's stream ends the others gain about a cycle per kept turn. With h = 64 and seed 2, context 2's commit 72 moves by 38 - 58 - 2 - 15 = -37 cycles, that is 38 kept-turn cycles, less the read cycles of context 0's ops 270 to 288 and of one op of context 3, which are ahead of it only in the trap-free run, and less 15 read cycles that changed placement saves the ops ahead of it. No arbitration order changes the sum (specification, Arbitration and isolation). In release 1.0, whose kept turns after the flush ended after 32 cycles at most, the same runs at 4:2:1:1 moved by -19 to +20 cycles with h = 16 and by -76 to +28 with h = 64. With h = 64 the moves later are now larger and those earlier smaller, because context 0 keeps its turns for all h + 3 = 67 cycles until its handler's first FMA op is captured, within the 256 cycles of TURN_LIMIT's reset value. At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which a per-context spare quota per bank would fix and no arbitration rule can (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
-- Trap isolation of a dependent chain is missed with two contexts active (`trap_isolation_*_chain_*`). Context 1 runs an FMAW.VV/CVT.N chain beside context 0's FMAW.VV stream, and context 0's trap moves context 1's commits by -7 to +3 cycles at 1:1:1:1 with h = 0, -7 to +2 with h = 16, -6 to 0 with h = 64 and -11 to 0 with h = 140, and by -9 to 0 and -14 to 0 at 4:2:1:1 with h = 64 and 140 (target 4). At 4:2:1:1 with h = 0 and 16 it stays within -2 to +3. Both contexts hold their register share (14 and 14 registers at 1:1:1:1, 18 and 10 at 4:2:1:1), so only the four registers kept for the idle contexts' reserves are free. The chain places two of every six results in bank 0 and two in bank 2, those banks run out, and the rename spill rule places the result in the lowest bank with a free register, where its consumer reads another operand in the same read cycle. After the rollback context 0 holds fewer registers, so context 1's spills fall elsewhere: at 1:1:1:1 with h = 0, 38 of its results are placed outside their bank in the trap-free run and 22 in the trap run, its ops take 150 and 139 read cycles, and each read cycle moves every later op of the chain. Cycle by cycle with the trap in cycle T: context 1's FMAW.VV v0:v1 renamed in T+4 gets p149 and p58 (banks 1 and 2, bank 0 empty) in the trap-free run and p0 and p61 in the trap run, and the next FMAW.VV on v0:v1 reads p58 with v18 in bank 2 and needs three read cycles against two. At 4:2:1:1 with h = 64, CVT.N v18 renamed in T+26 goes to p128 (bank 0, bank 2 empty) against p38, and the FMAW.VV that reads it with its accumulator in bank 0 takes three read cycles against two. Before that, context 1 gains a cycle where context 0's op with a bank conflict, granted two cycles before context 1 turned ready on a convert write, held the slot in the trap-free run while a two-cycle kept turn stood for it in the trap run (specification, Arbitration and isolation). With h = 140, four (1:1:1:1) and three (4:2:1:1) of context 1's convert results met a writeback of context 0 in their bank half during the 151 cycles after the trap in the trap-free run and waited a cycle in the write buffer, and none did in the trap run. Two placement rules were tried in the RTL and not kept: with no spill the chain moved 0 to -2 cycles up to h = 64 and -5 at h = 140, but one-bank converts kept the lanes busy in only 70.7% of cycles and the below-share runs at 1:1:1:1 moved up to +9 and -7; with each bank's spare registers divided among the active contexts by weight the chain moved the same, but the flooding bound was missed by a weight-1 victim at 4:2:1:1 (+29 and +16 against 8) (specification, Arbitration and isolation).
+- Trap isolation of a dependent chain is missed with two contexts active and acknowledges of 64 and 140 cycles (`trap_isolation_*_chain_ack64`, `_ack140`): context 1's commits move by -6 to 0 and -8 to 0 at 1:1:1:1 and by -10 to 0 and -13 to 0 at 4:2:1:1 (target 4). With 0 and 16 cycles the runs pass, because a convert result that meets a writeback of context 0 and drains in the next cycle now keeps its ready time (specification, Pipeline and budgets). The remaining cause is register placement: both contexts hold their register share, banks 0 and 2 run out under the chain, rename spills context 1's results into the lowest bank with a free register, and after the rollback those spills fall on other ops (specification, Arbitration and isolation). A placement by each context's own per-bank counts was built and measured on a branch: with the convert change it moved every chain run by 0 cycles, but it made 25 runs of the top-level list fail that pass here (rollbacks with the free list full that time out, trap latencies of 21 cycles, the flooding bound in `share_early_beats/1`), so it is not in this tree.
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles cannot be guaranteed for bank-conflicting ops of a weight-1 context at 4:2:1:1, the case the specification exempts. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). No test fails on it: with one conflict per op the worst is 19 cycles (`trap_latency_weight1`).
-- The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 by four traps, of 21, 21, 25 and 27 cycles, each in a case that the specification leaves out (Trap latency). Context 3's op with four read cycles (tag a9) becomes oldest in 1153 with an urgent lead of 768, below its step. Context 0's op with three read cycles is granted by its smaller lead in 1153 and holds the slot to 1155, and context 1's op with four read cycles is granted by its lead in 1156, a cycle before context 3's op turns urgent, and holds the slot to 1159. Context 2's urgent op has been oldest since 1151 and goes first in 1160 and 1161, so context 3's op is selected in 1162 (w = 9 = 3 + 4 + 2) and recorded at 1162 + 4 + 8 = 1174. Context 3's conflict-free op (tag 20) becomes oldest in 1717, in the same cycle as context 2's op with three read cycles. A notice of context 0 withholds the grant in 1717, and context 0's ops with three and four read cycles, both granted by lead before the two ops turn urgent in 1722, hold the slot from 1718 to 1720 and from 1721 to 1724. Both urgent ops have then waited eight cycles, and context 2's goes first by its smaller lead (257 against 1,280) from 1725 to 1727, so context 3's op is selected in 1728 (w = 11 = 1 + 3 + 4 + 3) and recorded at 1728 + 2 + 8 = 1738. Context 1 (weight 2) becomes oldest in 1782 with an op of three read cycles (tag a5) and an urgent lead of 512, its step, raised by its own grants in 1755 and 1770, so it is a whole step ahead and not urgent. Context 2's op with five read cycles, granted in 1778, holds the slot to 1782. Context 0's op with four read cycles is granted at lead 0 in 1783 and holds the slot to 1789, because context 0's own convert groups take its read ports in 1785, 1786 and 1788, which the read-port meetings allow while no other context's oldest op is near urgent. A notice of context 0 withholds the grant in 1790. Context 0's next op with four read cycles is granted in 1791 at lead 256, which lowers context 1's urgent lead to 256, and it holds the slot to 1795. A convert group of context 2 takes one of those cycles (1792), because the registered near-urgent flag follows the lowered urgent lead a cycle late (specification, Trap latency). Context 1's op is selected in 1796 (w = 14 = 1 + 7 + 1 + 5) and recorded at 1796 + 3 + 8 = 1807. Context 3 (weight 1) becomes oldest in 2457 with an op of four read cycles (tag d6) and an urgent lead of 1,792 built from its own executed grants, rate-tier grants included (specification, Trap latency). The grants of contexts 2, 0, 0 and 1 in 2458, 2465, 2467 and 2470 lower it by 256 each, to 768 in 2471, below the step of 1,024, so the op is selected in 2472 (w = 15) and recorded at 2472 + 4 + 8 = 2484.
+- The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 by three traps, of 21, 24 and 21 cycles (context 3 tags a9 and 7f, context 1 tag bb). Tag a9 waits behind urgent ops of context 2 and ops granted by lead, a case that the specification leaves out (Trap latency). The other two have not been traced.
 - `corner_multi_trap/14` misses the trap-latency bound by two cycles (22, bound 20). It passed in release 1.0 and with the scheduler changes alone, and fails since they were merged with the memory ops of the load-store unit. Context 2's conflict-free op (tag 5e) becomes oldest in 5204 with a lead and an urgent lead of 1,024, its step, because its previous op was granted while contexts 0, 1 and 3 had no ready op, so it is a whole step ahead and is not urgent, a case the specification leaves out (Trap latency). A notice of context 3 withholds it in 5204, context 3's op with four read cycles holds the slot from 5205 to 5208, a notice of context 1 withholds it in 5209, context 1's op with four read cycles holds the slot from 5210 to 5213 and context 0's urgent op from 5214 to 5215. Each of them is granted at lead 0, which leaves context 2's urgent lead at its step, so the op is selected in 5216 (w = 12 = 1 + 4 + 1 + 4 + 2) and recorded at 5216 + 2 + 8 = 5226. Letting a context exactly one step ahead take urgent grants passes this run but moves `target_trap_isolation_4211` past its bound and `trap_latency_weight1/1` and `trap_latency_4211_conflict_w2/3` to 21 cycles.
 - The trap-latency bound of 20 cycles is not met in two cases that the specification leaves out (Trap latency and Convert ops), both found by working the read-port rule through by hand. An urgent convert op of another context whose banks meet an FMA op's banks holds that op until it is urgent, and its groups may then take the op's first ports in two cycles, in each of which another op may take the free slot for up to six read cycles, so the op is selected by a wait of 24 - k for k read cycles and recorded up to 32 cycles after it became oldest. A CVT.N that traps is recorded by O + 13 + 6u + 2v, where u counts urgent FMA ops of other contexts on its source ports and v other urgent convert ops, which passes 20 when 6u + 2v is more than 7. No directed test reaches the FMA case.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. Such waits reach 61 cycles in the random mixes (`random_mix/11`) and 755 in the stress tests (`stress_backpressure/12`).
-- `make pnr` has not passed for `jv_sched` after three attempts. On the current RTL, at 40% utilization and a placement density of 0.45 (3fd5e51), it met setup (+3.2 ps) and hold (+16.3 ps) at global route with no overflow, and its detailed route was stopped in its fourth pass with 2,040 violations left, falling from 20,306, 3,738 and 2,790 after the first three, most of them end-of-line keep-out on M2. The two earlier attempts, on earlier RTL at 52% and 0.60, stalled in detailed route with 7,000 to 11,800 violations. Its detailed route needs about 18 GB with four threads at the reduced size, so it cannot run beside the other closing checks on this machine.
 - The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks.
 - The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context and by 360 to 1,080 more with every trap, depending on that context's weight.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
