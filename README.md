@@ -124,7 +124,7 @@ Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from 919bb4c
 
 The FMA heads are the largest structure of `jv_sched` because each plans its op's first read cycle and meets its ports with those of every convert head, so that the grant and the convert pick only select among the results. The three largest structures of `jv_rename` sit in its own module. The reorder-buffer fields read only at commit (tag, destination and the new and old registers) sit in one macro per context behind the RAM wrapper, and the four convert queues, which see one dispatch and one pop per cycle, share one macro.
 
-Gate-level simulation (`make gates`) of the netlist of 919bb4c (the netlist of 7642f76 was not simulated), in one run of 50 minutes with a peak of 8.2 GB: the reset check, started from X in Icarus with the ASAP7 cell models and with every port of `jv_top` connected and every input driven, leaves reset with every output known and STATUS and ERROR at their reset values (94 s). After a Verilator build of the netlist of 48 minutes, `smoke` (212 cycles) and `trap_rollback` (eight overflow traps of one context rolled back beside a streaming context, 692 cycles) pass on the netlist with no error. The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). On the RTL built without the bound checkers and run with `+jv_ports_only`, `smoke` and `trap_rollback` pass. For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
+Gate-level simulation (`make gates`) of the netlist of 7642f76 passes the reset check and `smoke` and `trap_rollback` (netlist testbench built in 754 s). The figures that follow are of the earlier run on the netlist of 919bb4c, in one run of 50 minutes with a peak of 8.2 GB: the reset check, started from X in Icarus with the ASAP7 cell models and with every port of `jv_top` connected and every input driven, leaves reset with every output known and STATUS and ERROR at their reset values (94 s). After a Verilator build of the netlist of 48 minutes, `smoke` (212 cycles) and `trap_rollback` (eight overflow traps of one context rolled back beside a streaming context, 692 cycles) pass on the netlist with no error. The bound checkers probe internal signals that the flattened netlist lacks, so the gate-level testbench runs on its port-level checks alone (`+jv_ports_only`: retire tags and flags, trap records, store data, APB counters). On the RTL built without the bound checkers and run with `+jv_ports_only`, `smoke` and `trap_rollback` pass. For Verilator the cells are first replaced by their Liberty functions in Yosys, because 300,000 instances of the cell models exhausted the memory.
 
 Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast corner BC, one configuration `syn/pnr/config.mk` and the constraints `syn/jv.sdc` with separate minimum and maximum delays on every port): each unit is laid out alone, `jv_fma` as one of its sixteen identical lanes, and `jv_sched` and `jv_rename` at the reduced size of the layout build (specification, Configuration). The ports of the block itself get 900 ps of input and output delay, with a minimum of 50 ps at the inputs and 0 ps at the outputs. Every net between two units has one budget in `syn/jv.sdc`, the latest and the earliest arrival at the driving unit's port. The driving unit is held to both by its output delay, and every receiving unit assumes both as its input delay with 100 ps of wire added to the latest, so that driver, wire and receiver share the 2,500 ps cycle. Register outputs arrive by 200 ps (150 ps for `flush`), outputs behind a few gates by 400 to 650 ps, and outputs that follow the unit's own inputs (dispatch, operands, grants, completion, register-file ports) by 800 to 1,500 ps. The earliest arrival is 25 ps, below a register's clock-to-output at the fast corner, except on nets that reach a macro, whose hold time is 50 ps: 50 ps at the register file's inputs, 40 ps for the results and the load data that reach it through one gate of the write-port select, 60 ps for `iq_uop` and `disp_bus`, and 150 ps for the register file's read data, which leaves its macros 218 ps after the clock. Six unit outputs that are gated by `rst_n` (`iq_valid`, the valid, flags and overflow outputs of `jv_fma` and the valid output of `jv_cvt`) have a false path from the reset, with its reason in the SDC. The port delays count from the clock at one of the unit's own registers, because the logic on the far side of every port sits on the same clock tree. The ports of `jv_vrf` count from the clock pin of the macro that each one reaches or leaves, because with 32 macros the skew inside the unit's own tree is larger than the macros' hold time, and a single reference made it a hold violation at every port behind a later clock pin (after the clock tree of the run below the macro clock pins are reached from 206 to 324 ps at the fast corner, and the old reference fails 187 write-data pins by up to 24 ps where the new one fails none). `jv_vrf` is not sized by utilization: `syn/pnr/jv_vrf_place.tcl` places its macros in one row per bank, in pairs that face each other across a routing channel on their pin edge (every signal pin of the macro is on one edge), and puts the ports of banks 0 and 1 on the bottom edge and those of banks 2 and 3 on the top, each pair's ports across the end of its own channel. The whole-block synthesis above times these paths end to end. The reset is timed from placement on. `syn/pnr/report.sh` prints one line per unit from the flow's reports and fails on a missing report or a missed unit.
 
