@@ -170,6 +170,10 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      - 1
      - the same comparison with two contexts active. Context 0 writes 400 FMAW.VV on eight accumulator pairs that follow the bank rule, and its op 100 reads bf16 0x7F00 in every element of va and vb and overflows. Context 1 writes 120 ops of a dependent chain as fast as the core contract allows: FMAW.VV v0:v1 = v18 x v19 + v0:v1, CVT.N v20 = v0:v1, FMAW.VV v2:v3 = v20 x v17 + v2:v3, CVT.N v18 = v2:v3. The registers are loaded one context at a time, and the run fails unless every architectural register r then sits in bank r mod 4. The weights are 1:1:1:1 or 4:2:1:1 (``equal``, ``4211``) and the acknowledge comes 0, 16, 64 or 140 cycles after the record. Each run prints the first commit of context 1 that moves, and context 1's FMA_SLOTS and its results placed outside bank r mod 4 in both runs. Six of the eight fail the 4-cycle bound and are expected failures: at 1:1:1:1 with every delay and at 4:2:1:1 with 64 and 140 cycles.
      - 25
+   * - ``trap_isolation_<w>_stream_ack<d>``, ``trap_isolation_<w>_pairs_ack<d>``
+     - 1
+     - the chain comparison above with the first ops of both contexts written in the same cycle, where the chain runs write context 0's first op five cycles ahead. In the ``stream`` runs context 0 writes the same 400 FMAW.VV and the acknowledge comes 0, 16, 64 or 140 cycles after the record. In the ``pairs`` runs it writes 120 pairs instead. Pair j is FMA.VV v(8+b+4a) = v9 x v11 + v(8+b+4a) and, in the next cycle, FMAW.VV v(4a+b) = va x vb + v(4a+b), with b = 0 for even j and 2 for odd j, a = (j / 2) mod 2, and va and vb v18 and v19 for b = 0 or v16 and v17 for b = 2. Each FMA.VV is written 7 cycles after the core's previous write, or later under almost-full, also when the handler writes it again. Op 101, the FMAW.VV of pair 50, reads v26 and v27 (bf16 0x7F00) and overflows, and the acknowledge comes 200 or 240 cycles after the record. Each run also prints context 0's FMA_SLOTS and placement, and how many of context 1's convert result halves were written one cycle and two or more cycles after their direct write cycle. All twelve fail the 4-cycle bound and are expected failures.
+     - 25
    * - ``read_port_share``
      - 1 to 8
      - four contexts at 1:1:1:1 with the overflow trap enabled (CTRL 0x101), every register loaded with fp32 words of exponent field 100 to 150 and about one in ten of 254, so that most CVT.N sources are predicted to overflow. Each core writes 2,000 ops in 50 to 100% of cycles: one in eight an ST of a random register, the others CVT.N from a random even pair into a random register, FMA.VV or FMAW.VV on random registers, in random rounding modes, and it acknowledges each trap 0 to 5 cycles after its record. Every committed register, store, flag and trap record is checked against the model, and the trap-latency check is off, because nearly every op has bank conflicts.

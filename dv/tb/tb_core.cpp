@@ -164,6 +164,7 @@ bool core_write(Core& k, int64_t cycle, bool afull, bool trap_valid, size_t load
     may = cycle >= s.at;
   } else {
     if (s.at >= 0 && cycle < s.at) may = false;
+    if (s.gap > 0 && k.last_write >= 0 && cycle < k.last_write + s.gap) may = false;
     if (seen) may = false;
   }
   if (!k.cfg.break_contract && afull && k.afull_writes >= 3) may = false;

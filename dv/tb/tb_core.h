@@ -77,6 +77,7 @@ Vec512 splat_f32(uint32_t v);
 struct ScriptOp {
   jv::Op op{};
   int64_t at = -1;          // earliest write cycle; -1 for any
+  int gap = 0;              // earliest write this many cycles after the core's previous write, kept on replay
   bool force = false;       // write exactly at `at` even while the core handles a trap
   bool dump = false;        // register dump store, also compared with Model::reg
   bool has_data = false;    // LD: beats come from `data` instead of the generator

@@ -208,6 +208,7 @@ void Env::reset_agents() {
     fma_slots[c] = 0;
     fma_slots_read[c] = 0;
     spilled[c] = 0;
+    cvt_write_log[c].clear();
     trap_records[c].clear();
     accrued_unknown_[c] = false;
     ldproto_beats[c] = 0;
@@ -662,6 +663,7 @@ void Env::process() {
     for (auto& p : pending)
       if (p.written < 0 && p.row == w.row && p.select + 4 <= cycle) {
         p.written = cycle;
+        cvt_write_log[p.ctx].push_back({p.select, int(cycle - p.select - 4)});
         break;
       }
     while (!pending.empty() && pending.front().written >= 0 && pending.front().written < cycle - 80)

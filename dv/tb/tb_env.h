@@ -209,6 +209,8 @@ class Env {
   int64_t fma_slots[kCtx] = {};
   uint32_t fma_slots_read[kCtx] = {};  // FMA_SLOTS as final_checks read it
   int64_t spilled[kCtx] = {};          // results that rename placed outside bank r mod 4
+  // every register half a convert group writes: its select cycle and its write cycle less the direct write cycle
+  std::vector<std::pair<int64_t, int>> cvt_write_log[kCtx];
   int64_t cvt_in_count[kCtx] = {};
   int64_t cvt_selected = 0;      // convert selects on the scheduler's group event
   int64_t cvt_squashed = 0;      // of those, dropped by a flush before or as they reach the unit
@@ -556,6 +558,10 @@ struct IsolationCase {
   // context 1 alone beside context 0 runs a dependent FMAW/CVT.N chain of this many ops, written as fast as the
   // contract allows, and the registers are loaded one context at a time
   int chain_ops = 0;
+  bool together = false;  // context 0's first op written with context 1's first, not five cycles ahead
+  // context 0 writes FMA.VV/FMAW.VV pairs instead of the FMAW stream, each FMA.VV this many cycles after the
+  // previous write, 0 for the stream
+  int pair_gap = 0;
 };
 
 // commit-cycle shift of contexts 1 to 3 between the runs without and with the trap in context 0
@@ -578,6 +584,13 @@ struct IsolationShift {
   uint32_t slots_trapped[kCtx] = {};
   int64_t spilled_clean[kCtx] = {};  // results placed outside bank r mod 4 in each run
   int64_t spilled_trapped[kCtx] = {};
+  // convert result halves written one cycle after their direct write cycle and later, in each run, and those
+  // written with another delay in the trap run
+  int drained_next_clean[kCtx] = {};
+  int drained_later_clean[kCtx] = {};
+  int drained_next_trapped[kCtx] = {};
+  int drained_later_trapped[kCtx] = {};
+  int drain_changed[kCtx] = {};
 };
 IsolationShift isolation_shift(Env& e, const IsolationCase& setup);
 

@@ -1051,6 +1051,22 @@ Vec512 chain_data(Env& e, int r) {
   return v;
 }
 
+// op i of context 0's pairs: pair j is FMA.VV v(8+b+4a) = v9 x v11 + v(8+b+4a), then FMAW.VV v(4a+b) with va and vb
+// in the other two banks, where b is 0 or 2 for even or odd j and a = (j / 2) mod 2. An overflowing FMAW.VV reads
+// v26 and v27, so it must fall on a pair with b = 0 to keep the bank rule.
+ScriptOp isolation_pair_op(int i, bool overflow, int gap) {
+  unsigned j = unsigned(i / 2);
+  unsigned b = 2 * (j % 2);
+  unsigned a = (j / 2) % 2;
+  if (i % 2 == 0) {
+    ScriptOp op = fma_vv(8 + b + 4 * a, 9, 11, 8 + b + 4 * a);
+    op.gap = gap;
+    return op;
+  }
+  unsigned va = overflow ? 26 : b == 0 ? 18 : 16;
+  return fmaw_vv(4 * a + b, va, va + 1, 4 * a + b);
+}
+
 void isolation_run(Env& e, const IsolationCase& setup, bool trap, std::vector<int64_t>* ctx_cycles) {
   const unsigned* weight = setup.weight;
   bool backlogged = setup.backlogged;
@@ -1096,10 +1112,12 @@ void isolation_run(Env& e, const IsolationCase& setup, bool trap, std::vector<in
   int64_t chain_period = int64_t(5 * total / weight[3]) / 2;
   for (int i = 0; i < setup.stream_ops; i++) {
     PairOps p = bank_rule_pair(i);
-    if (i == setup.trap_op)
-      e.push(0, fmaw_vv(p.acc, 26, 27, p.acc));
-    else
-      e.push(0, fmaw_vv(p.acc, p.va, p.vb, p.acc));
+    bool overflow = i == setup.trap_op;
+    ScriptOp op = setup.pair_gap ? isolation_pair_op(i, overflow, setup.pair_gap)
+                  : overflow     ? fmaw_vv(p.acc, 26, 27, p.acc)
+                                 : fmaw_vv(p.acc, p.va, p.vb, p.acc);
+    if (i == 0 && setup.together) op = at(op, start);
+    e.push(0, op);
   }
   for (int i = 0; i < setup.chain_ops; i++) e.push(1, i == 0 ? at(chain_op(0), start) : chain_op(i));
   for (int c = 1; c < kCtx && !chain; c++) {
@@ -1139,11 +1157,32 @@ void isolation_run(Env& e, const IsolationCase& setup, bool trap, std::vector<in
 IsolationShift tb::isolation_shift(Env& e, const IsolationCase& setup) {
   std::vector<int64_t> clean[kCtx], trapped[kCtx];
   IsolationShift shift;
+  std::vector<std::pair<int64_t, int>> writes_clean[kCtx];
   isolation_run(e, setup, false, clean);
   int64_t clean_traps = e.traps[0];
-  for (int c = 0; c < kCtx; c++) shift.slots_clean[c] = e.fma_slots_read[c], shift.spilled_clean[c] = e.spilled[c];
+  for (int c = 0; c < kCtx; c++) {
+    shift.slots_clean[c] = e.fma_slots_read[c], shift.spilled_clean[c] = e.spilled[c];
+    writes_clean[c] = e.cvt_write_log[c];
+  }
   isolation_run(e, setup, true, trapped);
   for (int c = 0; c < kCtx; c++) shift.slots_trapped[c] = e.fma_slots_read[c], shift.spilled_trapped[c] = e.spilled[c];
+
+  // convert writes of contexts 1 to 3 in select order, the same results in both runs
+  for (int c = 1; c < kCtx; c++) {
+    std::vector<std::pair<int64_t, int>> before = writes_clean[c], after = e.cvt_write_log[c];
+    std::stable_sort(before.begin(), before.end());
+    std::stable_sort(after.begin(), after.end());
+    for (const auto& w : before) {
+      shift.drained_next_clean[c] += w.second == 1;
+      shift.drained_later_clean[c] += w.second > 1;
+    }
+    for (const auto& w : after) {
+      shift.drained_next_trapped[c] += w.second == 1;
+      shift.drained_later_trapped[c] += w.second > 1;
+    }
+    for (size_t i = 0; i < before.size() && i < after.size(); i++)
+      shift.drain_changed[c] += before[i].second != after[i].second;
+  }
   int64_t record = e.flush_cycles[0].empty() ? 0 : e.flush_cycles[0].back() - e.reset_end();
   if (clean_traps != 0 || e.traps[0] != 1)
     e.error("context 0 took %lld traps without and %lld with the trap enable, expected 0 and 1", (long long)clean_traps,
@@ -1179,7 +1218,9 @@ namespace {
 void run_isolation(Env& e, const IsolationCase& setup) {
   const unsigned* w = setup.weight;
   IsolationShift shift = isolation_shift(e, setup);
-  const char* load = setup.chain_ops     ? "context 1's chain beside context 0"
+  const char* load = setup.pair_gap     ? "context 1's chain beside context 0's FMA.VV/FMAW.VV pairs"
+                     : setup.together  ? "context 1's chain started with context 0's FMAW stream"
+                     : setup.chain_ops ? "context 1's chain beside context 0"
                      : setup.backlogged ? "all backlogged"
                                         : "contexts 1 to 3 below their share";
   e.measure("%s, weights %u:%u:%u:%u, acknowledge %d cycles after the record, trap at context 0's op %d, phase %d: "
@@ -1199,10 +1240,16 @@ void run_isolation(Env& e, const IsolationCase& setup) {
       e.measure("ctx %d: %d commits moved by more than 4 cycles, the first is commit %d, by %+lld cycles (at %+lld)",
                 c, shift.beyond[c], shift.first_beyond[c], (long long)shift.first_beyond_move[c],
                 (long long)shift.first_beyond_at[c]);
+  }
+  for (int c = 0; c < kCtx; c++)
     e.measure("ctx %d: FMA_SLOTS %u without the trap and %u with it; results outside bank r mod 4 %lld and %lld", c,
               shift.slots_clean[c], shift.slots_trapped[c], (long long)shift.spilled_clean[c],
               (long long)shift.spilled_trapped[c]);
-  }
+  for (int c = 1; c < kCtx && setup.chain_ops; c++)
+    e.measure("ctx %d: convert result halves written one cycle after their direct write cycle %d and %d, two or more "
+              "cycles after it %d and %d; %d written with another delay in the trap run",
+              c, shift.drained_next_clean[c], shift.drained_next_trapped[c], shift.drained_later_clean[c],
+              shift.drained_later_trapped[c], shift.drain_changed[c]);
   // the lane time the trap wastes with all four backlogged, the specification's (h + 11) x w0 / W
   if (setup.backlogged)
     e.measure("wasted time (h + 11) x w0 / W = %.1f cycles, %d in whole two-cycle turns",
@@ -1229,6 +1276,10 @@ void test_target_trap_isolation_backlog_equal(Env& e) { run_isolation(e, isolati
 
 void test_target_trap_isolation_backlog_4211(Env& e) { run_isolation(e, isolation_case(4, 2, 1, 1, true)); }
 
+// context 0's load beside context 1's chain: its FMAW stream five cycles ahead of the chain or started with it, or
+// paced FMA.VV/FMAW.VV pairs
+enum IsolationChain { kNoChain, kChainStreamAhead, kChainStreamTogether, kChainPairs };
+
 // the name gives the weights, the load of contexts 1 to 3 and the acknowledge delay; the seed picks the trapping
 // op, the phase of contexts 1 to 3 and their data
 struct IsolationScenario {
@@ -1236,7 +1287,7 @@ struct IsolationScenario {
   bool weighted;
   bool backlogged;
   int ack_delay;
-  bool chain = false;
+  IsolationChain chain = kNoChain;
 };
 
 const IsolationScenario kIsolationScenarios[] = {
@@ -1252,14 +1303,26 @@ const IsolationScenario kIsolationScenarios[] = {
     {"trap_isolation_4211_backlog_ack2", true, true, 2},
     {"trap_isolation_4211_backlog_ack16", true, true, 16},
     {"trap_isolation_4211_backlog_ack64", true, true, 64},
-    {"trap_isolation_equal_chain_ack0", false, false, 0, true},
-    {"trap_isolation_equal_chain_ack16", false, false, 16, true},
-    {"trap_isolation_equal_chain_ack64", false, false, 64, true},
-    {"trap_isolation_equal_chain_ack140", false, false, 140, true},
-    {"trap_isolation_4211_chain_ack0", true, false, 0, true},
-    {"trap_isolation_4211_chain_ack16", true, false, 16, true},
-    {"trap_isolation_4211_chain_ack64", true, false, 64, true},
-    {"trap_isolation_4211_chain_ack140", true, false, 140, true},
+    {"trap_isolation_equal_chain_ack0", false, false, 0, kChainStreamAhead},
+    {"trap_isolation_equal_chain_ack16", false, false, 16, kChainStreamAhead},
+    {"trap_isolation_equal_chain_ack64", false, false, 64, kChainStreamAhead},
+    {"trap_isolation_equal_chain_ack140", false, false, 140, kChainStreamAhead},
+    {"trap_isolation_4211_chain_ack0", true, false, 0, kChainStreamAhead},
+    {"trap_isolation_4211_chain_ack16", true, false, 16, kChainStreamAhead},
+    {"trap_isolation_4211_chain_ack64", true, false, 64, kChainStreamAhead},
+    {"trap_isolation_4211_chain_ack140", true, false, 140, kChainStreamAhead},
+    {"trap_isolation_equal_stream_ack0", false, false, 0, kChainStreamTogether},
+    {"trap_isolation_equal_stream_ack16", false, false, 16, kChainStreamTogether},
+    {"trap_isolation_equal_stream_ack64", false, false, 64, kChainStreamTogether},
+    {"trap_isolation_equal_stream_ack140", false, false, 140, kChainStreamTogether},
+    {"trap_isolation_4211_stream_ack0", true, false, 0, kChainStreamTogether},
+    {"trap_isolation_4211_stream_ack16", true, false, 16, kChainStreamTogether},
+    {"trap_isolation_4211_stream_ack64", true, false, 64, kChainStreamTogether},
+    {"trap_isolation_4211_stream_ack140", true, false, 140, kChainStreamTogether},
+    {"trap_isolation_equal_pairs_ack200", false, false, 200, kChainPairs},
+    {"trap_isolation_equal_pairs_ack240", false, false, 240, kChainPairs},
+    {"trap_isolation_4211_pairs_ack200", true, false, 200, kChainPairs},
+    {"trap_isolation_4211_pairs_ack240", true, false, 240, kChainPairs},
 };
 
 void test_trap_isolation_scenario(Env& e) {
@@ -1268,11 +1331,17 @@ void test_trap_isolation_scenario(Env& e) {
     IsolationCase setup =
         s.weighted ? isolation_case(4, 2, 1, 1, s.backlogged) : isolation_case(1, 1, 1, 1, s.backlogged);
     setup.ack_delay = s.ack_delay;
-    if (s.chain) {
-      // context 0's op 100 overflows on bf16 0x7F00 in va and vb, context 1's chain starts with context 0
+    if (s.chain != kNoChain) {
+      // context 0's op 100, or op 101 of its pairs, overflows on bf16 0x7F00 in va and vb
       setup.stream_ops = 400;
       setup.overflow_bf16 = 0x7f00;
       setup.chain_ops = 120;
+      setup.together = s.chain != kChainStreamAhead;
+      if (s.chain == kChainPairs) {
+        setup.stream_ops = 240;
+        setup.trap_op = 101;
+        setup.pair_gap = 7;
+      }
     } else {
       setup.trap_op = 60 + int(mix_hash(e.seed, 0x7a9) % 81);
       setup.phase = int(mix_hash(e.seed, 0x9a5e) % 16);
