@@ -41,6 +41,7 @@ if [ -z "${TB_PREBUILT:-}" ] && ! verilator --cc --exe --build -j "$jobs" --asse
   exit 1
 fi
 
+# TB_PLACEMENT_RULE (bank or allowance) overrides the placement rule that the testbench holds rename to
 # TB_STOP_AT_FAIL skips the tests not yet started once one fails other than as its known
 # failure, for runs that need only the first failure (the mutants)
 run_one() {
@@ -50,7 +51,7 @@ run_one() {
     return
   fi
   timeout 900 "$1/obj/Vjv_tb" +test="$2" +seed="$3" +verilator+rand+reset+2 +verilator+seed+"$3" \
-    > "$1/logs/$2.$3.log" 2>&1
+    ${TB_PLACEMENT_RULE:+"+placement_rule=$TB_PLACEMENT_RULE"} > "$1/logs/$2.$3.log" 2>&1
   local rc=$?
   echo $rc > "$1/logs/$2.$3.rc"
   if [ -n "${TB_STOP_AT_FAIL:-}" ]; then
@@ -59,7 +60,7 @@ run_one() {
   fi
 }
 export -f run_one verdict
-export known
+export known TB_PLACEMENT_RULE
 echo "$tests" | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2"' "$build"
 
 summarize "$build/logs" "$known" <<< "$tests"

@@ -90,6 +90,13 @@ Env::Env(VerilatedContext* context, Vjv_top* top, const std::string& test_name, 
   g_env = this;
   trace_ = std::getenv("JV_TB_TRACE") != nullptr;
   ports_only_ = context->commandArgsPlusMatch("jv_ports_only")[0] != 0;
+  std::string rule = context->commandArgsPlusMatch("placement_rule=");
+  if (rule == "+placement_rule=allowance")
+    placement_rule = PlacementRule::kAllowance;
+  else if (rule == "+placement_rule=bank")
+    placement_rule = PlacementRule::kBank;
+  else if (!rule.empty())
+    printf("ERROR [%s] %s names no placement rule (bank or allowance)\n", name.c_str(), rule.c_str()), errors++;
   for (int c = 0; c < kCtx; c++) {
     core[c].ctx = c;
     ctrl_weight[c] = 1;
@@ -147,6 +154,13 @@ void Env::init_mirror() {
     cvt_selects_[c].clear();
   }
   for (auto& pending : cvt_writes_) pending.clear();
+  placement.reset();
+  for (int c = 0; c < kCtx; c++) {
+    trapped_since_[c] = -1;
+    limit_seen_[c] = turn_limit[c];
+    limit_change_[c] = -100;
+  }
+  invariant_fails_seen_ = 0;
 }
 
 int Env::free_count() const {
@@ -721,6 +735,7 @@ void Env::process() {
   handle_check_beat();
   handle_index_beat();
   record_writes();
+  if (!ports_only_) check_placement();
   if (ctrl_write_pending_) {
     apply_ctrl(ctrl_write_);
     ctrl_write_pending_ = false;
@@ -886,10 +901,44 @@ void Env::handle_trap(int c) {
           rec.cause, rec.tag);
 }
 
+// the active set as rename should see it, before a weight written in this cycle takes effect
+void Env::check_placement() {
+  unsigned active = 0, maybe = 0;
+  for (int c = 0; c < kCtx; c++) {
+    if ((flush_mask_ >> c) & 1) trapped_since_[c] = cycle;
+    if (model.pending(c) && !trap_valid(c)) trapped_since_[c] = -1;
+    if (turn_limit[c] != limit_seen_[c]) limit_change_[c] = cycle;
+    limit_seen_[c] = turn_limit[c];
+
+    // a trapped context stays active until its handler's first op is queued or TURN_LIMIT cycles after the
+    // flush; where that limit falls to the cycle is left open
+    int64_t end = trapped_since_[c] + int64_t(turn_limit[c]);
+    bool unsure = cycle >= end - 2 || cycle - limit_change_[c] <= 2;
+    if (model.pending(c) || trap_valid(c))
+      active |= 1u << c;
+    else if (trapped_since_[c] >= 0 && cycle <= end + 2)
+      (unsure ? maybe : active) |= 1u << c;
+  }
+  placement.sample(cycle, active, maybe, ctrl_weight);
+  placement_done_.clear();
+  placement.advance(cycle, &placement_done_);
+  for (const auto& t : placement_done_) {
+    if (placement_rule == PlacementRule::kAllowance && !t.allowance_ok)
+      error("placement at cycle %lld: %s", (long long)t.cycle, t.allowance_text.c_str());
+    if (placement_rule == PlacementRule::kBank && !t.bank_ok)
+      error("placement at cycle %lld: %s", (long long)t.cycle, t.bank_text.c_str());
+  }
+  if (placement_rule == PlacementRule::kAllowance && placement.counts.invariant_fails > invariant_fails_seen_) {
+    if (invariant_fails_seen_ == 0) error("placement: %s", placement.invariant_text.c_str());
+    invariant_fails_seen_ = placement.counts.invariant_fails;
+  }
+}
+
 void Env::handle_flush(int c) {
   if (committing_valid_[c]) error("ctx %d: rollback while an entry reused by rename is still committing", c);
   flush_cycles[c].push_back(cycle);
   free_at_flush.push_back(free_count());
+  if (!ports_only_) placement.rollback(cycle - 1, c);
   for (int index : rob_order_[c]) {
     RobEntry& e = rob_[c][index];
     for (int k = 0; k < 2; k++) {
@@ -925,6 +974,7 @@ void Env::handle_retire(int c, unsigned tag, unsigned flags) {
   retired[c]++;
   retire_cycles[c].push_back(cycle);
   retire_log[c].push_back({cycle, tag});
+  if (!ports_only_) placement.commit(cycle - 1, c);
   jv::Outcome o{};
   bool have = model.pending(c);
   if (!ports_only_) {
@@ -1145,9 +1195,10 @@ void Env::handle_disp(const Disp& d) {
       if ((q & 3) == want) want_free = true;
       if (lowest < 0 || (q & 3) < lowest) lowest = q & 3;
     }
-    if ((p & 3) != want && want_free)
+    bool bank_rule = placement_rule == PlacementRule::kBank;
+    if (bank_rule && (p & 3) != want && want_free)
       error("ctx %d: v%d placed in p%d (bank %d) while bank %d had a free register", c, arch, p, p & 3, want);
-    else if ((p & 3) != want && lowest >= 0 && (p & 3) > lowest)
+    else if (bank_rule && (p & 3) != want && lowest >= 0 && (p & 3) > lowest)
       error("ctx %d: v%d placed in bank %d but bank %d is the lowest with a free register", c, arch, p & 3, lowest);
     if ((p & 3) != want) spilled[c]++;
     phys_[p] = PHYS_PENDING;
@@ -1159,6 +1210,10 @@ void Env::handle_disp(const Disp& d) {
     int arch = dest_arch(op, k);
     if (arch >= 0 && arch < kArchRegs) smap_[c][arch] = pd[k];
   }
+  int arch[2] = {dest_arch(op, 0), dest_arch(op, 1)};
+  bool in_range = true;
+  for (int k = 0; k < n; k++) in_range = in_range && pd[k] >= 0 && pd[k] < kPhysRegs && arch[k] >= 0;
+  if (in_range) placement.rename(cycle, c, n, arch, pd, unsigned(d.tag));
 
   e = RobEntry();
   e.live = true;
@@ -1968,6 +2023,24 @@ void Env::final_checks() {
           (long long)checks_sent, (long long)index_packets, (long long)void_packets, (long long)index_beats,
           (long long)index_checked, credit_low, (long long)retire_stores, (long long)marks_checked,
           (long long)mark_counts[0], (long long)mark_counts[1], (long long)mark_counts[2], (long long)mark_counts[3]);
+  const PlacementCounts& pc = placement.counts;
+  bool allowance = placement_rule == PlacementRule::kAllowance;
+  measure("placement, %s rule held: %lld registers taken; allowance rule: %lld outside its banks, %lld by the "
+          "fallback, %lld with no bank with room, %lld where the lags disagree on the bank; bank rule: %lld outside "
+          "its bank; %lld not free in the model",
+          allowance ? "allowance" : "bank", (long long)pc.takes, (long long)pc.allowance_misses,
+          (long long)pc.fallbacks, (long long)pc.no_room, (long long)pc.undecided, (long long)pc.bank_misses,
+          (long long)pc.not_free);
+  measure("placement, room invariant: held in %lld cycles, failed in %lld, not applicable in %lld with an active "
+          "context above an allowance or a clamped share and %lld with the active set or a weight changing",
+          (long long)pc.invariant_cycles, (long long)pc.invariant_fails, (long long)pc.invariant_over,
+          (long long)pc.invariant_unsettled);
+  measure("placement, lags that explain every take under the %s rule: %s", allowance ? "allowance" : "bank",
+          placement.timing_text(placement_rule).c_str());
+  if (!allowance) {
+    for (const auto& text : placement.allowance_texts) measure("placement, allowance rule not held: %s", text.c_str());
+    if (pc.invariant_fails) measure("placement, room invariant failed: %s", placement.invariant_text.c_str());
+  }
   for (int c = 0; c < kCtx; c++) {
     if (!check_owed_[c].empty()) error("ctx %d: %zu store checks never sent", c, check_owed_[c].size());
     if (!index_owed_[c].empty()) error("ctx %d: %zu index packets never received", c, index_owed_[c].size());

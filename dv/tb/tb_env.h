@@ -11,6 +11,7 @@
 #include "jv_model.h"
 #include "jv_regs.h"
 #include "tb_core.h"
+#include "tb_placement.h"
 
 // the block's sizes, overridden together with the RTL's for a reduced build
 #ifndef JV_PREG_N
@@ -27,6 +28,10 @@ constexpr int kPhysRegs = JV_PREG_N;
 constexpr int kSharedRegs = kPhysRegs - kCtx * kArchRegs - 2 * kCtx;  // free at reset less the reserves
 constexpr int kRobEntries = 16;
 constexpr int kIndexCredit = 4;
+constexpr int kReserve = 2;
+
+// placement rule held to when +placement_rule= names neither; the other rule is still modelled and reported
+constexpr PlacementRule kPlacementRuleDefault = PlacementRule::kBank;
 
 struct GroupEvent {
   int unit;  // 0 fma_in, 1 fma_out, 2 cvt_in
@@ -299,6 +304,10 @@ class Env {
 
   jv::Model model;
 
+  // register placement, checked against the rule chosen by +placement_rule=bank or +placement_rule=allowance
+  PlacementRule placement_rule = kPlacementRuleDefault;
+  PlacementModel placement{kCtx, kPhysRegs, kArchRegs, kReserve};
+
  private:
   struct PendingWrite {
     bool valid = false;
@@ -523,6 +532,12 @@ class Env {
   bool buffer_could_be_full(int port, int64_t t) const;
   int64_t read_busy_cycle_[64] = {};
   unsigned read_busy_[64] = {};
+  int64_t trapped_since_[kCtx] = {};  // flush cycle of a trap with no op of the handler queued since, or -1
+  uint32_t limit_seen_[kCtx] = {};
+  int64_t limit_change_[kCtx] = {};
+  std::vector<PlacementTake> placement_done_;
+  int64_t invariant_fails_seen_ = 0;
+  void check_placement();
   bool ctrl_write_pending_ = false;
   ApbTxn ctrl_write_;
   void apply_ctrl(const ApbTxn& txn);
