@@ -154,7 +154,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      - 31
    * - ``placement_own_banks``
      - 1
-     - two contexts at 1:1:1:1. Context 0 runs a dependent chain of 80 FMA.VV whose results all have bank 0 as home bank, beside context 1's stream of 500 FMAW.VV on accumulator pairs by the bank rule. The run is made twice, once with context 1's trap disabled and once with its op 120 overflowing, trapping in the middle of context 0's chain and written again after a 16-cycle acknowledge. In both runs every register of context 0 must be in a bank that the placement model's allowance rule gives, bank 0 must run out of room, and context 0's sequence of registers, banks and expected banks must be the same in both runs. It is an expected failure while rename places by the bank rule.
+     - two contexts at 1:1:1:1. Context 0 runs a dependent chain of 80 FMA.VV whose results all have bank 0 as home bank, beside context 1's stream of 500 FMAW.VV on accumulator pairs by the bank rule. The run is made twice, once with context 1's trap disabled and once with its op 120 overflowing, trapping in the middle of context 0's chain and written again after a 16-cycle acknowledge. In both runs every register of context 0 must be in the bank that the placement model's allowance rule gives under the lags that explain every take of the run, bank 0 must run out of room, and context 0's sequence of registers, banks and expected banks must be the same in both runs. It is an expected failure while rename places by the bank rule.
      -
    * - ``target_share_equal``, ``target_share_4211``
      - 1

@@ -268,6 +268,7 @@ void PlacementModel::check(const Op& op, std::vector<PlacementTake>* done) {
               if (room_somewhere) all_no_room = false;
               if (pick < 0) continue;
               picks |= 1u << pick;
+              t.by_lags[combo] |= uint8_t(1u << pick);
               if (pick == bank && visible) {
                 combo_accepts = true;
                 if (fallback)

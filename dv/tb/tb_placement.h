@@ -10,6 +10,11 @@ namespace tb {
 // the placement rule that the testbench holds rename to; the model works out both in every test
 enum class PlacementRule { kBank, kAllowance };
 
+// lags of 0 to 2 cycles for the occupancy after a commit, the free list after a commit and after a rollback, and the
+// active set and weights
+constexpr int kPlacementLags = 3;
+constexpr int kPlacementCombos = kPlacementLags * kPlacementLags * kPlacementLags * kPlacementLags;
+
 // one register taken by rename and the banks that the rules give for it
 struct PlacementTake {
   int64_t cycle = 0;
@@ -28,6 +33,7 @@ struct PlacementTake {
   bool bank_ok = true;
   std::string allowance_text;  // why, for a register outside a rule's banks
   std::string bank_text;
+  uint8_t by_lags[kPlacementCombos] = {};  // banks the allowance rule gives under each combination of lags
 };
 
 struct PlacementCounts {
@@ -69,12 +75,13 @@ class PlacementModel {
   void advance(int64_t cycle, std::vector<PlacementTake>* done);
   // the lags that explain every take so far under a rule
   std::string timing_text(PlacementRule rule) const;
+  bool lags_explain(PlacementRule rule, int combo) const { return timing_[rule == PlacementRule::kBank][combo]; }
   int held_now(int ctx, int bank) const { return held_now_[ctx][bank]; }
 
  private:
   static constexpr int kBanks = 4;
-  static constexpr int kLags = 3;
-  static constexpr int kCombos = kLags * kLags * kLags * kLags;
+  static constexpr int kLags = kPlacementLags;
+  static constexpr int kCombos = kPlacementCombos;
 
   struct Reg {
     int owner = -1;

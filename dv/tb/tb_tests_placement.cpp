@@ -25,6 +25,7 @@ struct PlacementRun {
   int undecided = 0;
   int spills = 0;  // placed outside bank r mod 4 by the model's rule
   int64_t first = -1, last = -1, flush = -1;
+  std::string lags;
 };
 
 std::string banks(unsigned mask) {
@@ -39,7 +40,7 @@ ScriptOp when(ScriptOp s, int64_t cycle) {
   return s;
 }
 
-// context 0 runs a dependent FMA.VV chain whose every result is in bank 0, context 1 streams FMAW.VV on
+// context 0 runs a dependent FMA.VV chain whose every destination has bank 0 as home, context 1 streams FMAW.VV on
 // accumulator pairs by the bank rule and, with the trap enabled, traps on its op kTrapOp
 PlacementRun placement_run(Env& e, bool trap) {
   PlacementRun run;
@@ -77,20 +78,28 @@ PlacementRun placement_run(Env& e, bool trap) {
   }
   e.drain();
 
+  // the expected bank under the lags that explain every take of the run, where the specification leaves them open
+  std::vector<int> lags;
+  for (int i = 0; i < kPlacementCombos; i++)
+    if (e.placement.lags_explain(PlacementRule::kAllowance, i)) lags.push_back(i);
+  if (lags.empty()) e.error("no one combination of lags explains every take of the run");
   for (const PlacementTake& t : e.placement.log) {
     if (t.ctx != 0 || t.cycle < start) continue;
-    run.taken.push_back({t.arch, t.bank, t.expected, t.tag});
+    unsigned given = 0;
+    for (int i : lags) given |= t.by_lags[i];
+    int expected = given && !(given & (given - 1)) ? __builtin_ctz(given) : -1;
+    run.taken.push_back({t.arch, t.bank, expected, t.tag});
     if (run.first < 0) run.first = t.cycle;
     run.last = t.cycle;
-    if (!t.allowance_ok) {
+    if (!t.allowance_ok || (expected >= 0 && t.bank != expected)) {
       if (run.misses++ < 5)
         e.error("ctx 0: tag %02x v%d placed in bank %d, the allowance rule gives bank %s at cycle %lld", t.tag & 0xff,
-                t.arch, t.bank, banks(t.allowed).c_str(),
-                (long long)t.cycle);
+                t.arch, t.bank, banks(given ? given : t.allowed).c_str(), (long long)t.cycle);
     }
-    if (t.expected < 0) run.undecided++;
-    if (t.expected >= 0 && t.expected != t.arch % 4) run.spills++;
+    if (expected < 0) run.undecided++;
+    if (expected >= 0 && expected != t.arch % 4) run.spills++;
   }
+  run.lags = e.placement.timing_text(PlacementRule::kAllowance);
   if (!e.flush_cycles[1].empty()) run.flush = e.flush_cycles[1].back();
   if (trap && (e.traps[1] != 1 || e.ack_log[1].size() != 1))
     e.error("context 1 took %lld traps and acknowledged %zu, expected one each", (long long)e.traps[1],
@@ -106,9 +115,9 @@ void test_placement_own_banks(Env& e) {
   PlacementRun trapped = placement_run(e, true);
   for (const PlacementRun* run : {&clean, &trapped}) {
     e.measure("%s: context 0 took %zu registers from cycle %lld to %lld, %d placed outside bank 0 by the allowance "
-              "rule, %d where the lags left the bank open, %d outside the rule's banks",
+              "rule, %d where the lags left the bank open, %d outside the rule's banks; lags %s",
               run == &clean ? "without the trap" : "with the trap", run->taken.size(), (long long)run->first,
-              (long long)run->last, run->spills, run->undecided, run->misses);
+              (long long)run->last, run->spills, run->undecided, run->misses, run->lags.c_str());
     if (run->taken.size() != size_t(kChainOps))
       e.error("context 0 took %zu registers, expected %d", run->taken.size(), kChainOps);
     if (run->spills == 0) e.error("context 0 never ran out of room in bank 0, so the rule was not exercised");
