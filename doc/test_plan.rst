@@ -5,7 +5,7 @@ Joinville-VPU is verified at the top level by one Verilator testbench. A C++ har
 
 The convert-latency monitor follows the groups that enter the convert unit (``cvt_in_valid``), and it checks every group whose source was written back by the FMA no earlier than the convert's dispatch. It also takes every convert select from the scheduler's group count event, which is high the cycle after the select. Each select must be followed by its group entering the unit one cycle after that event, unless a flush of its context comes first, so no group is lost and no squashed select is checked. A late group is excused only for the cycles in which it waited behind an older convert of its context, the unit selected another group (squashed ones included), a write buffer it needs could be full, or its source's read port was busy after the bypass window. The lane-utilization tests allow none of these. Every load-write request of the memory path (``ld_wr_req`` and ``ld_wr_pd``) must name the destination of a renamed LD that is still live, except in the flush cycle of its context.
 
-Register placement is checked in every test by a model in the harness. It follows each context's renames (``pd0`` and ``pd1`` of the dispatch bus), commits (one cycle before each retire pulse) and rollbacks (one cycle before ``flush``) with its own free list, committed maps and per-bank occupancy. It takes the active set from the ops accepted and not yet retired or squashed and from the trap port, with a context that trapped kept active until its handler's first op is queued or TURN_LIMIT cycles after the flush, and the weights from the CTRL writes. For every register taken it works out the bank that the bank rule gives (bank r mod 4 while it has a free register, else the lowest bank with one) and the bank that the per-bank allowance rule gives: the first bank in the rule's order with room and a free register, the first bank with a free register when no bank with room has one (the fallback), and no rename at all when no bank has room. The specification does not fix the cycle in which rename sees a commit, a rollback or a change of the active set or weights, so each is taken with a lag of 0 to 2 cycles, and a register passes when some combination of lags gives its bank. Each run prints the registers taken, those outside each rule's banks, the fallbacks, the takes on which the lags disagree, and the lags that explain every take. The option ``+placement_rule=bank`` or ``+placement_rule=allowance`` (``TB_PLACEMENT_RULE`` of ``dv/tb/run_tests.sh``) selects the rule whose misses fail the run, and the bank rule is the default because the RTL places by it. Under the allowance rule a run also fails when, in a cycle in which every active context is within its allowances and neither the active set nor a weight has changed for two cycles, an active context has room in a bank that has no free register.
+Register placement is checked in every test by a model in the harness. It follows each context's renames (``pd0`` and ``pd1`` of the dispatch bus), commits (one cycle before each retire pulse) and rollbacks (one cycle before ``flush``) with its own free list, committed maps and per-bank occupancy. It takes the active set from the ops accepted and not yet retired or squashed and from the trap port, with a context that trapped kept active until its handler's first op is queued or TURN_LIMIT cycles after the flush, and the weights from the CTRL writes. For every register taken it works out the bank that the bank rule gives (bank r mod 4 while it has a free register, else the lowest bank with one) and the bank that the per-bank allowance rule gives: the first bank in the rule's order with room and a free register, the first bank with a free register when no bank with room has one (the fallback), and no rename at all when no bank has room. The specification does not fix the cycle in which rename sees a commit, a rollback or a change of the active set or weights, so each is taken with a lag of 0 to 2 cycles, and a register passes when some combination of lags gives its bank. With a lag the renaming context can still be idle in the active set that rename sees, and its allowance is then worked out as rename's own test gives it (the weighted test with that active set, which always passes when no context counts as active). Each run prints the registers taken, those outside each rule's banks, the fallbacks, the takes on which the lags disagree, and the lags that explain every take. The option ``+placement_rule=bank`` or ``+placement_rule=allowance`` (``TB_PLACEMENT_RULE`` of ``dv/tb/run_tests.sh``) selects the rule whose misses fail the run, and the bank rule is the default because the RTL places by it. Under the allowance rule a run also fails when, in a cycle in which every active context is within its allowances and neither the active set nor a weight has changed for two cycles, an active context has room in a bank that has no free register.
 
 The select hold is checked against the harness's own copy of the register data, which holds every word written since each register was allocated. At every FMA grant, ``a_select_hold_predicted`` (``dv/checkers/jv_sched_predict_chk.sv``) takes from the harness the op's prediction, recomputed from that copy by the rule of the architecture document (Exponent summary) with a half not yet written counted as set. The scheduler must start a select hold in the next cycle when the op's captured trap enable is set and the prediction holds, and must not start one otherwise.
 

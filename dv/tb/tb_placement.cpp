@@ -142,6 +142,9 @@ PlacementModel::Allowance PlacementModel::allowance(int ctx, unsigned active, co
     int split = std::max(0, a.slack[b]);
     a.bank[b] = base_ + 1 + split * int(weight[ctx]) / std::max(1, total);
   }
+  a.total = total;
+  a.weight = int(weight[ctx]);
+  a.base = base_;
   return a;
 }
 
@@ -149,8 +152,9 @@ PlacementModel::Allowance PlacementModel::allowance(int ctx, unsigned active, co
 void PlacementModel::allowances(int64_t cycle, int ctx, int lag_active, int lag_held,
                                 std::vector<Allowance>* out) const {
   out->clear();
+  // with a lag, the context that renames may still be idle in the active set that rename sees
   const Sample& s = sample_at(cycle - lag_active);
-  unsigned active = s.active | 1u << ctx;
+  unsigned active = s.active;
   unsigned maybe = s.maybe & ~active;
   for (unsigned subset = maybe;; subset = (subset - 1) & maybe) {
     out->push_back(allowance(ctx, active | subset, s.weight, cycle, lag_held));
@@ -255,7 +259,7 @@ void PlacementModel::check(const Op& op, std::vector<PlacementTake>* done) {
               bool room_somewhere = false;
               for (int step = 0; step < kBanks; step++) {
                 int b = home ^ order[step];
-                bool room = own[b] < a.bank[b];
+                bool room = a.room(own[b], b);
                 room_somewhere = room_somewhere || room;
                 if (room && free[b] > 0 && pick < 0) pick = b;
               }

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <string>
@@ -107,6 +108,10 @@ class PlacementModel {
   struct Allowance {
     int bank[kBanks];
     int slack[kBanks];  // S[b] - N before the clamp at zero
+    int total, weight;
+    // rename's own test, which also holds when no context counts as active (W = 0)
+    bool room(int held, int b) const { return (held - base) * total <= std::max(0, slack[b]) * weight; }
+    int base;
   };
 
   int held(int ctx, int bank, int64_t cycle, int lag) const;
