@@ -5,6 +5,8 @@ Joinville-VPU is verified at the top level by one Verilator testbench. A C++ har
 
 The convert-latency monitor follows the groups that enter the convert unit (``cvt_in_valid``), and it checks every group whose source was written back by the FMA no earlier than the convert's dispatch. It also takes every convert select from the scheduler's group count event, which is high the cycle after the select. Each select must be followed by its group entering the unit one cycle after that event, unless a flush of its context comes first, so no group is lost and no squashed select is checked. A late group is excused only for the cycles in which it waited behind an older convert of its context, the unit selected another group (squashed ones included), a write buffer it needs could be full, or its source's read port was busy after the bypass window. The lane-utilization tests allow none of these. Every load-write request of the memory path (``ld_wr_req`` and ``ld_wr_pd``) must name the destination of a renamed LD that is still live, except in the flush cycle of its context.
 
+A convert result can reach the register file after its op commits, or never, when its register is freed first. A committed destination half whose result still waits in its write buffer is compared with the model at its drain, and the run fails if it is never written while mapped. A drain in or after the commit of the op that replaces its register, a write to a mapped register other than such a drain, a second write of a half since its allocation, and a read and write of one row on one port in one cycle other than by a drain also fail the run. The monitor passes every granted store and index read (``st_rd_req``, ``st_rd_gnt``, ``st_rd_pd`` and ``st_rd_half``), which drives its read port in the grant cycle.
+
 The select hold is checked against the harness's own copy of the register data, which holds every word written since each register was allocated. At every FMA grant, ``a_select_hold_predicted`` (``dv/checkers/jv_sched_predict_chk.sv``) takes from the harness the op's prediction, recomputed from that copy by the rule of the architecture document (Exponent summary) with a half not yet written counted as set. The scheduler must start a select hold in the next cycle when the op's captured trap enable is set and the prediction holds, and must not start one otherwise.
 
 ``make test`` runs every suite. ``make coverage`` builds the same testbench twice, once with line and user coverage and once with toggle coverage, runs the whole top-level list on both and checks the figures and cover points below.
@@ -302,6 +304,22 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      - 1 to 8, 9, 31
      - cores that write three ops after almost-full rises, at once or with pauses, while both streams stall the block; no op is dropped and the issue-overflow bit stays clear. Seed 31 keeps the dispatch case for the oldest-op wait (``a_oldest_granted``).
      - 4
+   * - ``wbuf_read_fma``, ``wbuf_read_convert``, ``wbuf_read_store``, ``wbuf_read_index``
+     - 1
+     - write-buffer read-through. Context 1's CVT.N A (v4, bank 0) leaves the convert unit in the cycles in which context 0's FMA.VV and FMAW write bank 0 back, and context 0's moves then write bank 0 directly, so both halves of A wait four cycles or more in their buffers. Meanwhile an FMAW.VF, a move and a CVT.W, a store and an LDX.W index read of context 1 read v4. Each test confirms the writebacks that parked A, the cycles A waited and that the reader was dispatched before A's group 1 left, and when A commits before its drain, that every read of A came no later than the drain.
+     -
+   * - ``wbuf_read_replace``
+     - 1
+     - the same rig, with a store of v4 and a move R that writes v4 again behind A. When R commits while A waits, A's entries must be dropped and never written. Moves written after R's retire take bank-0 registers until one gets A's register, which its new owner must write and commit with the model's data.
+     -
+   * - ``wbuf_read_trap``, ``wbuf_read_trap_other``
+     - 1
+     - the same rig, with an overflowing trap-enabled FMAW younger than A in context 1, or in context 2 with context 1's younger CVT.N held uncommitted behind a late load. When A commits before its drain, A must still wait at the flush and a younger CVT.N C2 of context 1 must have a half waiting. A drains, also in the flush cycle, and is read back after the trap. C2 is never written after the flush of its own context and always drains when another context traps.
+     -
+   * - ``wbuf_read_commit_timing``
+     - 1
+     - the same rig: A commits in the cycle after its group 1 left the unit, and an FMAW.VF on A is selected in that cycle and commits nine cycles later, whatever the drain cycle (specification, Pipeline and budgets). Listed as a known failure.
+     -
 
 Invariants and corner cases
 ---------------------------

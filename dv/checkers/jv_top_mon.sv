@@ -50,6 +50,10 @@ module jv_top_mon (
     input wire [           `JV_PREG_W-1:0] ld_wr_pd,
     input wire                             ld_wr_half,
     input wire                             ld_wr_gnt,
+    input wire                             st_rd_req,
+    input wire [           `JV_PREG_W-1:0] st_rd_pd,
+    input wire                             st_rd_half,
+    input wire                             st_rd_gnt,
     input wire [           `JV_PORT_N-1:0] vrf_rd_en,
     input wire [ `JV_PORT_N*`JV_ROW_W-1:0] vrf_rd_row,
     input wire [           `JV_PORT_N-1:0] vrf_wr_en,
@@ -116,6 +120,10 @@ module jv_top_mon (
     input int half,
     input int gnt
   );
+  import "DPI-C" function void jv_mon_st_rd(
+    input int pd,
+    input int half
+  );
   import "DPI-C" function void jv_mon_fail(
     input string what,
     input int ctx
@@ -174,6 +182,9 @@ module jv_top_mon (
       if (ld_wr_req) begin
         jv_mon_ld_wr(int'(ld_wr_pd), int'(ld_wr_half), int'(ld_wr_gnt));
       end
+      if (st_rd_req && st_rd_gnt) begin
+        jv_mon_st_rd(int'(st_rd_pd), int'(st_rd_half));
+      end
       jv_mon_state(int'(rob_head), int'(rob_head_valid), int'(flush), int'(cvt_pending),
                    int'(ev_accept), int'(ev_cvt_group));
       jv_mon_mark(int'(fma_mark));
@@ -223,15 +234,10 @@ module jv_top_mon (
       store_beat_prev_reg == {m_axis_store_tlast, m_axis_store_tid, m_axis_store_tdata})
   else jv_mon_fail("store_hold", 0);
 
-  // a register-file port never reads and writes one row in a cycle
+  // a read and a write of one row on one port in a cycle is allowed only for a write-buffer drain, which the
+  // testbench tells from the convert results it follows, so that rule is checked there
   genvar p;
   for (p = 0; p < `JV_PORT_N; p = p + 1) begin : g_port
-    vrf_rw_row :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(vrf_rd_en[p] && vrf_wr_en[p] &&
-          vrf_rd_row[p*`JV_ROW_W+:`JV_ROW_W] == vrf_wr_row[p*`JV_ROW_W+:`JV_ROW_W]))
-    else jv_mon_fail("vrf_rw_row", p);
-
     vrf_row_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         (!vrf_rd_en[p] || vrf_rd_row[p*`JV_ROW_W+:`JV_ROW_W] < `JV_ROW_N) &&
@@ -359,6 +365,10 @@ bind jv_top jv_top_mon u_top_mon (
     .ld_wr_pd           (ld_wr_pd),
     .ld_wr_half         (ld_wr_half),
     .ld_wr_gnt          (ld_wr_gnt),
+    .st_rd_req          (st_rd_req),
+    .st_rd_pd           (st_rd_pd),
+    .st_rd_half         (st_rd_half),
+    .st_rd_gnt          (st_rd_gnt),
     .vrf_rd_en          (vrf_rd_en),
     .vrf_rd_row         (vrf_rd_row),
     .vrf_wr_en          (vrf_wr_en),

@@ -147,6 +147,9 @@ void Env::init_mirror() {
     cvt_selects_[c].clear();
   }
   for (auto& pending : cvt_writes_) pending.clear();
+  owed_halves_.clear();
+  for (auto& half : late_drain_cycle_) half[0] = half[1] = -1;
+  for (auto& seq : retired_seq_) seq = 0;
 }
 
 int Env::free_count() const {
@@ -229,7 +232,12 @@ void Env::reset_agents() {
     store_log[c].clear();
     load_beat_log[c].clear();
     ack_log[c].clear();
+    disp_records[c].clear();
   }
+  cvt_results.clear();
+  fma_writebacks.clear();
+  mem_reads.clear();
+  late_drains = dropped_results = drain_reads = 0;
   cvt_selected = cvt_squashed = load_requests = committed_words = 0;
   load_valid_ = false;
   check_valid_ = false;
@@ -618,6 +626,7 @@ void Env::process() {
     xtags_.clear();
     dones_.clear();
     vrf_writes_.clear();
+    vrf_reads_.clear();
     disps_.clear();
     ld_wr_.clear();
     prev_trap_valid_ = 0;
@@ -655,27 +664,66 @@ void Env::process() {
     }
   }
 
-  // register-file writes land only in registers that are pending
+  // register-file writes land only in registers that are pending, or in a committed convert half still owed
+  std::vector<std::pair<int, int>> drains;
   for (auto& w : vrf_writes_) {
     vrf_write_count_++;
     auto& pending = cvt_writes_[w.port];
     for (auto& p : pending)
       if (p.written < 0 && p.row == w.row && p.select + 4 <= cycle) {
         p.written = cycle;
+        if (p.select + 4 < cycle) drains.push_back({w.port, w.row});
+        if (p.result >= 0 && p.result < int(cvt_results.size())) cvt_results[size_t(p.result)].written = cycle;
         break;
       }
     while (!pending.empty() && pending.front().written >= 0 && pending.front().written < cycle - 80)
       pending.pop_front();
     int pd = w.row * 4 + w.port / 2;
-    if (pd >= kPhysRegs || phys_[pd] != PHYS_PENDING)
+    int half = w.port % 2;
+    if (pd < kPhysRegs && phys_[pd] == PHYS_MAPPED) {
+      auto owed = std::find_if(owed_halves_.begin(), owed_halves_.end(),
+                               [&](const OwedHalf& o) { return o.pd == pd && o.half == half; });
+      if (owed == owed_halves_.end()) {
+        error("register-file write to p%d (port %d row %d) which is mapped", pd, w.port, w.row);
+      } else {
+        late_drains++;
+        late_drain_cycle_[pd][half] = cycle;
+        for (int i = 0; i < 8; i++) {
+          if (!((owed->known >> i) & 1)) continue;
+          committed_words++;
+          if (w.data[i] != owed->word[i]) {
+            error("ctx %d: tag %02x committed v%d (p%d) half %d drained after the commit with word %d = %08x, "
+                  "model %08x",
+                  owed->ctx, owed->tag, owed->arch, pd, half, 8 * half + i, w.data[i], owed->word[i]);
+            break;
+          }
+        }
+        owed_halves_.erase(owed);
+      }
+    } else if (pd >= kPhysRegs || phys_[pd] != PHYS_PENDING) {
       error("register-file write to p%d (port %d row %d) which is %s", pd, w.port, w.row,
-            pd >= kPhysRegs ? "out of range" : phys_[pd] == PHYS_FREE ? "free" : "mapped");
+            pd >= kPhysRegs ? "out of range" : "free");
+    } else if ((phys_written_[pd] >> (8 * half)) & 1) {
+      error("register-file write to p%d half %d, which was already written since its allocation", pd, half);
+    }
     if (pd < kPhysRegs) {
-      int half = w.port % 2;
       std::memcpy(&phys_data_[pd][8 * half], w.data, sizeof w.data);
       phys_written_[pd] |= uint16_t(0xffu << (8 * half));
     }
   }
+
+  // a read may meet a write of its row only when the write is a drain, and then takes the buffered data
+  for (const auto& r : vrf_reads_) {
+    bool written = false;
+    for (const auto& w : vrf_writes_) written = written || (w.port == r.first && w.row == r.second);
+    if (!written) continue;
+    if (std::find(drains.begin(), drains.end(), r) != drains.end())
+      drain_reads++;
+    else
+      error("register-file port %d read and written at row %d in one cycle, and the write is not a drain", r.first,
+            r.second);
+  }
+  vrf_reads_.clear();
 
   for (auto& d : disps_) handle_disp(d);
   disps_.clear();
@@ -909,10 +957,37 @@ void Env::handle_flush(int c) {
   beats_queued_at_flush[c] = int(beat_times_[c].size());
   beat_times_[c].clear();
   // a squashed group held its place in the write buffer's count until the flush, so it counts as
-  // written in the flush cycle rather than never
+  // written in the flush cycle rather than never; a committed result stays until its drain
   for (auto& pending : cvt_writes_)
     for (auto& w : pending)
-      if (w.ctx == c && w.written < 0) w.written = cycle;
+      if (w.ctx == c && w.written < 0 && w.seq > retired_seq_[c]) {
+        w.written = cycle;
+        if (w.result >= 0 && w.result < int(cvt_results.size())) cvt_results[size_t(w.result)].dropped = true;
+      }
+}
+
+// a convert result for this half left the unit and waits in its write buffer
+bool Env::convert_half_waiting(int pd, int half) const {
+  for (const auto& w : cvt_writes_[2 * (pd & 3) + half])
+    if (w.row == pd / 4 && w.written < 0 && w.select + 4 < cycle) return true;
+  return false;
+}
+
+// the commit that replaces a register drops its buffered result, and no drain of it is made from the commit
+// cycle on
+void Env::release_buffered(int pd) {
+  for (int half = 0; half < 2; half++) {
+    if (late_drain_cycle_[pd][half] == cycle - 1)
+      error("p%d half %d drained in the commit cycle of the op that replaced it", pd, half);
+    for (auto& w : cvt_writes_[2 * (pd & 3) + half]) {
+      if (w.row != pd / 4 || w.written >= 0) continue;
+      w.written = cycle - 1;
+      if (w.result >= 0 && w.result < int(cvt_results.size())) cvt_results[size_t(w.result)].dropped = true;
+    }
+  }
+  auto gone = std::remove_if(owed_halves_.begin(), owed_halves_.end(), [&](const OwedHalf& o) { return o.pd == pd; });
+  dropped_results += owed_halves_.end() - gone;
+  owed_halves_.erase(gone, owed_halves_.end());
 }
 
 static int dest_arch(const jv::Op& op, int k) {
@@ -982,6 +1057,7 @@ void Env::handle_retire(int c, unsigned tag, unsigned flags) {
       phys_[old] = PHYS_FREE;
       phys_owner_[old] = -1;
       phys_free_since_[old] = cycle;
+      release_buffered(old);
       cmap_[c][arch] = e.pd[k];
       phys_[e.pd[k]] = PHYS_MAPPED;
 
@@ -989,8 +1065,16 @@ void Env::handle_retire(int c, unsigned tag, unsigned flags) {
       if (!have) continue;
       const jv::Reg& want = model.reg(c, arch);
       int p = e.pd[k];
+      bool owed[2] = {false, false};
+      for (int half = 0; half < 2; half++) {
+        if ((phys_written_[p] >> (8 * half)) & 1 || !convert_half_waiting(p, half)) continue;
+        OwedHalf o{p, half, c, tag, arch, uint16_t((want.known >> (8 * half)) & 0xff), {}};
+        std::memcpy(o.word, &want.word[8 * half], sizeof o.word);
+        owed_halves_.push_back(o);
+        owed[half] = true;
+      }
       for (int i = 0; i < 16; i++) {
-        if (!((want.known >> i) & 1)) continue;
+        if (!((want.known >> i) & 1) || owed[i / 8]) continue;
         committed_words++;
         if (!((phys_written_[p] >> i) & 1)) {
           error("ctx %d: tag %02x committed v%d (p%d) with word %d never written", c, tag, arch, p, i);
@@ -1005,6 +1089,7 @@ void Env::handle_retire(int c, unsigned tag, unsigned flags) {
     }
     dump = e.dump;
     store_reg = e.op.va;
+    retired_seq_[c] = e.seq;
   }
 
   if (have && o.is_store) {
@@ -1160,6 +1245,10 @@ void Env::handle_disp(const Disp& d) {
     if (arch >= 0 && arch < kArchRegs) smap_[c][arch] = pd[k];
   }
 
+  if (log_buffer)
+    disp_records[c].push_back({cycle, unsigned(d.tag), base_opcode(op.opcode), {d.pd0, d.pd1},
+                               {d.pa0, d.pa1, d.pb, d.pc0, d.pc1}});
+
   e = RobEntry();
   e.live = true;
   e.op = op;
@@ -1310,6 +1399,7 @@ void Env::handle_xtag(const Xtag& x) {
     for (int s = 0; s < slots; s++) slot_events.push_back({cycle, x.ctx});
   } else if (x.unit == 1) {
     if (want_pd >= 0) fma_wb_[want_pd] = cycle;
+    if (log_buffer) fma_writebacks.push_back({cycle, x.ctx, e.op.tag & 0xff, x.group, want_pd});
   } else {
     cvt_in_count[x.ctx]++;
     int64_t select = cycle - 2;
@@ -1325,7 +1415,21 @@ void Env::handle_xtag(const Xtag& x) {
       int pd = opc == OPC_CVT_W ? e.pd[x.group] : e.pd[0];
       for (int h = 0; h < 2; h++) ports[n] = 2 * (pd & 3) + h, rows[n++] = pd / 4;
     }
-    for (int i = 0; i < n; i++) cvt_writes_[ports[i]].push_back({x.ctx, rows[i], select, -1});
+    for (int i = 0; i < n; i++) {
+      int result = -1;
+      if (log_buffer) {
+        CvtResult r;
+        r.ctx = x.ctx;
+        r.tag = e.op.tag & 0xff;
+        r.group = x.group;
+        r.pd = rows[i] * 4 + ports[i] / 2;
+        r.half = ports[i] % 2;
+        r.left = cycle + 2;
+        result = int(cvt_results.size());
+        cvt_results.push_back(r);
+      }
+      cvt_writes_[ports[i]].push_back({x.ctx, rows[i], select, -1, e.seq, result});
+    }
 
     int src = opc == OPC_CVT_N ? e.src[x.group] : e.src[0];
     if (src >= 0 && src < kPhysRegs && fma_wb_[src] >= 0 && fma_wb_[src] >= e.disp_cycle) {
@@ -1968,6 +2072,11 @@ void Env::final_checks() {
           (long long)checks_sent, (long long)index_packets, (long long)void_packets, (long long)index_beats,
           (long long)index_checked, credit_low, (long long)retire_stores, (long long)marks_checked,
           (long long)mark_counts[0], (long long)mark_counts[1], (long long)mark_counts[2], (long long)mark_counts[3]);
+  measure("write buffers: %lld committed convert halves drained after their commit, %lld freed before their "
+          "drain, %lld reads in the drain cycle of their row",
+          (long long)late_drains, (long long)dropped_results, (long long)drain_reads);
+  for (const auto& o : owed_halves_)
+    error("ctx %d: tag %02x committed v%d (p%d) half %d, which was never written", o.ctx, o.tag, o.arch, o.pd, o.half);
   for (int c = 0; c < kCtx; c++) {
     if (!check_owed_[c].empty()) error("ctx %d: %zu store checks never sent", c, check_owed_[c].size());
     if (!index_owed_[c].empty()) error("ctx %d: %zu index packets never received", c, index_owed_[c].size());
@@ -1998,7 +2107,7 @@ void Env::on_vrf_write(int port, int row, const uint32_t* data) {
 }
 
 void Env::on_vrf_read(int port, int row) {
-  (void)row;
+  vrf_reads_.push_back({port, row});
   if (read_busy_cycle_[cycle & 63] != cycle) {
     read_busy_cycle_[cycle & 63] = cycle;
     read_busy_[cycle & 63] = 0;
@@ -2017,6 +2126,10 @@ void Env::on_state(int head, int head_valid, int flush, int pending, int accept,
 }
 
 void Env::on_ld_wr(int pd, int half, int gnt) { ld_wr_.push_back({pd, half, gnt}); }
+
+void Env::on_st_rd(int pd, int half) {
+  if (log_buffer) mem_reads.push_back({cycle, pd, half});
+}
 
 void Env::on_mark(int mark) { mark_ = mark != 0; }
 
@@ -2064,6 +2177,10 @@ void jv_mon_mark(int mark) {
 
 void jv_mon_ld_wr(int pd, int half, int gnt) {
   if (tb::g_env) tb::g_env->on_ld_wr(pd, half, gnt);
+}
+
+void jv_mon_st_rd(int pd, int half) {
+  if (tb::g_env) tb::g_env->on_st_rd(pd, half);
 }
 
 void jv_mon_fail(const char* what, int ctx) {

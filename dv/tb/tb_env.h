@@ -122,6 +122,41 @@ struct ApbRecord {
   unsigned cause, tag, element, flags;
 };
 
+// one bank half of a convert group's result, from the cycle it left the unit to its register-file write
+struct CvtResult {
+  int ctx = 0;
+  unsigned tag = 0;
+  int group = 0;
+  int pd = -1;
+  int half = 0;
+  int64_t left = -1;
+  int64_t written = -1;  // direct write or drain
+  bool dropped = false;  // its register returned to the free list first
+};
+
+struct FmaWriteback {
+  int64_t cycle;
+  int ctx;
+  unsigned tag;
+  int group;
+  int pd;
+};
+
+struct DispRecord {
+  int64_t cycle;
+  unsigned tag;
+  unsigned opcode;
+  int pd[2];
+  int src[5];  // pa0, pa1, pb, pc0, pc1
+};
+
+// a granted store or index read, which drives its read port in the grant cycle
+struct MemRead {
+  int64_t cycle;
+  int pd;
+  int half;
+};
+
 class Env {
  public:
   Env(VerilatedContext* context, Vjv_top* top, const std::string& name, uint64_t seed);
@@ -277,6 +312,15 @@ class Env {
   std::vector<std::pair<int64_t, int64_t>> load_beat_log[kCtx];  // beat accepted, beat written, for live LDs
   std::vector<int64_t> ack_log[kCtx];                           // trap_ack driven with a record pending
   int beats_queued_at_flush[kCtx] = {};  // accepted beats of live LDs not yet written when the last flush came
+  // write-buffer logs, kept only while log_buffer is set, and cleared at reset
+  bool log_buffer = false;
+  std::vector<CvtResult> cvt_results;
+  std::vector<FmaWriteback> fma_writebacks;
+  std::vector<DispRecord> disp_records[kCtx];
+  std::vector<MemRead> mem_reads;
+  int64_t late_drains = 0;      // committed convert halves written after their op's commit
+  int64_t dropped_results = 0;  // committed convert halves whose register was freed before their drain
+  int64_t drain_reads = 0;      // reads of a row on the port that drains it in the same cycle
   bool check_convert_latency = true;
   bool check_trap_latency = true;
   int free_count() const;
@@ -293,6 +337,7 @@ class Env {
   void on_vrf_read(int port, int row);
   void on_state(int head, int head_valid, int flush, int pending, int accept, int select);
   void on_ld_wr(int pd, int half, int gnt);
+  void on_st_rd(int pd, int half);
   void on_mark(int mark);
   void on_fail(const char* what, int ctx);
   int select_hold_expected(int ctx, int rob);
@@ -340,6 +385,8 @@ class Env {
   void resolve_writes();
   void handle_flush(int ctx);
   void handle_retire(int ctx, unsigned tag, unsigned flags);
+  bool convert_half_waiting(int pd, int half) const;
+  void release_buffered(int pd);
   void handle_trap(int ctx);
   void handle_disp(const Disp& d);
   void handle_xtag(const Xtag& x);
@@ -518,7 +565,21 @@ class Env {
     int row;
     int64_t select;
     int64_t written;
+    uint64_t seq;
+    int result;  // index in cvt_results, or -1
   };
+  // a committed convert half not yet written, with the model's words for it
+  struct OwedHalf {
+    int pd, half, ctx;
+    unsigned tag;
+    int arch;
+    uint16_t known;
+    uint32_t word[8];
+  };
+  std::vector<OwedHalf> owed_halves_;
+  int64_t late_drain_cycle_[kPhysRegs][2];
+  uint64_t retired_seq_[kCtx] = {};
+  std::vector<std::pair<int, int>> vrf_reads_;  // port, row
   std::deque<CvtWrite> cvt_writes_[8];
   bool buffer_could_be_full(int port, int64_t t) const;
   int64_t read_busy_cycle_[64] = {};
