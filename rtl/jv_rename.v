@@ -22,13 +22,13 @@ module jv_rename (
     input  wire [            `JV_DONE_W-1:0] ld_done,
     input  wire                              st_done_valid,
     input  wire [            `JV_DONE_W-1:0] st_done,
-    input  wire [             `JV_CTX_N-1:0] cvt_pending,
     output wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     output wire [             `JV_CTX_N-1:0] rob_head_valid,
     output wire [             `JV_CTX_N-1:0] rob_empty,
     output wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_wait,
     output wire [             `JV_CTX_N-1:0] rob_wait_valid,
     output wire [             `JV_CTX_N-1:0] flush,
+    output wire [            `JV_PREG_N-1:0] free_return,
     output wire [             `JV_CTX_N-1:0] trap_valid,
     output wire [ `JV_CTX_N*`JV_CAUSE_W-1:0] trap_cause,
     output wire [   `JV_CTX_N*`JV_TAG_W-1:0] trap_tag,
@@ -591,7 +591,6 @@ module jv_rename (
           .ld_done       (ld_done),
           .st_done_valid (st_done_valid),
           .st_done       (st_done),
-          .cvt_pending   (cvt_pending[rob_index]),
           .trap_ack      (trap_ack[rob_index]),
           .head          (rob_head[ROB_W*rob_index+:ROB_W]),
           .tail          (rob_tail[ROB_W*rob_index+:ROB_W]),
@@ -623,5 +622,6 @@ module jv_rename (
   endgenerate
 
   assign rob_head_valid = ~rob_empty;
+  assign free_return    = return_vec;
 
 endmodule

@@ -22,7 +22,6 @@ module jv_rename_rob #(
     input  wire [ `JV_DONE_W-1:0] ld_done,
     input  wire                   st_done_valid,
     input  wire [ `JV_DONE_W-1:0] st_done,
-    input  wire                   cvt_pending,
     input  wire                   trap_ack,
     output wire [  `JV_ROB_W-1:0] head,
     output wire [  `JV_ROB_W-1:0] tail,
@@ -355,7 +354,7 @@ module jv_rename_rob #(
   assign head_tag = head_payload[P_TAG+:TAG_W];
 
   assign trap_now = head_trap_reg;
-  assign commit_now = head_ready_reg & ~cvt_pending;
+  assign commit_now = head_ready_reg;
 
   assign commit_vd = head_payload[P_VD+:AREG_W];
   assign commit_new0 = head_payload[P_NEW0+:PREG_W];

@@ -12,6 +12,7 @@ module jv_sched (
     input  wire [  `JV_CTX_N*`JV_TURN_W-1:0] csr_turn_limit,
     input  wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input  wire [             `JV_CTX_N-1:0] rob_head_valid,
+    input  wire [            `JV_PREG_N-1:0] free_return,
     output wire [            `JV_PORT_N-1:0] vrf_rd_en,
     output reg  [  `JV_PORT_N*`JV_ROW_W-1:0] vrf_rd_row,
     input  wire [ `JV_PORT_N*`JV_HALF_W-1:0] vrf_rd_data,
@@ -59,7 +60,6 @@ module jv_sched (
     output wire [            `JV_DONE_W-1:0] fma_done,
     output wire                              cvt_done_valid,
     output wire [            `JV_DONE_W-1:0] cvt_done,
-    output wire [             `JV_CTX_N-1:0] cvt_pending,
     output wire [             `JV_CTX_N-1:0] ev_fma_slot,
     output wire [             `JV_CTX_N-1:0] ev_cvt_group,
     output wire [             `JV_CTX_N-1:0] ev_fma_lost
@@ -147,19 +147,19 @@ module jv_sched (
   wire [CTX_N*PORT_N-1:0] fma_head_ports;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // register-file writes of this cycle, each a readiness notice for the half it writes
+  // register-file writes of this cycle, each a readiness notice for the half it writes, except
+  // a drain
   reg [PORT_N-1:0] cvt_write;
   wire [PORT_N-1:0] drain;
   reg [PORT_N-1:0] load_write;
 
-  // halves of the arriving convert result that enter a write buffer with their drain booked for
-  // the next cycle, and their summaries, which the drain writes a cycle after the ready bits
-  reg [1:0] booked_halves;
+  // halves of the arriving convert result that enter a write buffer. they turn ready, give
+  // their notice and write their summaries now, as a direct write would have
+  wire [1:0] buffered_halves;
   wire [PREG_W-1:0] arrive_pd = cvt_out_tag[`JV_XTAG_PD];
-  reg [1:0] booked_halves_reg;
-  reg [PREG_W-1:0] booked_pd_reg;
-  reg [2*SUM_W-1:0] booked_summary;
-  reg [2*SUM_W-1:0] booked_summary_reg;
+
+  // read data of each port, from its write buffer when the read hit an entry
+  reg [PORT_N*HALF_W-1:0] read_data;
 
   jv_sched_fma u_fma (
       .clk               (clk),
@@ -174,9 +174,6 @@ module jv_sched (
       .fma_room          (fma_room),
       .ready             (ready_reg),
       .summary           (summary_reg),
-      .booked_halves     (booked_halves_reg),
-      .booked_pd         (booked_pd_reg),
-      .booked_summary    (booked_summary_reg),
       .block_rd_bank     (port_banks(st_block_port)),
       .block_wr_bank     (port_banks(ld_block_port)),
       .cvt_wr_bank       (cvt_block_wr_bank),
@@ -186,15 +183,15 @@ module jv_sched (
       .claim_ports       (cvt_claim_ports),
       .fma_mark          (fma_mark),
       .wb_overflow       (fma_out_valid & fma_out_ovf),
-      .note              (cvt_write | drain | load_write),
+      .note              (cvt_write | load_write),
       .note_row          (vrf_wr_row),
-      .note_booked       (booked_halves),
-      .note_booked_pd    (arrive_pd),
+      .note_buffered     (buffered_halves),
+      .note_buffered_pd  (arrive_pd),
       .hold_port         (fma_hold_port),
       .urgent_hold_port  (fma_urgent_hold_port),
       .rd_en_next        (fma_rd_en_next),
       .rd_row_next       (fma_rd_row_next),
-      .rd_data           (vrf_rd_data),
+      .rd_data           (read_data),
       .fma_in_valid      (fma_in_valid),
       .fma_in_tag        (fma_in_tag),
       .fma_in_rm         (fma_in_rm),
@@ -250,9 +247,6 @@ module jv_sched (
       .cvt_room        (cvt_room),
       .ready_next      (ready_next),
       .summary         (summary_reg),
-      .booked_halves   (booked_halves_reg),
-      .booked_pd       (booked_pd_reg),
-      .booked_summary  (booked_summary_reg),
       .rob_head        (rob_head),
       .rob_head_valid  (rob_head_valid),
       .hold_port       (fma_hold_port),
@@ -267,7 +261,7 @@ module jv_sched (
       .wb_pd           (wb_pd),
       .wb_ctx          (wb_ctx),
       .wb_result       (fma_out_result),
-      .rd_data         (vrf_rd_data),
+      .rd_data         (read_data),
       .rd_en_next      (cvt_rd_en_next),
       .claim_ports     (cvt_claim_ports),
       .rd_row_next     (cvt_rd_row_next),
@@ -302,12 +296,13 @@ module jv_sched (
   reg [PORT_N-1:0] direct_due;
   wire [PORT_N*ROW_W-1:0] drain_row;
   wire [PORT_N*HALF_W-1:0] drain_data;
-  wire [PORT_N-1:0] book_next;
-  reg [PORT_N-1:0] booked_ports;
+  wire [PORT_N-1:0] drain_booked;
+  wire [PORT_N-1:0] buffer_hit;
+  wire [PORT_N*HALF_W-1:0] buffer_data;
   // the state below is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2*PORT_N-1:0] buffer_valid;
-  wire [2*PORT_N*CTX_W-1:0] buffer_ctx;
+  wire [2*PORT_N*ROW_W-1:0] buffer_row;
   /* verilator lint_on UNUSEDSIGNAL */
 
   integer port;
@@ -315,7 +310,6 @@ module jv_sched (
   integer write_port;
   integer read_port;
   integer set_port;
-  integer booked_port;
 
   always @* begin
     for (port = 0; port < PORT_N; port = port + 1) begin
@@ -328,41 +322,35 @@ module jv_sched (
     end
   end
 
-  // a result that misses its direct write but drains in the next cycle sets its ready bits and
-  // notice now, as the direct write would have, because a reader selected in the next cycle
-  // reads the file one cycle after its select. the test leaves out the convert's valid, which
-  // the out stage already knows, to keep its fanout off the write-port grants
-  always @* begin
-    booked_halves = 2'b00;
-    for (booked_port = 0; booked_port < PORT_N; booked_port = booked_port + 1) begin
-      booked_ports[booked_port] = arrive_due & arrive_halves[booked_port[0]] &
-          ~arrive_direct[booked_port[0]] & (arrive_pd[BANK_W-1:0] == booked_port[PORT_W-1:1]) &
-          book_next[booked_port];
-      booked_halves[booked_port[0]] = booked_halves[booked_port[0]] | booked_ports[booked_port];
-    end
-  end
+  // a buffered result is ready from the next cycle, in which its entry is valid, and every
+  // reader reads the file at least a cycle after its select, so it finds the entry or the data
+  // drained from it. the test leaves out the convert's valid, which the out stage already
+  // knows, to keep its fanout off the write-port grants
+  assign buffered_halves = {2{arrive_due}} & arrive_halves & ~arrive_direct;
 
   jv_sched_wbuf u_wbuf (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(flush),
       .insert(buffer_insert),
-      .insert_ctx(cvt_out_tag[`JV_XTAG_CTX]),
       .insert_row(arrive_row),
       .insert_data({BANK_N{arrive_data}}),
       .fma_next_bank(resv_valid[1] ? ({{(BANK_N - 1) {1'b0}}, 1'b1} << resv_bank[BANK_W+:BANK_W]) :
                                      {BANK_N{1'b0}}),
       .direct_next(direct_next),
       .block_port(ld_block_port),
+      .free_return(free_return),
+      .read_en(vrf_rd_en),
+      .read_row(vrf_rd_row),
+      .read_hit(buffer_hit),
+      .read_data(buffer_data),
+      .booked(drain_booked),
       .drain(drain),
-      .book_next(book_next),
       .drain_row(drain_row),
       .drain_data(drain_data),
       .count(buffer_count),
       .entry_valid(buffer_valid),
-      .entry_ctx(buffer_ctx),
-      .aged(buffer_aged),
-      .cvt_pending(cvt_pending)
+      .entry_row(buffer_row),
+      .aged(buffer_aged)
   );
 
   // write ports: fma writeback, convert result, write buffer, load beat
@@ -372,14 +360,14 @@ module jv_sched (
 
   // the load grant takes the fma writeback from its booking and a direct convert write from
   // the scheduler's own out stage, because both units' valids come late and also drive the wide
-  // write-data selects
+  // write-data selects. a booked drain keeps the port even when its entry is dropped
   always @* begin
     for (taken_port = 0; taken_port < PORT_N; taken_port = taken_port + 1) begin
       fma_write[taken_port] = wb_valid & (wb_pd[BANK_W-1:0] == taken_port[PORT_W-1:1]);
       port_taken[taken_port] = fma_write[taken_port] | cvt_write[taken_port] | drain[taken_port];
       load_blocked[taken_port] = (resv_valid[0] & ~flush[resv_ctx[0+:CTX_W]] &
                                   (resv_bank[0+:BANK_W] == taken_port[PORT_W-1:1])) |
-          direct_due[taken_port] | drain[taken_port];
+          direct_due[taken_port] | drain_booked[taken_port];
     end
   end
 
@@ -395,7 +383,7 @@ module jv_sched (
       end else if (cvt_write[write_port]) begin
         vrf_wr_row[write_port*ROW_W+:ROW_W] = arrive_row;
         vrf_wr_data[write_port*HALF_W+:HALF_W] = arrive_data[write_port[0]*HALF_W+:HALF_W];
-      end else if (drain[write_port]) begin
+      end else if (drain_booked[write_port]) begin
         vrf_wr_row[write_port*ROW_W+:ROW_W] = drain_row[write_port*ROW_W+:ROW_W];
         vrf_wr_data[write_port*HALF_W+:HALF_W] = drain_data[write_port*HALF_W+:HALF_W];
       end else begin
@@ -439,9 +427,19 @@ module jv_sched (
   assign st_rd_gnt  = st_rd_req & ~rd_en_reg[st_port];
   assign st_read    = st_rd_gnt ? ({{(PORT_N - 1) {1'b0}}, 1'b1} << st_port) : {PORT_N{1'b0}};
   assign vrf_rd_en  = rd_en_reg | st_read;
-  assign st_rd_data = port_data(vrf_rd_data, st_port_reg);
+  assign st_rd_data = port_data(read_data, st_port_reg);
 
-  // ready bits: every register-file write sets its half, a capture clears the destination
+  integer data_port;
+
+  always @* begin
+    for (data_port = 0; data_port < PORT_N; data_port = data_port + 1) begin
+      read_data[data_port*HALF_W+:HALF_W] = buffer_hit[data_port] ?
+          buffer_data[data_port*HALF_W+:HALF_W] : vrf_rd_data[data_port*HALF_W+:HALF_W];
+    end
+  end
+
+  // ready bits: every register-file write but a drain sets its half, and so does a buffered
+  // convert result as it enters, a capture clears the destination
   wire [`JV_UOPC_W-1:0] disp_opc = disp_bus[`JV_DISP_OPC];
   wire [PREG_W-1:0] disp_pd0 = disp_bus[`JV_DISP_PD0];
   wire [PREG_W-1:0] disp_pd1 = disp_bus[`JV_DISP_PD1];
@@ -450,6 +448,8 @@ module jv_sched (
                                                   disp_opc == `JV_UOPC_FMAW_VF |
                                                   disp_opc == `JV_UOPC_CVT_W);
 
+  wire [PORT_N-1:0] set_write = fma_write | cvt_write | load_write;
+
   integer row;
   integer preg;
 
@@ -457,14 +457,14 @@ module jv_sched (
     ready_next = ready_reg;
     for (set_port = 0; set_port < PORT_N; set_port = set_port + 1) begin
       for (row = 0; row < ROW_N; row = row + 1) begin
-        if (vrf_wr_en[set_port] && vrf_wr_row[set_port*ROW_W+:ROW_W] == row[ROW_W-1:0]) begin
+        if (set_write[set_port] && vrf_wr_row[set_port*ROW_W+:ROW_W] == row[ROW_W-1:0]) begin
           ready_next[2*(BANK_N*row+(set_port>>1))+(set_port&1)] = 1'b1;
         end
       end
     end
     for (preg = 0; preg < PREG_N; preg = preg + 1) begin
       if (arrive_pd == preg[PREG_W-1:0]) begin
-        ready_next[2*preg+:2] = ready_next[2*preg+:2] | booked_halves;
+        ready_next[2*preg+:2] = ready_next[2*preg+:2] | buffered_halves;
       end
     end
 
@@ -510,23 +510,35 @@ module jv_sched (
   endfunction
 
   reg [PORT_N*SUM_W-1:0] write_summary;
+  reg [2*SUM_W-1:0] arrive_summary;
   integer sum_port;
   integer sum_row;
+  integer sum_preg;
 
   always @* begin
     for (sum_port = 0; sum_port < PORT_N; sum_port = sum_port + 1) begin
       write_summary[sum_port*SUM_W+:SUM_W] = half_summary(vrf_wr_data[sum_port*HALF_W+:HALF_W]);
     end
-    booked_summary = {
+    arrive_summary = {
       half_summary(arrive_data[HALF_W+:HALF_W]), half_summary(arrive_data[0+:HALF_W])
     };
 
     summary_next = summary_reg;
     for (sum_port = 0; sum_port < PORT_N; sum_port = sum_port + 1) begin
       for (sum_row = 0; sum_row < ROW_N; sum_row = sum_row + 1) begin
-        if (vrf_wr_en[sum_port] && vrf_wr_row[sum_port*ROW_W+:ROW_W] == sum_row[ROW_W-1:0]) begin
+        if (set_write[sum_port] && vrf_wr_row[sum_port*ROW_W+:ROW_W] == sum_row[ROW_W-1:0]) begin
           summary_next[SUM_W*(2*(BANK_N*sum_row+(sum_port>>1))+(sum_port&1))+:SUM_W] =
               write_summary[sum_port*SUM_W+:SUM_W];
+        end
+      end
+    end
+    for (sum_preg = 0; sum_preg < PREG_N; sum_preg = sum_preg + 1) begin
+      if (arrive_pd == sum_preg[PREG_W-1:0]) begin
+        if (buffered_halves[0]) begin
+          summary_next[SUM_W*2*sum_preg+:SUM_W] = arrive_summary[0+:SUM_W];
+        end
+        if (buffered_halves[1]) begin
+          summary_next[SUM_W*(2*sum_preg+1)+:SUM_W] = arrive_summary[SUM_W+:SUM_W];
         end
       end
     end
@@ -535,17 +547,10 @@ module jv_sched (
   // a register read before its first write counts as able to overflow
   always @(posedge clk) begin
     if (!rst_n) begin
-      summary_reg       <= {(SUM_W * 2 * PREG_N) {1'b1}};
-      booked_halves_reg <= 2'b00;
+      summary_reg <= {(SUM_W * 2 * PREG_N) {1'b1}};
     end else begin
-      summary_reg       <= summary_next;
-      booked_halves_reg <= booked_halves;
+      summary_reg <= summary_next;
     end
-  end
-
-  always @(posedge clk) begin
-    booked_pd_reg      <= arrive_pd;
-    booked_summary_reg <= booked_summary;
   end
 
   // completion reports

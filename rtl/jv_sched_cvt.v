@@ -12,9 +12,6 @@ module jv_sched_cvt (
     output wire [                         `JV_CTX_N-1:0] cvt_room,
     input  wire [                      2*`JV_PREG_N-1:0] ready_next,
     input  wire [            `JV_SUM_W*2*`JV_PREG_N-1:0] summary,
-    input  wire [                                   1:0] booked_halves,
-    input  wire [                        `JV_PREG_W-1:0] booked_pd,
-    input  wire [                       2*`JV_SUM_W-1:0] booked_summary,
     input  wire [               `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input  wire [                         `JV_CTX_N-1:0] rob_head_valid,
     input  wire [                        `JV_PORT_N-1:0] hold_port,
@@ -91,19 +88,12 @@ module jv_sched_cvt (
     end
   endfunction
 
-  // O254 of either half: an fp32 element of the register may narrow to an overflow. a booked
-  // result in its drain cycle is read from the copy registered at its booking
+  // O254 of either half: an fp32 element of the register may narrow to an overflow
   function automatic may_overflow;
     input [SUM_W*2*`JV_PREG_N-1:0] bits;
-    input [1:0] copy_halves;
-    input [PREG_W-1:0] copy_pd;
-    input [2*SUM_W-1:0] copy;
     input [PREG_W-1:0] preg;
-    reg [1:0] hit;
     begin
-      hit = (copy_pd == preg) ? copy_halves : 2'b00;
-      may_overflow = (hit[0] ? copy[`JV_SUM_O254] : bits[SUM_W*{preg, 1'b0}+`JV_SUM_O254]) |
-          (hit[1] ? copy[SUM_W+`JV_SUM_O254] : bits[SUM_W*{preg, 1'b1}+`JV_SUM_O254]);
+      may_overflow = bits[SUM_W*{preg, 1'b0}+`JV_SUM_O254] | bits[SUM_W*{preg, 1'b1}+`JV_SUM_O254];
     end
   endfunction
 
@@ -465,10 +455,8 @@ module jv_sched_cvt (
   always @* begin
     for (urgent_ctx = 0; urgent_ctx < CTX_N; urgent_ctx = urgent_ctx + 1) begin
       urgent_head = head_entry[urgent_ctx*ENTRY_W+:ENTRY_W];
-      urgent_pa0 = may_overflow(summary, booked_halves, booked_pd, booked_summary,
-                                urgent_head[E_PA0+:PREG_W]);
-      urgent_pa1 = may_overflow(summary, booked_halves, booked_pd, booked_summary,
-                                urgent_head[E_PA1+:PREG_W]);
+      urgent_pa0 = may_overflow(summary, urgent_head[E_PA0+:PREG_W]);
+      urgent_pa1 = may_overflow(summary, urgent_head[E_PA1+:PREG_W]);
       urgent_next[urgent_ctx] = head_valid[urgent_ctx] & ~flush[urgent_ctx] & ~pop[urgent_ctx] &
           (urgent_head[E_KIND+:KIND_W] == `JV_CVTK_NARROW) & urgent_head[E_TRAP] &
           rob_head_valid[urgent_ctx] &

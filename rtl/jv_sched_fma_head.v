@@ -12,13 +12,10 @@ module jv_sched_fma_head (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [          2*`JV_PREG_N-1:0] ready,
     input  wire [`JV_SUM_W*2*`JV_PREG_N-1:0] summary,
-    input  wire [                       1:0] booked_halves,
-    input  wire [            `JV_PREG_W-1:0] booked_pd,
-    input  wire [           2*`JV_SUM_W-1:0] booked_summary,
     input  wire [            `JV_PORT_N-1:0] note,
     input  wire [  `JV_PORT_N*`JV_ROW_W-1:0] note_row,
-    input  wire [                       1:0] note_booked,
-    input  wire [            `JV_PREG_W-1:0] note_booked_pd,
+    input  wire [                       1:0] note_buffered,
+    input  wire [            `JV_PREG_W-1:0] note_buffered_pd,
     input  wire [                       1:0] resv_valid,
     input  wire [          2*`JV_PREG_W-1:0] resv_pd,
     input  wire [            `JV_BANK_N-1:0] block_rd_bank,
@@ -89,20 +86,13 @@ module jv_sched_fma_head (
     end
   endfunction
 
-  // a summary bit set in either half of a register, taken for a booked result in its drain
-  // cycle from the copy registered at its booking, because its drain writes the bits only then
+  // a summary bit set in either half of a register
   function automatic summary_any;
     input [`JV_SUM_W*2*`JV_PREG_N-1:0] bits;
-    input [1:0] copy_halves;
-    input [PREG_W-1:0] copy_pd;
-    input [2*`JV_SUM_W-1:0] copy;
     input [PREG_W-1:0] preg;
     input integer which;
-    reg [1:0] hit;
     begin
-      hit = (copy_pd == preg) ? copy_halves : 2'b00;
-      summary_any = (hit[0] ? copy[which] : bits[`JV_SUM_W*{preg, 1'b0}+which]) |
-          (hit[1] ? copy[`JV_SUM_W+which] : bits[`JV_SUM_W*{preg, 1'b1}+which]);
+      summary_any = bits[`JV_SUM_W*{preg, 1'b0}+which] | bits[`JV_SUM_W*{preg, 1'b1}+which];
     end
   endfunction
 
@@ -212,16 +202,15 @@ module jv_sched_fma_head (
         (fmaw ? bank_bit(pc1[BANK_W-1:0]) : {BANK_N{1'b0}});
     write_banks = bank_bit(bank_d0) | (fmaw ? bank_bit(bank_d1) : {BANK_N{1'b0}});
 
-    // ready in one or two cycles, from the writes of this cycle, a buffered convert result
-    // that turns ready at its booked drain, the fma writeback of the next cycle and a dispatch
-    // into an empty queue
+    // ready in one or two cycles, from the writes of this cycle, a convert result entering a
+    // write buffer, the fma writeback of the next cycle and a dispatch into an empty queue
     sources = {pc1, pc0, pb, pa0};
     source_used = {fmaw, 1'b1, ~vf, 1'b1};
     for (source = 0; source < 4; source = source + 1) begin
       source_soon[source] = ~source_used[source] |
           (&(halves_ready(ready, sources[source*PREG_W+:PREG_W]) |
              halves_noted(note, note_row, sources[source*PREG_W+:PREG_W]) |
-             ((note_booked_pd == sources[source*PREG_W+:PREG_W]) ? note_booked : 2'b00))) |
+             ((note_buffered_pd == sources[source*PREG_W+:PREG_W]) ? note_buffered : 2'b00))) |
           (resv_valid[0] & (resv_pd[0+:PREG_W] == sources[source*PREG_W+:PREG_W]));
       source_later[source] = source_soon[source] |
           (resv_valid[1] & (resv_pd[PREG_W+:PREG_W] == sources[source*PREG_W+:PREG_W]));
@@ -250,17 +239,14 @@ module jv_sched_fma_head (
 
   always @* begin
     if (fmaw) begin
-      predict_a = summary_any(summary, booked_halves, booked_pd, booked_summary, pa0, `JV_SUM_E190)
-          | summary_any(summary, booked_halves, booked_pd, booked_summary, pa0, `JV_SUM_O190);
+      predict_a = summary_any(summary, pa0, `JV_SUM_E190) | summary_any(summary, pa0, `JV_SUM_O190);
       predict_b = vf ? (scalar_field >= FIELD_PRODUCT) :
-          (summary_any(summary, booked_halves, booked_pd, booked_summary, pb, `JV_SUM_E190) |
-           summary_any(summary, booked_halves, booked_pd, booked_summary, pb, `JV_SUM_O190));
-      predict_c = summary_any(summary, booked_halves, booked_pd, booked_summary, pc0, `JV_SUM_O254)
-          | summary_any(summary, booked_halves, booked_pd, booked_summary, pc1, `JV_SUM_O254);
+          (summary_any(summary, pb, `JV_SUM_E190) | summary_any(summary, pb, `JV_SUM_O190));
+      predict_c = summary_any(summary, pc0, `JV_SUM_O254) | summary_any(summary, pc1, `JV_SUM_O254);
     end else begin
-      predict_a = summary_any(summary, booked_halves, booked_pd, booked_summary, pa0, `JV_SUM_O190);
-      predict_b = summary_any(summary, booked_halves, booked_pd, booked_summary, pb, `JV_SUM_O190);
-      predict_c = summary_any(summary, booked_halves, booked_pd, booked_summary, pc0, `JV_SUM_O254);
+      predict_a = summary_any(summary, pa0, `JV_SUM_O190);
+      predict_b = summary_any(summary, pb, `JV_SUM_O190);
+      predict_c = summary_any(summary, pc0, `JV_SUM_O254);
     end
     predict = head_valid & head_entry[`JV_FQ_TRAP_EN] & (predict_a | predict_b | predict_c);
   end

@@ -100,7 +100,6 @@ module jv_top (
   wire [            `JV_DONE_W-1:0] ld_done;
   wire                              st_done_valid;
   wire [            `JV_DONE_W-1:0] st_done;
-  wire [             `JV_CTX_N-1:0] cvt_pending;
 
   // reorder state and rollback
   wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head;
@@ -108,6 +107,7 @@ module jv_top (
   wire [             `JV_CTX_N-1:0] rob_empty;
   wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_wait;
   wire [             `JV_CTX_N-1:0] rob_wait_valid;
+  wire [            `JV_PREG_N-1:0] free_return;
   wire [             `JV_CTX_N-1:0] flush;
 
   // register file ports
@@ -225,13 +225,13 @@ module jv_top (
       .ld_done       (ld_done),
       .st_done_valid (st_done_valid),
       .st_done       (st_done),
-      .cvt_pending   (cvt_pending),
       .rob_head      (rob_head),
       .rob_head_valid(rob_head_valid),
       .rob_empty     (rob_empty),
       .rob_wait      (rob_wait),
       .rob_wait_valid(rob_wait_valid),
       .flush         (flush),
+      .free_return   (free_return),
       .trap_valid    (trap_valid),
       .trap_cause    (trap_cause),
       .trap_tag      (trap_tag),
@@ -256,6 +256,7 @@ module jv_top (
       .csr_turn_limit  (csr_turn_limit),
       .rob_head        (rob_head),
       .rob_head_valid  (rob_head_valid),
+      .free_return     (free_return),
       .vrf_rd_en       (vrf_rd_en),
       .vrf_rd_row      (vrf_rd_row),
       .vrf_rd_data     (vrf_rd_data),
@@ -303,7 +304,6 @@ module jv_top (
       .fma_done        (fma_done),
       .cvt_done_valid  (cvt_done_valid),
       .cvt_done        (cvt_done),
-      .cvt_pending     (cvt_pending),
       .ev_fma_slot     (ev_fma_slot),
       .ev_cvt_group    (ev_cvt_group),
       .ev_fma_lost     (ev_fma_lost)
@@ -398,7 +398,6 @@ module jv_top (
       .rob_head_valid     (rob_head_valid),
       .rob_wait           (rob_wait),
       .rob_wait_valid     (rob_wait_valid),
-      .cvt_pending        (cvt_pending),
       .ld_wr_req          (ld_wr_req),
       .ld_wr_pd           (ld_wr_pd),
       .ld_wr_half         (ld_wr_half),

@@ -21,7 +21,6 @@ module jv_vmem_index (
     input  wire [          `JV_CTX_N-1:0] flush,
     input  wire [`JV_CTX_N*`JV_ROB_W-1:0] rob_wait,
     input  wire [          `JV_CTX_N-1:0] rob_wait_valid,
-    input  wire [          `JV_CTX_N-1:0] cvt_pending,
     output wire                           ix_req_valid,
     output wire [          `JV_CTX_W-1:0] ix_req_ctx,
     output wire [         `JV_PREG_W-1:0] ix_req_pd,
@@ -251,7 +250,7 @@ module jv_vmem_index (
       start_void[ctx] = (head_seq != written_reg[ctx*SEQ_W+:SEQ_W]) &
           ~head_live_mask[head_seq] & (head_credit != {CREDIT_W{1'b0}});
       start_live[ctx] = (head_seq != written_reg[ctx*SEQ_W+:SEQ_W]) &
-          head_live_mask[head_seq] & ~ixq_empty[ctx] & ~flush[ctx] & ~cvt_pending[ctx] &
+          head_live_mask[head_seq] & ~ixq_empty[ctx] & ~flush[ctx] &
           rob_wait_valid[ctx] & (rob_wait[ctx*ROB_W+:ROB_W] == ixq_rob_reg[head_slot*ROB_W+:ROB_W]) &
           (head_credit >= (ixq_pair_reg[head_slot] ? CREDIT_PAIR : CREDIT_SINGLE));
     end

@@ -53,6 +53,11 @@ jv_net jv_rename.rob_wait_valid 200 25 jv_vmem.rob_wait_valid
 jv_net jv_rename.rob_head_valid 400 25 jv_sched.rob_head_valid jv_vmem.rob_head_valid
 jv_net jv_rename.rob_empty 400 25 -.ctx_idle
 
+# registers returned to the free list, decoded from the committing entry's payload
+# macro or taken from the trapping context's allocation mask; the scheduler only
+# registers them, so the budget is generous to the driver
+jv_net jv_rename.free_return 800 25 jv_sched.free_return
+
 # flush is gated again in jv_vmem on its way into the scheduler's write-port
 # arbitration, so it leaves its register with less than the usual 200 ps
 jv_net jv_rename.flush 150 25 jv_issue.flush jv_sched.flush jv_fma.flush jv_cvt.flush \
@@ -82,7 +87,6 @@ jv_net jv_rename.disp_valid 1150 25 jv_sched.disp_valid jv_vmem.disp_valid
 jv_net jv_rename.disp_bus 1150 60 jv_sched.disp_bus jv_vmem.disp_bus
 jv_net jv_sched.fma_room 200 25 jv_rename.fma_room
 jv_net jv_sched.cvt_room 200 25 jv_rename.cvt_room
-jv_net jv_sched.cvt_pending 200 25 jv_rename.cvt_pending jv_vmem.cvt_pending
 jv_net jv_vmem.ld_room 400 25 jv_rename.ld_room
 jv_net jv_vmem.st_room 450 25 jv_rename.st_room
 jv_net jv_vmem.ix_room 400 25 jv_rename.ix_room

@@ -43,7 +43,7 @@ module jv_cov_points (
     input wire [           `JV_DONE_W-1:0] cvt_done,
     input wire                             st_done_valid,
     input wire [           `JV_DONE_W-1:0] st_done,
-    input wire [            `JV_CTX_N-1:0] cvt_pending,
+    input wire [         2*`JV_PORT_N-1:0] buffer_valid,
     input wire [  `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input wire [            `JV_CTX_N-1:0] rob_head_valid,
     input wire [            `JV_CTX_N-1:0] flush,
@@ -434,7 +434,7 @@ module jv_cov_points (
       cvt_done_pd[`JV_BANK_W-1:0] == fma_out_pd[`JV_BANK_W-1:0]);
 
   cp_convert_pending :
-  cover property (@(posedge clk) rst_n && |cvt_pending);
+  cover property (@(posedge clk) rst_n && |buffer_valid);
 
   for (m = 0; m < RM_N; m = m + 1) begin : g_narrow
     cp_bf16_boundary :
@@ -553,7 +553,7 @@ bind jv_top jv_cov_points u_cov_points (
     .cvt_done           (cvt_done),
     .st_done_valid      (st_done_valid),
     .st_done            (st_done),
-    .cvt_pending        (cvt_pending),
+    .buffer_valid       (u_sched.buffer_valid),
     .rob_head           (rob_head),
     .rob_head_valid     (rob_head_valid),
     .flush              (flush),

@@ -27,12 +27,12 @@ module jv_rename_chk (
     input wire [                      `JV_CTX_N-1:0] retire_valid,
     input wire [            `JV_CTX_N*`JV_TAG_W-1:0] retire_tag,
     input wire [                     `JV_PREG_N-1:0] free_vec,
+    input wire [                     `JV_PREG_N-1:0] free_return,
     input wire [                     `JV_FREE_W-1:0] free_count,
     input wire [           `JV_CTX_N*`JV_PREG_N-1:0] alloc_mask_reg,
     input wire [`JV_CTX_N*`JV_AREG_N*`JV_PREG_W-1:0] committed_map_reg,
     input wire [           `JV_CTX_N*`JV_FREE_W-1:0] held_reg,
     input wire [        `JV_CTX_N*(`JV_ROB_W+1)-1:0] rob_count,
-    input wire [                      `JV_CTX_N-1:0] cvt_pending,
     input wire [                      `JV_CTX_N-1:0] eligible,
     input wire [                      `JV_CTX_N-1:0] commit_now,
     input wire [                      `JV_CTX_N-1:0] trap_now
@@ -96,6 +96,19 @@ module jv_rename_chk (
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) == $countones(free_vec))
   else $error("rename: free count %0d, free list holds %0d", free_count, $countones(free_vec));
+
+  // the scheduler drops a register's write-buffer entry in the cycle after its return, which
+  // is the first cycle in which rename can take the register again
+  a_return_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_return & free_vec) == '0);
+  a_return_free_next :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (free_vec & $past(
+      free_return
+  )) == $past(
+      free_return
+  ));
 
   a_reserve_cover :
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) >= reserve_sum)
@@ -272,10 +285,6 @@ module jv_rename_chk (
         );
 
       // commit
-      a_commit_pending :
-      assert property (@(posedge clk) disable iff (!rst_n) commit_now[c] |-> !cvt_pending[c])
-      else $error("rename ctx %0d: commit while a convert result waits", c);
-
       a_commit_held :
       assert property (@(posedge clk) disable iff (!rst_n) commit_now[c] |-> count != 0)
       else $error("rename ctx %0d: commit from an empty reorder buffer", c);
@@ -401,12 +410,12 @@ bind jv_rename jv_rename_chk u_rename_chk (
     .retire_valid     (retire_valid),
     .retire_tag       (retire_tag),
     .free_vec         (free_vec),
+    .free_return      (free_return),
     .free_count       (free_count),
     .alloc_mask_reg   (alloc_mask_reg),
     .committed_map_reg(committed_map_reg),
     .held_reg         (held_reg),
     .rob_count        (rob_count),
-    .cvt_pending      (cvt_pending),
     .eligible         (eligible),
     .commit_now       (commit_now),
     .trap_now         (trap_now)

@@ -36,7 +36,6 @@ module jv_sched_chk (
     input wire                                          st_rd_gnt,
     input wire                                          fma_done_valid,
     input wire                                          cvt_done_valid,
-    input wire [                         `JV_CTX_N-1:0] cvt_pending,
     input wire [                      2*`JV_PREG_N-1:0] ready_reg,
     input wire [`JV_CTX_N*($clog2(`JV_UQ_DEPTH)+1)-1:0] fma_queue_count,
     input wire [`JV_CTX_N*($clog2(`JV_UQ_DEPTH)+1)-1:0] cvt_queue_count,
@@ -52,12 +51,17 @@ module jv_sched_chk (
     input wire [                                   6:0] resv_valid,
     input wire [                       7*`JV_CTX_W-1:0] resv_ctx,
     input wire [                      2*`JV_PORT_N-1:0] buffer_valid,
-    input wire [            2*`JV_PORT_N*`JV_CTX_W-1:0] buffer_ctx,
+    input wire [            2*`JV_PORT_N*`JV_ROW_W-1:0] buffer_row,
     input wire [                        `JV_PORT_N-1:0] buffer_insert,
-    input wire [                        `JV_PORT_N-1:0] booked_ports,
-    input wire [                                   1:0] booked_halves,
     input wire [                        `JV_PREG_W-1:0] arrive_pd,
+    input wire [                        `JV_CVTK_W-1:0] cvt_out_kind,
+    input wire [                          `JV_VLEN-1:0] cvt_out_result,
+    input wire [                        `JV_PREG_N-1:0] free_return,
+    input wire [                        `JV_PORT_N-1:0] drain_booked,
     input wire [                        `JV_PORT_N-1:0] drain,
+    input wire [              `JV_PORT_N*`JV_HALF_W-1:0] vrf_wr_data,
+    input wire [              `JV_PORT_N*`JV_HALF_W-1:0] vrf_rd_data,
+    input wire [              `JV_PORT_N*`JV_HALF_W-1:0] read_data,
     input wire [                        `JV_PORT_N-1:0] fma_write,
     input wire [                        `JV_PORT_N-1:0] cvt_write,
     input wire [                        `JV_PORT_N-1:0] load_write,
@@ -81,7 +85,9 @@ module jv_sched_chk (
   localparam CTX_W = `JV_CTX_W;
   localparam PORT_N = `JV_PORT_N;
   localparam ROW_W = `JV_ROW_W;
+  localparam BANK_N = `JV_BANK_N;
   localparam BANK_W = `JV_BANK_W;
+  localparam HALF_W = `JV_HALF_W;
   localparam CNT_W = $clog2(`JV_UQ_DEPTH) + 1;
   localparam AGED_BOUND = 16;
   localparam PARK_LIMIT = 64;
@@ -99,19 +105,25 @@ module jv_sched_chk (
     return index < 2 * `JV_PREG_N && bits[index];
   endfunction
 
-  // ready bits that the writes of this cycle set, and those of a convert result that enters a
-  // write buffer with its drain booked for the next cycle
+  // ready bits that the writes of this cycle set, other than drains, and those of a convert
+  // result that enters a write buffer
   logic [2*`JV_PREG_N-1:0] write_mask;
   always_comb begin
     write_mask = '0;
     for (int port = 0; port < PORT_N; port++) begin
-      if (vrf_wr_en[port] && vrf_wr_row[port*ROW_W+:ROW_W] < `JV_ROW_N) begin
+      if (vrf_wr_en[port] && !drain[port] && vrf_wr_row[port*ROW_W+:ROW_W] < `JV_ROW_N) begin
         write_mask[2*(4*int'(vrf_wr_row[port*ROW_W+:ROW_W])+port/2)+port%2] = 1'b1;
       end
+      if (buffer_insert[port] && arrive_pd < `JV_PREG_N) write_mask[2*int'(arrive_pd)+port%2] = 1'b1;
     end
-    for (int half = 0; half < 2; half++) begin
-      if (booked_halves[half] && arrive_pd < `JV_PREG_N) write_mask[2*int'(arrive_pd)+half] = 1'b1;
-    end
+  end
+
+  // registers returned to the free list one and two cycles before
+  logic [`JV_PREG_N-1:0] returned_reg;
+  logic [`JV_PREG_N-1:0] returned_old_reg;
+  always_ff @(posedge clk) begin
+    returned_reg <= rst_n ? free_return : '0;
+    returned_old_reg <= rst_n ? returned_reg : '0;
   end
 
   wire [CTX_W-1:0] disp_ctx = disp_bus[`JV_DISP_CTX];
@@ -224,39 +236,130 @@ module jv_sched_chk (
       assert property (disable iff (!rst_n) $onehot0(read_requests))
       else $error("read port %0d requested by %b (fma a, b, c, convert, store)", port, read_requests);
       wire [ROW_W-1:0] write_row = vrf_wr_row[port*ROW_W+:ROW_W];
-      wire [CTX_W-1:0] old_ctx = buffer_ctx[port*2*CTX_W+:CTX_W];
-      wire [CTX_W-1:0] young_ctx = buffer_ctx[port*2*CTX_W+CTX_W+:CTX_W];
+      wire [HALF_W-1:0] write_data = vrf_wr_data[port*HALF_W+:HALF_W];
 
-      a_same_row :
-      assert property (disable iff (!rst_n)
-        !(vrf_rd_en[port] && vrf_wr_en[port] && read_row == write_row));
-      // a result booked as it enters the buffer is ready from the drain cycle, and its drain is
-      // made in that cycle unless its context is flushed. one that enters unbooked does not
-      // drain in the next cycle
-      logic booked_reg;
-      logic unbooked_reg;
-      logic [ROW_W-1:0] booked_row_reg;
-      logic [CTX_W-1:0] booked_ctx_reg;
-      always_ff @(posedge clk) begin
-        booked_reg <= rst_n && booked_ports[port];
-        unbooked_reg <= rst_n && buffer_insert[port] && !booked_ports[port];
-        booked_row_reg <= arrive_pd[`JV_PREG_W-1:BANK_W];
-        booked_ctx_reg <= cvt_out_tag[`JV_XTAG_CTX];
+      // the results held in this port's write buffer, oldest first, as the specification
+      // keeps them: each enters as it leaves the convert unit unless it is written directly,
+      // leaves at its drain, or is dropped in the cycle after its register returns to the
+      // free list
+      logic [2:0] held_valid;
+      logic [ROW_W-1:0] held_row[3];
+      logic [HALF_W-1:0] held_data[3];
+      logic [2:0] held_drop;
+      logic [2:0] held_hit;
+      logic [2:0] next_valid;
+      logic [ROW_W-1:0] next_row[3];
+      logic [HALF_W-1:0] next_data[3];
+      logic [HALF_W-1:0] insert_data;
+      logic [HALF_W-1:0] hit_data;
+      int next_count;
+
+      always_comb begin
+        insert_data = cvt_out_kind == `JV_CVTK_NARROW ? cvt_out_result[0+:HALF_W] :
+            cvt_out_result[(port%2)*HALF_W+:HALF_W];
+        hit_data = '0;
+        for (int entry = 0; entry < 3; entry++) begin
+          held_drop[entry] = held_valid[entry] && returned_reg[BANK_N*int'(held_row[entry])+port/2];
+          held_hit[entry] = held_valid[entry] && !held_drop[entry] && vrf_rd_en[port] &&
+              held_row[entry] == read_row;
+          if (held_hit[entry]) hit_data = held_data[entry];
+        end
+        next_count = 0;
+        next_valid = '0;
+        for (int entry = 0; entry < 3; entry++) begin
+          next_row[entry]  = '0;
+          next_data[entry] = '0;
+        end
+        for (int entry = 0; entry < 3; entry++) begin
+          if (held_valid[entry] && !held_drop[entry] && !(entry == 0 && drain[port]) && next_count < 3) begin
+            next_valid[next_count] = 1'b1;
+            next_row[next_count] = held_row[entry];
+            next_data[next_count] = held_data[entry];
+            next_count++;
+          end
+        end
+        if (buffer_insert[port] && next_count < 3) begin
+          next_valid[next_count] = 1'b1;
+          next_row[next_count] = arrive_pd[`JV_PREG_W-1:BANK_W];
+          next_data[next_count] = insert_data;
+          next_count++;
+        end
       end
 
-      a_booked_inserted :
-      assert property (disable iff (!rst_n) booked_ports[port] |-> buffer_insert[port]);
-      a_booked_drained :
-      assert property (disable iff (!rst_n) booked_reg |->
-          (drain[port] && write_row == booked_row_reg) || flush[booked_ctx_reg]);
-      a_unbooked_waits :
-      assert property (disable iff (!rst_n) unbooked_reg |-> !(drain[port] && write_row == booked_row_reg));
-      a_booked_ready :
-      assert property (disable iff (!rst_n) booked_reg && drain[port] |-> half_ready(
-          ready_reg, port, write_row
-      ));
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          held_valid <= '0;
+        end else begin
+          held_valid <= next_valid;
+        end
+        held_row  <= next_row;
+        held_data <= next_data;
+      end
+
+      // the held results and the buffer's entries agree
+      a_buffer_held :
+      assert property (disable iff (!rst_n) buffer_valid[2*port+:2] == held_valid[1:0] &&
+          (!held_valid[0] || buffer_row[2*port*ROW_W+:ROW_W] == held_row[0]) &&
+          (!held_valid[1] || buffer_row[(2*port+1)*ROW_W+:ROW_W] == held_row[1]))
+      else $error("write buffer of port %0d: entries %b, results held %b", port, buffer_valid[2*port+:2],
+                  held_valid);
+      a_buffer_overflow :
+      assert property (disable iff (!rst_n) next_count <= 2);
+
+      // a drain writes the older held result, never a dropped one, and a booked drain is
+      // made unless that result is dropped
+      a_drain_entry :
+      assert property (disable iff (!rst_n) drain[port] |->
+          held_valid[0] && !held_drop[0] && vrf_wr_en[port] && write_row == held_row[0] &&
+          write_data == held_data[0])
+      else $error("drain on port %0d to row %0d: not the older held result", port, write_row);
+      a_drain_booked :
+      assert property (disable iff (!rst_n) drain[port] |-> drain_booked[port]);
+      a_booked_made :
+      assert property (disable iff (!rst_n) drain_booked[port] |->
+          held_valid[0] && (drain[port] || held_drop[0]));
+
+      // no entry outlives the cycle after the return of its register
+      for (genvar entry = 0; entry < 2; entry++) begin : g_entry
+        wire [ROW_W-1:0] entry_row = buffer_row[(2*port+entry)*ROW_W+:ROW_W];
+        a_entry_returned :
+        assert property (disable iff (!rst_n) buffer_valid[2*port+entry] |->
+            !returned_old_reg[BANK_N*int'(entry_row)+port/2]);
+      end
+
+      // a read of a held result's register takes that result in the next cycle, also when
+      // the result drains in the read cycle, and any other read takes the register file
+      logic hit_reg;
+      logic read_reg;
+      logic [HALF_W-1:0] hit_data_reg;
+      always_ff @(posedge clk) begin
+        hit_reg <= rst_n && held_hit != '0;
+        read_reg <= rst_n && vrf_rd_en[port];
+        hit_data_reg <= hit_data;
+      end
+      wire [HALF_W-1:0] delivered = read_data[port*HALF_W+:HALF_W];
+
+      a_read_through :
+      assert property (disable iff (!rst_n) hit_reg |-> delivered == hit_data_reg)
+      else $error("read of port %0d: data other than the held result", port);
+      a_read_file :
+      assert property (disable iff (!rst_n) read_reg && !hit_reg |->
+          delivered == vrf_rd_data[port*HALF_W+:HALF_W]);
+      c_read_through :
+      cover property (disable iff (!rst_n) held_hit != '0);
+      c_read_draining :
+      cover property (disable iff (!rst_n) held_hit[0] && drain[port]);
+      c_drop_booked :
+      cover property (disable iff (!rst_n) drain_booked[port] && held_drop[0]);
+
+      // only a drain meets a read of its row, and it writes a half that is ready already
+      a_same_row :
+      assert property (disable iff (!rst_n) vrf_rd_en[port] && vrf_wr_en[port] && read_row == write_row
+          |-> drain[port]);
+      a_drain_ready :
+      assert property (disable iff (!rst_n) drain[port] |-> half_ready(ready_reg, port, write_row));
       a_write_not_ready :
-      assert property (disable iff (!rst_n) vrf_wr_en[port] && !(booked_reg && drain[port]) |-> !half_ready(
+      assert property (disable iff (!rst_n) vrf_wr_en[port] && !drain[port] |-> !half_ready(
           ready_reg, port, write_row
       ));
       a_read_ready :
@@ -267,20 +370,14 @@ module jv_sched_chk (
       // write buffer: two entries, filled in order
       a_buffer_order :
       assert property (disable iff (!rst_n) buffer_valid[2*port+1] |-> buffer_valid[2*port]);
-      a_buffer_overflow :
-      assert property (disable iff (!rst_n)
-        buffer_insert[port] && buffer_valid[2*port+1] |->
-          drain[port] || flush[old_ctx] || flush[young_ctx]);
-      a_drain_not_flushed :
-      assert property (disable iff (!rst_n) drain[port] |-> !flush[old_ctx]);
 
       // a parked result is written within its bound, counted from the cycle it entered, and
       // once the older one has waited three cycles no convert result selected after that
       // passes it (those in the four-stage pipe may)
       logic [6:0] park_wait;
       logic [6:0] young_park_wait;
-      wire keep_old = buffer_valid[2*port] && !drain[port] && !flush[old_ctx];
-      wire keep_young = buffer_valid[2*port+1] && !flush[young_ctx];
+      wire keep_old = held_valid[0] && !drain[port] && !held_drop[0];
+      wire keep_young = held_valid[1] && !held_drop[1];
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           park_wait <= '0;
@@ -298,20 +395,15 @@ module jv_sched_chk (
     end
   endgenerate
 
-  // per-context queues, pending flag and flush
+  // per-context queues and flush
   genvar ctx;
   generate
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin : g_ctx
       wire [CNT_W-1:0] fma_count = fma_queue_count[ctx*CNT_W+:CNT_W];
       wire [CNT_W-1:0] cvt_count = cvt_queue_count[ctx*CNT_W+:CNT_W];
-      logic held;
       logic in_flight;
 
       always_comb begin
-        held = 1'b0;
-        for (int slot = 0; slot < 2 * PORT_N; slot++) begin
-          held |= buffer_valid[slot] && buffer_ctx[slot*CTX_W+:CTX_W] == ctx;
-        end
         in_flight = fma_slot_busy && fma_slot_ctx == ctx;
         for (int stage = 0; stage < 2; stage++) begin
           in_flight |= fma_pipe_valid[stage] && fma_pipe_ctx[stage*CTX_W+:CTX_W] == ctx;
@@ -336,8 +428,6 @@ module jv_sched_chk (
       assert property (disable iff (!rst_n) fma_grant[ctx] |-> fma_count != '0);
       a_cvt_underflow :
       assert property (disable iff (!rst_n) cvt_grant[ctx] |-> cvt_count != '0);
-      a_pending_held :
-      assert property (disable iff (!rst_n) cvt_pending[ctx] |-> held);
 
       // nothing of a context survives its flush cycle
       a_flush_quiet :
@@ -393,7 +483,7 @@ module jv_sched_chk (
 
       a_flush_empty :
       assert property (disable iff (!rst_n) flush[ctx] |=>
-        fma_count == '0 && cvt_count == '0 && !held && !in_flight && !cvt_pending[ctx]);
+        fma_count == '0 && cvt_count == '0 && !in_flight);
     end
   endgenerate
 
@@ -407,18 +497,18 @@ bind jv_sched jv_sched_chk u_jv_sched_chk (
     .fma_ports_c(u_fma.u_issue.ports_c)
 );
 
-// exponent summary of every half written, recomputed from the written data: E190 from the even 16-bit slots, O190
-// and O254 from the odd ones, with the field in bits 14 to 7 of a slot
+// exponent summary of every half written and of every convert result that enters a write buffer, recomputed from its
+// data: E190 from the even 16-bit slots, O190 and O254 from the odd ones, with the field in bits 14 to 7 of a slot
 module jv_sched_summary_chk (
     input wire                                    clk,
     input wire                                    rst_n,
     input wire [                  `JV_PORT_N-1:0] vrf_wr_en,
     input wire [        `JV_PORT_N*`JV_ROW_W-1:0] vrf_wr_row,
     input wire [       `JV_PORT_N*`JV_HALF_W-1:0] vrf_wr_data,
-    input wire [                  `JV_PORT_N-1:0] booked_ports,
-    input wire [                  `JV_PORT_N-1:0] drain,
-    input wire [                  `JV_PREG_W-1:0] booked_pd_reg,
-    input wire [               2*`JV_SUM_W-1:0] booked_summary_reg,
+    input wire [                  `JV_PORT_N-1:0] buffer_insert,
+    input wire [                  `JV_PREG_W-1:0] arrive_pd,
+    input wire [                  `JV_CVTK_W-1:0] cvt_out_kind,
+    input wire [                    `JV_VLEN-1:0] cvt_out_result,
     input wire [`JV_SUM_W*2*`JV_PREG_N-1:0] summary_reg
 );
 
@@ -430,53 +520,58 @@ module jv_sched_summary_chk (
   default clocking cb @(posedge clk);
   endclocking
 
+  function automatic logic [SUM_W-1:0] data_summary(input logic [HALF_W-1:0] data);
+    data_summary = '0;
+    for (int slot = 0; slot < HALF_W / 16; slot++) begin
+      int field;
+      field = int'(data[16*slot+7+:8]);
+      if (slot % 2 == 0) data_summary[`JV_SUM_E190] |= field >= 190;
+      else begin
+        data_summary[`JV_SUM_O190] |= field >= 190;
+        data_summary[`JV_SUM_O254] |= field >= 254;
+      end
+    end
+  endfunction
+
   genvar port;
   generate
     for (port = 0; port < `JV_PORT_N; port = port + 1) begin : g_port
-      logic [SUM_W-1:0] expected;
-      always_comb begin
-        expected = '0;
-        for (int slot = 0; slot < HALF_W / 16; slot++) begin
-          int field;
-          field = int'(vrf_wr_data[port*HALF_W+16*slot+7+:8]);
-          if (slot % 2 == 0) expected[`JV_SUM_E190] |= field >= 190;
-          else begin
-            expected[`JV_SUM_O190] |= field >= 190;
-            expected[`JV_SUM_O254] |= field >= 254;
-          end
-        end
-      end
+      wire [SUM_W-1:0] expected = data_summary(vrf_wr_data[port*HALF_W+:HALF_W]);
+      wire [SUM_W-1:0] insert_expected = data_summary(
+          cvt_out_kind == `JV_CVTK_NARROW ? cvt_out_result[0+:HALF_W] :
+                                            cvt_out_result[(port%2)*HALF_W+:HALF_W]
+      );
       int half_index;
       always_comb half_index = 2 * (BANK_N * int'(vrf_wr_row[port*ROW_W+:ROW_W]) + port / 2) + port % 2;
 
-      // the write of the last cycle, compared in this one
+      // the write or the buffered result of the last cycle, compared in this one
       logic written_reg;
       int written_index_reg;
       logic [SUM_W-1:0] written_expected_reg;
+      logic inserted_reg;
+      int inserted_index_reg;
+      logic [SUM_W-1:0] inserted_expected_reg;
       always_ff @(posedge clk) begin
         written_reg <= rst_n && vrf_wr_en[port];
         written_index_reg <= half_index;
         written_expected_reg <= expected;
+        inserted_reg <= rst_n && buffer_insert[port];
+        inserted_index_reg <= 2 * int'(arrive_pd) + port % 2;
+        inserted_expected_reg <= insert_expected;
       end
       wire [SUM_W-1:0] written_got = summary_reg[SUM_W*written_index_reg+:SUM_W];
+      wire [SUM_W-1:0] inserted_got = summary_reg[SUM_W*inserted_index_reg+:SUM_W];
 
       a_summary_written :
       assert property (disable iff (!rst_n) written_reg |-> written_got == written_expected_reg)
       else
         $error("summary of half %0d: %b, expected %b from the data written", written_index_reg, written_got,
                written_expected_reg);
-
-      // in the drain cycle of a result booked as it entered the buffer, the readers take its
-      // summary from the copy registered at the booking, which must match the data drained
-      logic booked_reg;
-      always_ff @(posedge clk) booked_reg <= rst_n && booked_ports[port];
-      wire [SUM_W-1:0] booked_got = booked_summary_reg[(port%2)*SUM_W+:SUM_W];
-
-      a_summary_booked :
-      assert property (disable iff (!rst_n) booked_reg && drain[port] |->
-          int'(booked_pd_reg) == half_index / 2 && booked_got == expected)
-      else $error("summary copy of p%0d half %0d in its drain cycle: %b, expected %b from the data drained to p%0d",
-                  booked_pd_reg, port % 2, booked_got, expected, half_index / 2);
+      a_summary_buffered :
+      assert property (disable iff (!rst_n) inserted_reg |-> inserted_got == inserted_expected_reg)
+      else
+        $error("summary of half %0d: %b, expected %b from the convert result buffered", inserted_index_reg,
+               inserted_got, inserted_expected_reg);
     end
   endgenerate
 

@@ -40,7 +40,6 @@ module jv_top_mon (
     input wire [           `JV_DONE_W-1:0] ld_done,
     input wire                             st_done_valid,
     input wire [           `JV_DONE_W-1:0] st_done,
-    input wire [            `JV_CTX_N-1:0] cvt_pending,
     input wire [  `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input wire [            `JV_CTX_N-1:0] rob_head_valid,
     input wire [            `JV_CTX_N-1:0] flush,
@@ -106,7 +105,6 @@ module jv_top_mon (
     input int head,
     input int head_valid,
     input int flush_mask,
-    input int pending_mask,
     input int accept_mask,
     input int select_mask
   );
@@ -174,8 +172,8 @@ module jv_top_mon (
       if (ld_wr_req) begin
         jv_mon_ld_wr(int'(ld_wr_pd), int'(ld_wr_half), int'(ld_wr_gnt));
       end
-      jv_mon_state(int'(rob_head), int'(rob_head_valid), int'(flush), int'(cvt_pending),
-                   int'(ev_accept), int'(ev_cvt_group));
+      jv_mon_state(int'(rob_head), int'(rob_head_valid), int'(flush), int'(ev_accept),
+                   int'(ev_cvt_group));
       jv_mon_mark(int'(fma_mark));
     end
   end
@@ -349,7 +347,6 @@ bind jv_top jv_top_mon u_top_mon (
     .ld_done            (ld_done),
     .st_done_valid      (st_done_valid),
     .st_done            (st_done),
-    .cvt_pending        (cvt_pending),
     .rob_head           (rob_head),
     .rob_head_valid     (rob_head_valid),
     .flush              (flush),

@@ -8,8 +8,8 @@ module jv_vrf_chk (
     input wire [`JV_PORT_N*`JV_ROW_W-1:0] wr_row
 );
 
-  // rows below the row count, never read and written together; checks start at
-  // the second edge because the first samples the scheduler before its reset
+  // rows below the row count; checks start at the second edge because the first
+  // samples the scheduler before its reset
   genvar port;
   generate
     for (port = 0; port < `JV_PORT_N; port = port + 1) begin : g_port
@@ -20,8 +20,6 @@ module jv_vrf_chk (
       assert property (@(posedge clk) ##1 !rd_en[port] || int'(read_row) < `JV_ROW_N);
       a_wr_row :
       assert property (@(posedge clk) ##1 !wr_en[port] || int'(write_row) < `JV_ROW_N);
-      a_same_row :
-      assert property (@(posedge clk) ##1 !(rd_en[port] && wr_en[port] && read_row == write_row));
     end
   endgenerate
 

@@ -18,7 +18,6 @@ module jv_rename_formal (
     input wire [            `JV_DONE_W-1:0] ld_done,
     input wire                              st_done_valid,
     input wire [            `JV_DONE_W-1:0] st_done,
-    input wire [             `JV_CTX_N-1:0] cvt_pending,
     input wire [             `JV_CTX_N-1:0] trap_ack,
     input wire [            `JV_PREG_W-1:0] probe_preg
 );
@@ -47,6 +46,7 @@ module jv_rename_formal (
   wire [        CTX_N-1:0] rob_head_valid;
   wire [        CTX_N-1:0] rob_empty;
   wire [        CTX_N-1:0] flush;
+  wire [       PREG_N-1:0] free_return;
   wire [        CTX_N-1:0] trap_valid;
   wire [CTX_N*CAUSE_W-1:0] trap_cause;
   wire [  CTX_N*TAG_W-1:0] trap_tag;
@@ -78,11 +78,11 @@ module jv_rename_formal (
       .ld_done       (ld_done),
       .st_done_valid (st_done_valid),
       .st_done       (st_done),
-      .cvt_pending   (cvt_pending),
       .rob_head      (rob_head),
       .rob_head_valid(rob_head_valid),
       .rob_empty     (rob_empty),
       .flush         (flush),
+      .free_return   (free_return),
       .trap_valid    (trap_valid),
       .trap_cause    (trap_cause),
       .trap_tag      (trap_tag),

@@ -11,6 +11,7 @@ module jv_sched_formal (
     input wire [  `JV_CTX_N*`JV_TURN_W-1:0] csr_turn_limit,
     input wire [   `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input wire [             `JV_CTX_N-1:0] rob_head_valid,
+    input wire [            `JV_PREG_N-1:0] free_return,
     input wire [ `JV_PORT_N*`JV_HALF_W-1:0] vrf_rd_data,
     input wire                              ld_wr_req,
     input wire [            `JV_PREG_W-1:0] ld_wr_pd,
@@ -76,7 +77,6 @@ module jv_sched_formal (
   wire [   `JV_DONE_W-1:0] fma_done;
   wire                     cvt_done_valid;
   wire [   `JV_DONE_W-1:0] cvt_done;
-  wire [        CTX_N-1:0] cvt_pending;
   wire [        CTX_N-1:0] ev_fma_slot;
   wire [        CTX_N-1:0] ev_cvt_group;
   wire [        CTX_N-1:0] ev_fma_lost;
@@ -94,6 +94,7 @@ module jv_sched_formal (
       .csr_turn_limit  (csr_turn_limit),
       .rob_head        (rob_head),
       .rob_head_valid  (rob_head_valid),
+      .free_return     (free_return),
       .vrf_rd_en       (vrf_rd_en),
       .vrf_rd_row      (vrf_rd_row),
       .vrf_rd_data     (vrf_rd_data),
@@ -141,7 +142,6 @@ module jv_sched_formal (
       .fma_done        (fma_done),
       .cvt_done_valid  (cvt_done_valid),
       .cvt_done        (cvt_done),
-      .cvt_pending     (cvt_pending),
       .ev_fma_slot     (ev_fma_slot),
       .ev_cvt_group    (ev_cvt_group),
       .ev_fma_lost     (ev_fma_lost)

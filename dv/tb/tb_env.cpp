@@ -2006,8 +2006,7 @@ void Env::on_vrf_read(int port, int row) {
   read_busy_[cycle & 63] |= 1u << port;
 }
 
-void Env::on_state(int head, int head_valid, int flush, int pending, int accept, int select) {
-  (void)pending;
+void Env::on_state(int head, int head_valid, int flush, int accept, int select) {
   select_mask_ = unsigned(select);
   head_ = unsigned(head);
   head_valid_ = unsigned(head_valid);
@@ -2054,8 +2053,8 @@ void jv_mon_vrf_read(int port, int row) {
   if (tb::g_env) tb::g_env->on_vrf_read(port, row);
 }
 
-void jv_mon_state(int head, int head_valid, int flush_mask, int pending_mask, int accept_mask, int select_mask) {
-  if (tb::g_env) tb::g_env->on_state(head, head_valid, flush_mask, pending_mask, accept_mask, select_mask);
+void jv_mon_state(int head, int head_valid, int flush_mask, int accept_mask, int select_mask) {
+  if (tb::g_env) tb::g_env->on_state(head, head_valid, flush_mask, accept_mask, select_mask);
 }
 
 void jv_mon_mark(int mark) {

@@ -291,7 +291,7 @@ class Env {
   void on_done(int port, int ctx, int rob, int group, int flags, int exc, int lane);
   void on_vrf_write(int port, int row, const uint32_t* data);
   void on_vrf_read(int port, int row);
-  void on_state(int head, int head_valid, int flush, int pending, int accept, int select);
+  void on_state(int head, int head_valid, int flush, int accept, int select);
   void on_ld_wr(int pd, int half, int gnt);
   void on_mark(int mark);
   void on_fail(const char* what, int ctx);

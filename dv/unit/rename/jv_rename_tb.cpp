@@ -40,7 +40,6 @@ struct Scenario {
   uint64_t cycles;
   double issue;        // chance per cycle that a core writes an op
   double room;         // chance a unit queue has room
-  double pending;      // chance cvt_pending is high
   double overflow;     // chance a group overflows
   double trap_enable;  // chance an op carries the trap enable
   double fault;        // chance a load beat faults
@@ -202,7 +201,6 @@ class Bench {
     dut_->fma_room = dut_->cvt_room = dut_->ld_room = dut_->st_room = 0xf;
     dut_->ix_room = 0xf;
     dut_->fma_done_valid = dut_->cvt_done_valid = dut_->ld_done_valid = dut_->st_done_valid = 0;
-    dut_->cvt_pending = 0;
     dut_->trap_ack = 0;
     dut_->csr_weight = pack_weights();
   }
@@ -632,14 +630,12 @@ class Bench {
     dut_->cvt_room = rooms();
     dut_->ld_room = rooms();
     dut_->st_room = rooms();
-    uint32_t pending = 0, ack = 0;
+    uint32_t ack = 0;
     for (int c = 0; c < kContexts; ++c) {
-      pending |= uint32_t(chance(s_.pending)) << c;
       bool trap = (dut_->trap_valid >> c) & 1;
       if (trap && cycle_ >= ack_at_[c]) ack |= 1u << c;
       if (!trap && chance(0.01)) ack |= 1u << c;  // ignored while no record is pending
     }
-    dut_->cvt_pending = pending;
     dut_->trap_ack = ack;
     dut_->csr_weight = pack_weights();
     std::array<bool, kPorts> used;
@@ -732,22 +728,22 @@ class Bench {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  // name, cycles, issue, room, pending, overflow, trap enable, fault, illegal, latency, weights,
+  // name, cycles, issue, room, overflow, trap enable, fault, illegal, latency, weights,
   // active contexts, bursts, weight writes, resets, seed, corner cases required
   const Scenario scenarios[] = {
-      {"mixed", 20000, 0.5, 0.9, 0.1, 0.02, 0.5, 0.02, 0.01, 12, {1, 1, 1, 1}, 0xf, false, false,
+      {"mixed", 20000, 0.5, 0.9, 0.02, 0.5, 0.02, 0.01, 12, {1, 1, 1, 1}, 0xf, false, false,
        false, 1},
-      {"traps", 20000, 0.6, 0.9, 0.1, 0.08, 0.8, 0.05, 0.03, 12, {4, 2, 1, 1}, 0xf, false, false,
+      {"traps", 20000, 0.6, 0.9, 0.08, 0.8, 0.05, 0.03, 12, {4, 2, 1, 1}, 0xf, false, false,
        false, 2},
-      {"pressure", 20000, 0.9, 0.7, 0.3, 0.01, 0.5, 0.01, 0.005, 60, {4, 2, 1, 1}, 0xf, false, false,
+      {"pressure", 20000, 0.9, 0.7, 0.01, 0.5, 0.01, 0.005, 60, {4, 2, 1, 1}, 0xf, false, false,
        false, 3},
-      {"alone", 15000, 0.9, 0.9, 0.1, 0.01, 0.5, 0.01, 0.005, 50, {1, 1, 1, 1}, 0x1, false, false,
+      {"alone", 15000, 0.9, 0.9, 0.01, 0.5, 0.01, 0.005, 50, {1, 1, 1, 1}, 0x1, false, false,
        false, 4},
-      {"bursts", 20000, 0.8, 0.8, 0.1, 0.02, 0.5, 0.02, 0.01, 40, {2, 5, 1, 3}, 0xf, true, true,
+      {"bursts", 20000, 0.8, 0.8, 0.02, 0.5, 0.02, 0.01, 40, {2, 5, 1, 3}, 0xf, true, true,
        false, 5},
-      {"resets", 20000, 0.7, 0.8, 0.1, 0.03, 0.5, 0.02, 0.01, 30, {1, 1, 1, 1}, 0xf, false, false,
+      {"resets", 20000, 0.7, 0.8, 0.03, 0.5, 0.02, 0.01, 30, {1, 1, 1, 1}, 0xf, false, false,
        true, 6},
-      {"corners", 30000, 0.9, 0.9, 0.1, 0.1, 0.9, 0.05, 0.02, 40, {1, 1, 1, 1}, 0xf, false, false,
+      {"corners", 30000, 0.9, 0.9, 0.1, 0.9, 0.05, 0.02, 40, {1, 1, 1, 1}, 0xf, false, false,
        false, 7, true},
   };
 

@@ -336,7 +336,6 @@ class Bench {
       top_->index_credit = 0;
       top_->rob_wait = static_cast<uint32_t>(rng_()) & 0xffff;
       top_->rob_wait_valid = pick(16);
-      top_->cvt_pending = pick(16);
       top_->disp_valid = 0;
       top_->rob_head_valid = pick(16);
       top_->rob_head = static_cast<uint32_t>(rng_()) & 0xffff;
@@ -779,7 +778,6 @@ class Bench {
     top_->index_credit = 0;
     top_->rob_wait = 0;
     top_->rob_wait_valid = 0;
-    top_->cvt_pending = 0;
     for (int ctx = 0; ctx < kCtxN; ++ctx) {
       if (allow_write && may_write(ctx)) generate_op(ctx, flush_now[ctx]);
     }

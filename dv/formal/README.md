@@ -38,9 +38,9 @@ The `reach` and `reach_contract` tasks are cover runs that show the assumptions 
 - Unit queue: a push only with `room`. The shared queue takes at most one push and one pop per cycle, as the convert side gives it.
 - Load path: load numbers come from issue in write order. A note is not live in its context's flush cycle. At most 31 loads of a context are owed. A beat is sent only for an LD written in an earlier cycle, in load order, and is held with its payload until taken. Rename dispatches the live loads of a context in order, only with `ld_room` and never in the flush cycle. The grant is free.
 - Beat data is a label (dead bit, beat, live index) repeated in every byte, and pd0 and the reorder index of a dispatched LD are its context and live index. The load path never looks at either, so the labels lose no behaviour and make every misplaced beat visible.
-- Rename: issue never presents an odd pair base on a legal op, and weights are never 0. Head ops, rooms, completion events, `cvt_pending` and acknowledges are otherwise free every cycle.
+- Rename: issue never presents an odd pair base on a legal op, and weights are never 0. Head ops, rooms, completion events and acknowledges are otherwise free every cycle.
 - Register block: the requester keeps the APB4 setup and access phases, and `flush` rises with `trap_valid`. Event inputs are otherwise free, in reset too.
-- Scheduler: the real FMA and convert pipelines are attached. Rename dispatches only into a queue with room and never in the flush cycle, and a context does not flush in two cycles running. A memory request is held with its register and half until granted, and may be withdrawn only by a flush. The aged bits may rise at any time while their request waits and stay high until the grant. The early overflow mark is a free input, so the proof covers every pattern of marks and holds.
+- Scheduler: the real FMA and convert pipelines are attached. Rename dispatches only into a queue with room and never in the flush cycle, and a context does not flush in two cycles running. A memory request is held with its register and half until granted, and may be withdrawn only by a flush. The aged bits may rise at any time while their request waits and stay high until the grant. The early overflow mark and the rename return vector are free inputs, so the proof covers every pattern of marks, holds and write-buffer drops.
 - Store path: each context has a model reorder buffer of 16 entries. Rename allocates one entry per cycle, in order, with room (an entry that commits in the same cycle counts as room), dispatching an ST only with `st_room`, or allocates an illegal op without dispatch. It commits the head when it is not a store or when the store's done event has arrived, traps only on a head that is not a store, empties the buffer at the end of the trap cycle, pulses `flush` the cycle after, and allocates nothing of that context in either cycle. The head may start anywhere after reset, as it can after any run of commits. The register of a store (its pa0) is labelled with its context and reorder index, and the register file returns, the cycle after a granted read, the label and half read in the low bits and zero above, so the data path is checked on the label bits alone. The read grant and the sink's ready are free, except in `drain`, where the sink is always ready and every read is granted at once. Every store's check is present and clean and no index read is offered, so the check gate, fault reports and index reads are not covered by these tasks, and the induction states that the read and response stages then hold store reads only and that no fault report is pending.
 - Load-store request queue: every input is free, writes to a full queue, pops of an empty one and traps included.
 - Load-store TLB: the walker answers only a walk that it has taken, once, with a free translation, permissions and no-mapping flag, and may answer walks in any order. Lookups, kills and invalidations are free in every cycle. The page followed (a context and VPN) is picked by the solver and fixed after reset, so a pass covers every page. A held answer counts as legal until an invalidation of its context and page after its response, so the proof does not check that a kill or the next lookup drops it.
