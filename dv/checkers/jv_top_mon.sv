@@ -32,6 +32,10 @@ module jv_top_mon (
     input wire [           `JV_XTAG_W-1:0] fma_out_tag,
     input wire                             cvt_in_valid,
     input wire [           `JV_XTAG_W-1:0] cvt_in_tag,
+    input wire                             cvt_out_valid,
+    input wire [           `JV_XTAG_W-1:0] cvt_out_tag,
+    input wire [           `JV_CVTK_W-1:0] cvt_out_kind,
+    input wire [             `JV_VLEN-1:0] cvt_out_result,
     input wire                             fma_done_valid,
     input wire [           `JV_DONE_W-1:0] fma_done,
     input wire                             cvt_done_valid,
@@ -97,6 +101,12 @@ module jv_top_mon (
     input int row,
     input bit [`JV_HALF_W-1:0] data
   );
+  import "DPI-C" function void jv_mon_cvt_out(
+    input int pd,
+    input int group_id,
+    input int kind,
+    input bit [`JV_VLEN-1:0] data
+  );
   import "DPI-C" function void jv_mon_vrf_read(
     input int port,
     input int row
@@ -152,6 +162,10 @@ module jv_top_mon (
       if (cvt_in_valid) begin
         jv_mon_xtag(2, int'(cvt_in_tag[`JV_XTAG_CTX]), int'(cvt_in_tag[`JV_XTAG_ROB]),
                     int'(cvt_in_tag[`JV_XTAG_GRP]), int'(cvt_in_tag[`JV_XTAG_PD]));
+      end
+      if (cvt_out_valid && !flush[cvt_out_tag[`JV_XTAG_CTX]]) begin
+        jv_mon_cvt_out(int'(cvt_out_tag[`JV_XTAG_PD]), int'(cvt_out_tag[`JV_XTAG_GRP]),
+                       int'(cvt_out_kind), cvt_out_result);
       end
       for (int i = 0; i < DONE_PORT_N; i++) begin
         if (done_valid[i]) begin
@@ -221,15 +235,10 @@ module jv_top_mon (
       store_beat_prev_reg == {m_axis_store_tlast, m_axis_store_tid, m_axis_store_tdata})
   else jv_mon_fail("store_hold", 0);
 
-  // a register-file port never reads and writes one row in a cycle
+  // rows in range; a read and a write of one row in a cycle, allowed only for a drain, is checked by the
+  // testbench, which follows the write buffers
   genvar p;
   for (p = 0; p < `JV_PORT_N; p = p + 1) begin : g_port
-    vrf_rw_row :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(vrf_rd_en[p] && vrf_wr_en[p] &&
-          vrf_rd_row[p*`JV_ROW_W+:`JV_ROW_W] == vrf_wr_row[p*`JV_ROW_W+:`JV_ROW_W]))
-    else jv_mon_fail("vrf_rw_row", p);
-
     vrf_row_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         (!vrf_rd_en[p] || vrf_rd_row[p*`JV_ROW_W+:`JV_ROW_W] < `JV_ROW_N) &&
@@ -339,6 +348,10 @@ bind jv_top jv_top_mon u_top_mon (
     .fma_out_tag        (fma_out_tag),
     .cvt_in_valid       (cvt_in_valid),
     .cvt_in_tag         (cvt_in_tag),
+    .cvt_out_valid      (cvt_out_valid),
+    .cvt_out_tag        (cvt_out_tag),
+    .cvt_out_kind       (cvt_out_kind),
+    .cvt_out_result     (cvt_out_result),
     .fma_done_valid     (fma_done_valid),
     .fma_done           (fma_done),
     .cvt_done_valid     (cvt_done_valid),

@@ -139,6 +139,7 @@ void Env::init_mirror() {
     phys_free_since_[p] = -100;
     fma_wb_[p] = -1;
     phys_written_[p] = 0;
+    drain_owed_[p][0] = drain_owed_[p][1] = false;
   }
   for (int c = 0; c < kCtx; c++) {
     committing_valid_[c] = false;
@@ -231,6 +232,7 @@ void Env::reset_agents() {
     ack_log[c].clear();
   }
   cvt_selected = cvt_squashed = load_requests = committed_words = 0;
+  buffer_reads = buffer_kept = 0;
   load_valid_ = false;
   check_valid_ = false;
   store_beat0_valid_ = -1;
@@ -618,6 +620,7 @@ void Env::process() {
     xtags_.clear();
     dones_.clear();
     vrf_writes_.clear();
+    cvt_outs_.clear();
     disps_.clear();
     ld_wr_.clear();
     prev_trap_valid_ = 0;
@@ -655,7 +658,8 @@ void Env::process() {
     }
   }
 
-  // register-file writes land only in registers that are pending
+  // register-file writes land only in registers that are pending, except the drain of a convert
+  // result that its op may have committed since it entered its write buffer
   for (auto& w : vrf_writes_) {
     vrf_write_count_++;
     auto& pending = cvt_writes_[w.port];
@@ -667,9 +671,20 @@ void Env::process() {
     while (!pending.empty() && pending.front().written >= 0 && pending.front().written < cycle - 80)
       pending.pop_front();
     int pd = w.row * 4 + w.port / 2;
-    if (pd >= kPhysRegs || phys_[pd] != PHYS_PENDING)
+    bool drain = pd < kPhysRegs && drain_owed_[pd][w.port % 2];
+    if (drain) {
+      drain_owed_[pd][w.port % 2] = false;
+      if (std::memcmp(w.data, drain_data_[pd][w.port % 2], sizeof w.data) != 0)
+        error("drain to p%d half %d (port %d row %d) with data other than the convert result it holds", pd,
+              w.port % 2, w.port, w.row);
+    } else if (pd >= kPhysRegs || phys_[pd] != PHYS_PENDING) {
       error("register-file write to p%d (port %d row %d) which is %s", pd, w.port, w.row,
             pd >= kPhysRegs ? "out of range" : phys_[pd] == PHYS_FREE ? "free" : "mapped");
+    }
+    // only a drain meets a read of its row, which then takes the buffered result
+    if (!drain && read_cycle_[w.port] == cycle && read_row_[w.port] == w.row)
+      error("register-file port %d read and written at row %d in one cycle by a write other than a drain", w.port,
+            w.row);
     if (pd < kPhysRegs) {
       int half = w.port % 2;
       std::memcpy(&phys_data_[pd][8 * half], w.data, sizeof w.data);
@@ -677,6 +692,7 @@ void Env::process() {
     }
   }
 
+  handle_cvt_outs();
   for (auto& d : disps_) handle_disp(d);
   disps_.clear();
   handle_load_requests();
@@ -890,6 +906,8 @@ void Env::handle_flush(int c) {
   if (committing_valid_[c]) error("ctx %d: rollback while an entry reused by rename is still committing", c);
   flush_cycles[c].push_back(cycle);
   free_at_flush.push_back(free_count());
+  for (int p = 0; p < kPhysRegs; p++)
+    if (phys_[p] == PHYS_MAPPED && phys_owner_[p] == c) buffer_kept += drain_owed_[p][0] + drain_owed_[p][1];
   for (int index : rob_order_[c]) {
     RobEntry& e = rob_[c][index];
     for (int k = 0; k < 2; k++) {
@@ -897,6 +915,7 @@ void Env::handle_flush(int c) {
       phys_[e.pd[k]] = PHYS_FREE;
       phys_owner_[e.pd[k]] = -1;
       phys_free_since_[e.pd[k]] = cycle;
+      drain_owed_[e.pd[k]][0] = drain_owed_[e.pd[k]][1] = false;
     }
     e.live = false;
   }
@@ -982,6 +1001,7 @@ void Env::handle_retire(int c, unsigned tag, unsigned flags) {
       phys_[old] = PHYS_FREE;
       phys_owner_[old] = -1;
       phys_free_since_[old] = cycle;
+      drain_owed_[old][0] = drain_owed_[old][1] = false;
       cmap_[c][arch] = e.pd[k];
       phys_[e.pd[k]] = PHYS_MAPPED;
 
@@ -1200,6 +1220,38 @@ void Env::handle_load_requests() {
 
 // the scheduler's group count event follows each convert select by one cycle, and the group enters the unit
 // one cycle after that unless a flush of its context comes first. A select in the flush cycle is dropped too.
+// a convert result is the register's value from the cycle it leaves the convert unit: it is written
+// in that cycle, or it waits in a write buffer, where every read finds it, until its drain
+void Env::handle_cvt_outs() {
+  const int kind_narrow = 0;
+  for (const auto& out : cvt_outs_) {
+    int p = out.pd;
+    if (p < 0 || p >= kPhysRegs || phys_[p] != PHYS_PENDING) {
+      error("convert result for p%d, which is not pending", p);
+      continue;
+    }
+    for (int half = 0; half < 2; half++) {
+      if (out.kind == kind_narrow && half != out.group) continue;
+      const uint32_t* data = out.kind == kind_narrow ? out.data : out.data + 8 * half;
+      int port = 2 * (p & 3) + half, row = p / 4;
+      const VrfWrite* write = nullptr;
+      for (const auto& w : vrf_writes_)
+        if (w.port == port && w.row == row) write = &w;
+      if (write) {
+        if (std::memcmp(write->data, data, sizeof write->data) != 0)
+          error("convert write to p%d half %d with data other than the convert result", p, half);
+        continue;
+      }
+      if (drain_owed_[p][half]) error("second convert result for p%d half %d before the first drained", p, half);
+      drain_owed_[p][half] = true;
+      std::memcpy(drain_data_[p][half], data, sizeof drain_data_[p][half]);
+      std::memcpy(&phys_data_[p][8 * half], data, sizeof drain_data_[p][half]);
+      phys_written_[p] |= uint16_t(0xffu << (8 * half));
+    }
+  }
+  cvt_outs_.clear();
+}
+
 void Env::handle_cvt_selects() {
   if (!select_mask_) return;
   int64_t select = cycle - 1;
@@ -1962,6 +2014,8 @@ void Env::final_checks() {
           "words compared with the model; store packets %lld",
           (long long)disp_count_, (long long)group_events.size(), (long long)done_count_, (long long)vrf_write_count_,
           (long long)committed_words, (long long)store_packets_);
+  measure("write buffers: %lld reads of a buffered convert result, %lld committed halves waiting at a flush",
+          (long long)buffer_reads, (long long)buffer_kept);
   measure("load-store streams: store checks %lld, index packets %lld (%lld void, %lld beats), indexed ops whose "
           "packet was compared %lld, lowest index credit at a packet start %d, retire_store pulses %lld, write-cycle "
           "marks checked %lld (taken %lld, dropped %lld, discarded %lld, illegal %lld)",
@@ -1997,8 +2051,20 @@ void Env::on_vrf_write(int port, int row, const uint32_t* data) {
   vrf_writes_.push_back(w);
 }
 
+void Env::on_cvt_out(int pd, int group, int kind, const uint32_t* data) {
+  CvtOut out;
+  out.pd = pd;
+  out.group = group;
+  out.kind = kind;
+  std::memcpy(out.data, data, sizeof out.data);
+  cvt_outs_.push_back(out);
+}
+
 void Env::on_vrf_read(int port, int row) {
-  (void)row;
+  int p = 4 * row + port / 2;
+  if (p < kPhysRegs && drain_owed_[p][port % 2]) buffer_reads++;
+  read_cycle_[port] = cycle;
+  read_row_[port] = row;
   if (read_busy_cycle_[cycle & 63] != cycle) {
     read_busy_cycle_[cycle & 63] = cycle;
     read_busy_[cycle & 63] = 0;
@@ -2047,6 +2113,10 @@ void jv_mon_done(int port, int ctx, int rob, int group_id, int flags, int exc, i
 
 void jv_mon_vrf_write(int port, int row, const svBitVecVal* data) {
   if (tb::g_env) tb::g_env->on_vrf_write(port, row, data);
+}
+
+void jv_mon_cvt_out(int pd, int group_id, int kind, const svBitVecVal* data) {
+  if (tb::g_env) tb::g_env->on_cvt_out(pd, group_id, kind, data);
 }
 
 void jv_mon_vrf_read(int port, int row) {

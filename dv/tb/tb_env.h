@@ -221,6 +221,8 @@ class Env {
   int64_t hold_checked = 0;      // FMA grants whose select hold was compared with the register data
   int64_t hold_expected = 0;     // of those, trap-enabled ops predicted to overflow
   int64_t committed_words = 0;   // destination words of committed ops compared with the model
+  int64_t buffer_reads = 0;      // register-file reads of a half whose convert result waits in a write buffer
+  int64_t buffer_kept = 0;       // halves of committed results waiting in a write buffer at their context's flush
   // convert groups of an urgent CVT.N (oldest entry, trap enabled, O254 in a source word), and of those the ones
   // selected while another context's oldest FMA op, not yet issued, had been oldest for eight cycles and reads the
   // bank of the group's source
@@ -290,6 +292,7 @@ class Env {
   void on_xtag(int unit, int ctx, int rob, int group, int pd);
   void on_done(int port, int ctx, int rob, int group, int flags, int exc, int lane);
   void on_vrf_write(int port, int row, const uint32_t* data);
+  void on_cvt_out(int pd, int group, int kind, const uint32_t* data);
   void on_vrf_read(int port, int row);
   void on_state(int head, int head_valid, int flush, int accept, int select);
   void on_ld_wr(int pd, int half, int gnt);
@@ -416,6 +419,11 @@ class Env {
     uint32_t data[8];
   };
   std::vector<VrfWrite> vrf_writes_;
+  struct CvtOut {
+    int pd, group, kind;
+    uint32_t data[16];
+  };
+  std::vector<CvtOut> cvt_outs_;
   std::vector<Disp> disps_;
   unsigned flush_mask_ = 0;
   unsigned accept_mask_ = 0;
@@ -475,6 +483,11 @@ class Env {
   int64_t fma_wb_[kPhysRegs];
   uint32_t phys_data_[kPhysRegs][16];  // contents written since the register was allocated
   uint16_t phys_written_[kPhysRegs];
+  // convert results held in a write buffer, owed a drain until their register is freed
+  bool drain_owed_[kPhysRegs][2];
+  int64_t read_cycle_[8] = {-1, -1, -1, -1, -1, -1, -1, -1};  // last read of each register-file port
+  int read_row_[8] = {};
+  uint32_t drain_data_[kPhysRegs][2][8];
   bool accrued_unknown_[kCtx] = {};
   bool ctx_quiet_prev_[kCtx] = {};
   int64_t ctx_quiet_change_[kCtx] = {};
@@ -512,6 +525,7 @@ class Env {
   void handle_load_requests();
   std::deque<int64_t> cvt_selects_[kCtx];  // selected, not yet entered or squashed
   void handle_cvt_selects();
+  void handle_cvt_outs();
   void retire_cvt_selects();
   struct CvtWrite {
     int ctx;
