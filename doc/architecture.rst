@@ -112,7 +112,7 @@ Physical register p sits in bank p mod 4 at row p div 4. Each bank is two indepe
 
 At reset architectural register r of context c maps to physical register 32c + r, and registers 128 to 159 are free, eight per bank. Every result goes to a fresh physical register. Rename places the result of architectural register r in bank r mod 4 when that bank has a free register, and otherwise in the lowest bank that has one. An op that writes a pair takes two registers, CVT.N, FMA.VV, MOV and the load ops one, and the store ops none.
 
-Each physical register is always exactly one of free, mapped (in the committed map of a context) or pending (taken by a renamed op that has not committed). At commit an op's new registers become mapped and the registers they replace become free. At rollback every pending register of the context becomes free.
+Each physical register is always exactly one of free, mapped (in the committed map of a context) or pending (taken by a renamed op that has not committed). At commit an op's new registers become mapped and the registers they replace become free. At rollback every pending register of the context becomes free. A register that becomes free in cycle t can be taken again by rename from t+1.
 
 Software that keeps the operands of one op in different banks reads them in one cycle. The bank rule for full rate is: accumulator pairs split between banks 0/1 and 2/3, with each op's va and vb in the other two banks. When two reads of one op need the same bank half, the op takes one extra read cycle.
 
@@ -149,11 +149,15 @@ An FMA op wins the slot in its select cycle S and issues its first read cycle th
 
 Each FMA group books its writeback in a per-bank reservation table in its last read cycle L, for cycle L+7, with its context, destination register and the op's trap enable. A read cycle that convert reads hold back books nothing until it issues. A chained convert reads its source from a bypass of the recent FMA results, so it needs no register-file read port. A convert that misses the bypass reads the register file ahead of the FMA, because a late convert would break the two-cycle chaining bound, and an FMA read cycle held up this way waits at most two cycles before converts keep off its ports. This holds for the read cycles of the op in the slot and for the first read cycle of the op at the head of each context's FMA queue. A head op counts the cycles in which the FMA arbitration would have selected it but for a convert read of one of its first ports, and the count is cleared only when the op is selected or its context is flushed. At two the op is due. A due op that no aged load, store or convert blocks is selected as soon as the slot is free, ahead of the arbitration and of an op that has waited eight cycles as the oldest entry, and every convert group, urgent or not, keeps off its first ports in that cycle. When several ops are due, the lowest-numbered context goes first. Load beats and store reads take the slots left over. A load write that has waited eight cycles blocks new FMA selects that would write its bank and new convert writes to its bank half (see below), and a store or index read that has waited eight cycles blocks new FMA selects that would read its bank and convert reads of its bank half, until it is served, so neither can be starved. A convert group stuck at the head of its queue for eight cycles likewise blocks new FMA selects that would write its bank.
 
-A convert group is selected without regard to its write slot. Its result is written in the cycle it leaves the convert unit when the group was given that write slot at its select, and otherwise it enters a two-entry write buffer of its bank half. A buffer books the write of its older entry, the drain, one cycle ahead, for a cycle in which no FMA writeback or direct convert write holds the bank half. A booked drain is always made in its cycle unless its context is flushed. A load write that has waited eight cycles only stops new bookings on its bank half, and its grant yields to a drain already booked. A result that has waited three cycles in a buffer sends every convert result selected after that for its bank half into the buffer too, and holds new FMA selects that would write its bank off, except an urgent op, until it is written, so a newer convert result can pass a parked one only while it is young. The scheduler checker fails a result that waits 64 cycles. The convert stalls only when a buffer it needs could be full.
+A convert group is selected without regard to its write slot. Its result is written in the cycle it leaves the convert unit when the group was given that write slot at its select, and otherwise it enters a two-entry write buffer of its bank half. A buffer books the write of its older entry, the drain, one cycle ahead, for a cycle in which no FMA writeback or direct convert write holds the bank half. A booked drain is made in its cycle unless its entry is dropped in that cycle (see below). A load write that has waited eight cycles only stops new bookings on its bank half, and its grant yields to a drain already booked, also when that drain is not made. A result that has waited three cycles in a buffer sends every convert result selected after that for its bank half into the buffer too, and holds new FMA selects that would write its bank off, except an urgent op, until it is written, so a newer convert result can pass a parked one only while it is young. The scheduler checker fails a result that waits 64 cycles. The convert stalls only when a buffer it needs could be full.
 
-A convert result sets its ready bits and its readiness notice (see Arbitration and isolation) with its write, which also writes its exponent summaries. A result that misses its direct write in cycle t, because an FMA writeback, another direct convert write or an aged load write holds its bank half, and that enters its buffer as the older entry with its drain booked for t+1, sets its ready bits and its notice in t instead, as the direct write would have. Its drain still writes the summaries in t+1, and in t+1 the FMA overflow prediction and the convert's urgent test read that result's summaries from a copy registered in t. The drain is certain, and every reader comes after it. An FMA or convert group selected in t+1 reads the register file in t+2, a store reads its register only after the op that wrote it has committed, and an index packet starts through a register (see below). Every other buffered result turns ready at its drain. The early set is a second ready-bit set on the bank half in t, beside the write that holds the half, and at most one result sets early per cycle, because one convert group leaves the unit per cycle. Like every ready-bit set it is suppressed in the flush cycle of its context. The scheduler checker fails a write to a register half that is already ready, other than such a drain, and a booked drain that is not made in its cycle while its context is not flushed.
+A convert result sets its ready bits, its readiness notice (see Arbitration and isolation) and its exponent summaries in the cycle t in which it leaves the convert unit, whether it is written directly in t or enters its buffer because an FMA writeback, another direct convert write or an aged load write holds its bank half. Its drain writes only the register file. One convert group leaves the unit per cycle, so there is at most one such set per cycle besides the FMA and load writes, and like every ready-bit set it is suppressed in the flush cycle of its context. Every reader comes at least a cycle after t, because a group selected in t+1 reads the register file in t+2, so it finds the result in the buffer or in the register file.
 
-A buffered result counts as waiting until its drain cycle, in which its write is made. ``cvt_pending`` (see the unit interfaces document, section Completion) is worked out a cycle ahead and leaves out an entry whose drain is booked, so a context may commit in the drain cycle of its last waiting result. The start of an index packet (see Memory path) tests the same signal and passes a register, so the packet's first read comes in the cycle after its start at the earliest, after the drain. A result that misses its direct write in t and drains in t+1 is therefore ready from t+1 and lets its op commit in t+1, as a direct write in t would.
+Each bank half's read port returns the data of an entry of that half's write buffer when the register it reads is held there. A read presented in cycle X whose register matches a valid entry in X, including an entry drained in X, takes the entry's data in X+1 instead of the register file's. The entry's data and a hit flag are registered in X, so X+1 adds only a 2:1 select to the read data. Every reader uses the port (FMA read cycles, convert groups that miss the bypass, store reads and index reads), so all of them see the result from t+1. A read and a drain of the same row in one cycle are the one case in which a port is read and written at the same row, and the register file does not read its macros then.
+
+A buffered result stays in its buffer until it is drained, also after its op commits and across a flush of its context once its op has committed. It is dropped, and a drain booked for it is not made, in the cycle after its register returns to the free list: the flush cycle for the result of an op that the rollback squashes, or the cycle after the commit of the later op of its context that replaces its register. Rename can take the register again in that cycle at the earliest, and its next owner writes it several cycles later, so the drop comes before any new write or read of the register, and every reader of the old value has read it before the replacing op commits.
+
+The scheduler checker fails a write to a register half that is already ready other than a drain, a drain of a half that is not ready, a drain of a dropped result, a booked drain that is not made while its result is held, a buffered result still held two cycles after its register returned, a read that hits a buffered result and delivers other data, and, at a flush, a committed result that leaves its buffer without a drain or an uncommitted one that stays or drains.
 
 Each bank half has one read port, which reads one register per cycle. Four kinds of request can meet on it: a read cycle of the op in the FMA slot, the first read cycle of an FMA op selected in that cycle, a convert group that misses the bypass, and a store or index read of the memory path. When two meet, the table gives the one that reads, and the other waits at least a cycle. No other pair meets, because an FMA op is selected only into a free slot, one convert group is selected per cycle, store and index reads take turns at the memory path's one request register, and a load beat only writes.
 
@@ -190,14 +194,14 @@ Ordering, chaining and commit
 
 Each context issues its FMA ops in order, its converts and moves in order, its loads in order and its stores in order. The four streams of one context are independent except through registers. Ready bits are kept per physical register half. An FMA or widening-convert group sets both halves of its destination, a narrowing-convert group and a load beat set one half. A consumer group waits only for the halves it reads, so a convert starts on group 0 while the FMA still computes group 1.
 
-An element group reports done to its reorder entry with its flags and, for an overflow, its lowest overflowing lane. FMA and load groups report at their register write, convert groups when they leave the convert unit, and a store when both its halves have been read. An entry is done when all its groups are done. Each context commits at most one entry per cycle, and all four may commit in the same cycle. A context does not commit while one of its convert results waits in a write buffer (see Pipeline and budgets), so a committed op's results are always in the register file. At commit the entry's registers join the committed map and the registers it replaces return to the free list. The retire port pulses the next cycle, and the entry's flags are merged into the accrued flags in that cycle.
+An element group reports done to its reorder entry with its flags and, for an overflow, its lowest overflowing lane. FMA and load groups report at their register write, convert groups when they leave the convert unit, and a store when both its halves have been read. An entry is done when all its groups are done. Each context commits at most one entry per cycle, and all four may commit in the same cycle. Commit does not wait for a buffered convert result to drain, so a committed op's result can still be in its write buffer, where every read of the register finds it (see Pipeline and budgets). At commit the entry's registers join the committed map and the registers it replaces return to the free list. The retire port pulses the next cycle, and the entry's flags are merged into the accrued flags in that cycle.
 
 Traps and rollback
 ------------------
 
 The oldest entry of a context traps when it is illegal, or it is a memory op that is done and received a fault bit on a load beat or its store check, or it is done and overflowed with its captured trap enable set. The causes are checked in that order. The trapping op does not commit and its flags are not merged.
 
-Rollback takes one cycle and touches only the trapping context. Its speculative map is reloaded from its committed map, every register it holds returns to the free list, and its reorder buffer, unit queues and issue queue are emptied. Every pipeline stage, buffer entry and landing-RAM beat of the context is invalidated, so no squashed group writes a register, sets a ready bit or reports done. A context is not eligible for rename in its trap cycle or the cycle after, so no op of it is renamed against the old state. Traps in several contexts and commits in others can happen in one cycle.
+Rollback takes one cycle and touches only the trapping context. Its speculative map is reloaded from its committed map, every register it holds returns to the free list, and its reorder buffer, unit queues and issue queue are emptied. Every pipeline stage, buffer entry and landing-RAM beat of the context is invalidated, so no squashed group writes a register, sets a ready bit or reports done. A write-buffer entry of an op that has already committed is kept and drained as usual. A context is not eligible for rename in its trap cycle or the cycle after, so no op of it is renamed against the old state. Traps in several contexts and commits in others can happen in one cycle.
 
 The record (cause, tag, element, flags) appears on the trap port the cycle after the trap and stays until the core acknowledges it. It is mirrored in TRAP_INFO. From the cycle in which ``trap_valid[c]`` rises until and including the acknowledge cycle, context c holds almost-full high and discards ops written on its port. Loads among the squashed or discarded ops still receive their beats, which are dropped at their position in the context's load order.
 
@@ -245,7 +249,7 @@ The scheduler keeps three summary bits for every physical register half, beside 
      - the field of some odd slot is 254 or more
      - the addend of every FMA op (vc, and vc+1 of FMAW) and the source pair of CVT.N
 
-The bits of a half are written from the written data in every register-file write of that half: an FMA writeback, a convert result written directly or from its write buffer, and a load beat. They are registered with the ready bit that the same write sets, so an op that finds its sources ready also finds their summaries. A convert result that sets its ready bits a cycle before its drain (see Pipeline and budgets) is the exception. Its drain writes its summaries, and in the drain cycle the prediction and the convert's urgent test read them from a copy registered in the cycle before. The bits depend on the data alone, so a register moved, loaded or converted into another format keeps a summary that is right for either reading. They are reset to ones, so a register read before any write counts as able to overflow. A flush changes no summary, because no squashed group writes.
+The bits of a half are written with every ready-bit set of that half, from the data of the write or result that sets it: an FMA writeback, a convert result as it leaves the convert unit, written directly or buffered, and a load beat. They are registered with the ready bit, so an op that finds its sources ready also finds their summaries. A drain writes no summary. The bits depend on the data alone, so a register moved, loaded or converted into another format keeps a summary that is right for either reading. They are reset to ones, so a register read before any write counts as able to overflow. A flush changes no summary, because no squashed group writes.
 
 An FMA op is predicted to overflow when the halves that its groups read say so:
 
@@ -357,7 +361,7 @@ An FMA op is ready when the sources of both its groups are ready, so its groups 
 
 A round-based deficit order was not kept. Deficit round robin serves the contexts in turn, each spending a quantum of ops in proportion to its weight, which at 4:2:1:1 is four, two, one and one ops, or sixteen slots a round. A context that turns ready just after its turn then waits for the quanta of the other three, up to seven ops or fourteen cycles for a weight-1 context at 4:2:1:1, even when it is within its rate. That wait alone breaks the trap-latency bound of a conflict-free op (14 + 10 cycles), and a trap that changes one context's quantum shifts every later round of the others. Start-time fair queuing interleaves the contexts op by op, and the rate tier never lets a context above its rate pass one within its rate. A context within its rate can still wait for the op in the slot, for due and urgent ops, for contexts within their rates with smaller leads and for kept turns, but never for a whole round of the others. The allowance is the only deficit state.
 
-A grant is withheld for a cycle, and the slot stays empty, when a context that would go before it by rate or lead turns ready while the granted op would still hold the slot. A context is seen to turn ready in the next cycle when the last missing half of its head op's sources is written in this cycle, or when rename dispatches an FMA op into its empty queue. Every write counts: an FMA writeback (its reservation for this cycle), a convert result written directly or drained from a write buffer, and a load beat, and so does the early set of a buffered convert result (see Pipeline and budgets). The convert and load writes of a cycle are known in that cycle from registered state, because the write buffers book their drains a cycle ahead, a direct convert write is known from the convert's lane stage, an early set from the convert's output and the booking, and a load write is a registered request of the memory path that the scheduler grants against the writes above. A context is seen to turn ready two cycles ahead when an FMA writeback of its last missing half is booked for the next cycle, and this is checked only against an op that holds the slot for more than two cycles. So a context within its rate is never held behind an op granted in the cycle before it turned ready. It can still wait behind an op granted two or more cycles earlier that holds the slot for three or more read cycles, when its last source came from a convert or a load.
+A grant is withheld for a cycle, and the slot stays empty, when a context that would go before it by rate or lead turns ready while the granted op would still hold the slot. A context is seen to turn ready in the next cycle when the last missing half of its head op's sources is written in this cycle, or when rename dispatches an FMA op into its empty queue. Every ready-bit set counts: an FMA writeback (its reservation for this cycle), a convert result as it leaves the convert unit, written directly or buffered (see Pipeline and budgets), and a load beat. A drain gives no notice. The convert and load sets of a cycle are known in that cycle from registered state, because a convert result's set is known from the scheduler's own out stage, and a load write is a registered request of the memory path that the scheduler grants against the FMA writeback, the direct convert write and the drain booked a cycle ahead. A context is seen to turn ready two cycles ahead when an FMA writeback of its last missing half is booked for the next cycle, and this is checked only against an op that holds the slot for more than two cycles. So a context within its rate is never held behind an op granted in the cycle before it turned ready. It can still wait behind an op granted two or more cycles earlier that holds the slot for three or more read cycles, when its last source came from a convert or a load.
 
 A held context keeps its turns. In each cycle of a hold it competes with an empty turn when its head op would compete without the hold: the op's sources are ready, no aged request blocks it, convert reads do not hold its first ports, and another context has an eligible op. When the empty turn wins, the slot stays empty for that op's read cycles, and the turn ends early in the cycle the hold ends without a flush. From its flush until its next FMA op is captured, a context that had FMA work in its queue or in the slot at the flush competes with an empty two-cycle turn in every cycle, because its readiness is no longer known. A context with no FMA op queued keeps no turns during a hold, and one whose trapping op was its last FMA op keeps none after the flush either, so its next op is not delayed past the trap-latency bound. Kept turns that start at an overflow writeback end at the flush or 32 cycles after the writeback, whichever comes first. Kept turns after the flush end when the handler's first FMA op is captured or when the context's TURN_LIMIT register allows no more (see the interface document, section APB registers), 256 cycles after the flush from reset, and a limit of 0 keeps none after the flush. An empty turn is charged to the context's lead and allowance like an op. The other contexts then find the held context's turns where its ops would have competed, during the hold exactly and after the flush as far as a ready two-slot op stands for the ops it had.
 
@@ -403,14 +407,14 @@ It also moves a context below its FMA share. In the ``trap_isolation_*_chain_*``
 
 Two placement rules that keep each context's banks apart from the others' were measured and not kept. With no spill, where an op waits for a free register in bank r mod 4, the chain took 120 read cycles in both runs and moved by 0 to -2 cycles for h up to 64, but a context alone that writes every convert into bank 0 kept its lanes busy in only 70.7% of cycles, and the below-share isolation runs at 1:1:1:1 moved by up to +9 and -7 cycles. An op then waits while another context holds the spare registers of its bank. With each bank's spare registers divided among the active contexts by weight, where an op waits while its context's part of its bank is full, the chain also moved by 0 to -2 cycles, but a weight-1 context beside a weight-4 flooding context at 4:2:1:1 gets one register of each bank and took up to 29 cycles longer than alone, against the flooding bound of 8.
 
-The kept turns stand for the trapping context's grants, not for its register writes. While the trapping context is away its FMA writebacks are missing, so a convert result of another context that met one of them in its bank half in the trap-free run is written directly in the trap run. A result that meets one such writeback, enters its buffer as the older entry and drains in the next cycle keeps its ready time, because it sets its ready bits and its readiness notice in the cycle of the missed write (see Pipeline and budgets). It turns ready, and its op commits, in the same cycle in both runs, and the missing writebacks of the trapping context no longer move it. A result whose drain is not in the next cycle, because FMA writebacks hold its bank half in consecutive cycles or an older result is parked ahead of it, turns ready at its drain. That drain comes earlier when the trapping context's writebacks or parked results are missing, and a chain that reads the result moves earlier with it.
+The kept turns stand for the trapping context's grants, not for its register writes. While the trapping context is away its FMA writebacks are missing, so a convert result of another context that met one of them in its bank half in the trap-free run is written directly in the trap run. It sets its ready bits, its readiness notice and its exponent summaries in the cycle it leaves the convert unit in both runs, because a buffered result sets them as the direct write would have, and its op commits in the same cycle in both runs (see Pipeline and budgets). Only its drain moves, which changes the cycles in which its bank half's write port is free for other buffered results and load writes, and the aging and stall rules of the buffers.
 
 Memory path
 -----------
 
 Load beats pass a registered skid stage and land in a 64 x 256 landing RAM, sixteen beats per context, behind the RAM wrapper. Each LD written on an issue port gets the next number in its context's load order, whether it is accepted, dropped or discarded. Beats are counted per context in arrival order, two to an LD, so every beat belongs to one number. Beats of LDs that will never execute (dropped, discarded or squashed) are dropped on arrival, and a trap empties the context's landing area, so older accepted LDs always receive their own data. Landed beats are matched to the context's renamed LDs in order and written, one half per beat, into free write slots. Each write sets its half's ready bit, so an FMA can chain on beat 0. A flushing context takes no landing read, and its entries leave the three-entry write-request buffer in the flush cycle while the others close up behind the head, so a trap costs the other contexts no load-write cycle.
 
-The strided and indexed ops are memory ops of the load-store unit, which computes their addresses (load-store document, section Memory ops). Inside the memory path an LDS or LDX is an LD and an STS or STX is an ST, and LD in this section stands for every load op and ST for every store op. An LDX or STX also reads its index register, vb or the pair vb:vb+1, and sends it as an index packet on ``m_axis_index`` in the order of the context's indexed ops. Its packet starts when every older entry of its context is done and no convert result of the context waits in a write buffer (see Pipeline and budgets), so that its index registers hold their values, and when its context holds index credit for the whole packet. One packet is read at a time, and its two or four reads take turns with store reads at the store read port. The load-store unit answers an indexed op only after its packet, so the op itself is never done before its packet starts. Every indexed op written on an issue port is owed a packet, so an op that was dropped, discarded or illegal, or was squashed before its packet started, is sent a one-beat void packet, and a packet that has started is finished through a rollback. Every store op written on an issue port is owed a store check on ``s_axis_check``. Checks arrive in the order of the context's store ops, are held until their store is renamed, and are dropped at their position for stores that will never execute, as load beats are.
+The strided and indexed ops are memory ops of the load-store unit, which computes their addresses (load-store document, section Memory ops). Inside the memory path an LDS or LDX is an LD and an STS or STX is an ST, and LD in this section stands for every load op and ST for every store op. An LDX or STX also reads its index register, vb or the pair vb:vb+1, and sends it as an index packet on ``m_axis_index`` in the order of the context's indexed ops. Its packet starts when every older entry of its context is done, so that its index registers hold their values or a write buffer holds them for its reads (see Pipeline and budgets), and when its context holds index credit for the whole packet. One packet is read at a time, and its two or four reads take turns with store reads at the store read port. The load-store unit answers an indexed op only after its packet, so the op itself is never done before its packet starts. Every indexed op written on an issue port is owed a packet, so an op that was dropped, discarded or illegal, or was squashed before its packet started, is sent a one-beat void packet, and a packet that has started is finished through a rollback. Every store op written on an issue port is owed a store check on ``s_axis_check``. Checks arrive in the order of the context's store ops, are held until their store is renamed, and are dropped at their position for stores that will never execute, as load beats are.
 
 An ST waits until its check has arrived with no fault bit and it is the oldest entry of its context, or until its check has arrived clean and the entry just older than it is an ST that has already read its register, then reads its two halves through the store read port and places both beats in the output buffer, which drives ``m_axis_store``. In both cases every older op of the context is done and can no longer trap, and the store itself cannot trap, so every ST that reaches the stream retires and no store of a squashed or faulting op reaches it, and back-to-back stores of one context stream without waiting for each commit. Back-to-back loads and back-to-back stores each sustain one beat per cycle while the other side is ready.
 

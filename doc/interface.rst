@@ -919,7 +919,13 @@ Requests that meet
    * - traps in several contexts and commits in others
      - all take place; each context's rollback touches only that context
    * - an FMA writeback and a convert write or load beat on one bank half
-     - the FMA writes; the other waits in its buffer (see the architecture document, section Pipeline and budgets). A convert result that enters the buffer as its older entry with its drain booked for the next cycle is ready, and its op can commit, as if it had been written in this cycle. Its exponent summaries are written at the drain. A convert result that has waited three cycles holds new FMA selects that would write its bank off, except an urgent op's, and sends every convert result selected after that for its half into the buffer behind it. A booked drain is made in its cycle unless its context is flushed. A load write that has waited eight cycles stops new drain bookings on the half and goes after a drain already booked, and a load write that has waited less goes after the buffered convert results.
+     - the FMA writes; the other waits in its buffer (see the architecture document, section Pipeline and budgets). A convert result that enters the buffer is ready, and its op can commit, as if it had been written in this cycle, and every read of its register takes it from the buffer until it is drained. A convert result that has waited three cycles holds new FMA selects that would write its bank off, except an urgent op's, and sends every convert result selected after that for its half into the buffer behind it. A load write that has waited eight cycles stops new drain bookings on the half and goes after a drain already booked, whether that drain is made or not, and a load write that has waited less goes after the buffered convert results.
+   * - a read of a register and the drain of its buffered convert result on one bank half
+     - the read returns the buffered result
+   * - a trap of a context and convert results of that context in write buffers
+     - the result of an op that has committed stays in its buffer and is drained as in any other cycle, the flush cycle included; the result of an op that has not committed is dropped in the flush cycle without a write
+   * - the commit of an op and a buffered convert result of an older op of its context in the register that the commit frees
+     - the buffered result is dropped in the cycle after the commit without a write, because no read of the register can follow
    * - two of an FMA read, a convert read and a store or index read on one bank-half read port of the register file
      - each reads its own register; one reads in that cycle and the other waits, in the order of the read-port meetings (see the architecture document, section Pipeline and budgets)
    * - a counter read and its increment

@@ -1,7 +1,7 @@
 Test plan
 =========
 
-Joinville-VPU is verified at the top level by one Verilator testbench. A C++ harness drives the four core models, the load-store model and the APB driver, and a transaction-level reference model written from the specification predicts every retire, trap record, register dump, store packet and register read, and the value of every committed destination register, taken from the register-file writes. Bound SystemVerilog checkers carry the handshake, queue and invariant assertions, and a bound monitor passes the observation points of the unit interfaces to the harness. The hardest units also have their own unit tests, and the model's arithmetic is checked against softfloatpy and ml-dtypes. Every test below runs from random initial state with assertions on, and the convert-latency and trap-latency monitors run in every test.
+Joinville-VPU is verified at the top level by one Verilator testbench. A C++ harness drives the four core models, the load-store model and the APB driver, and a transaction-level reference model written from the specification predicts every retire, trap record, register dump, store packet and register read, and the value of every committed destination register, taken from the register-file writes and, for a convert result, from the convert output, because the result may still wait in a write buffer when its op commits. A drain must write exactly the result it holds, and only a drain may meet a read of its row. Bound SystemVerilog checkers carry the handshake, queue and invariant assertions, and a bound monitor passes the observation points of the unit interfaces to the harness. The hardest units also have their own unit tests, and the model's arithmetic is checked against softfloatpy and ml-dtypes. Every test below runs from random initial state with assertions on, and the convert-latency and trap-latency monitors run in every test.
 
 The convert-latency monitor follows the groups that enter the convert unit (``cvt_in_valid``), and it checks every group whose source was written back by the FMA no earlier than the convert's dispatch. It also takes every convert select from the scheduler's group count event, which is high the cycle after the select. Each select must be followed by its group entering the unit one cycle after that event, unless a flush of its context comes first, so no group is lost and no squashed select is checked. A late group is excused only for the cycles in which it waited behind an older convert of its context, the unit selected another group (squashed ones included), a write buffer it needs could be full, or its source's read port was busy after the bypass window. The lane-utilization tests allow none of these. Every load-write request of the memory path (``ld_wr_req`` and ``ld_wr_pd``) must name the destination of a renamed LD that is still live, except in the flush cycle of its context.
 
@@ -206,6 +206,10 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      - 1
      - a move of context 1 into bank 0 that an FMA.VV writeback of context 2 can send to the write buffer, written at eleven offsets from the FMA.VV, alone and while context 0 floods moves from bank 3 into bank 0. The move's write-to-retire latency under the flood may exceed the latency alone by at most 8 cycles (the flooding bound).
      - 30, 33
+   * - ``wbuf_read_through``
+     - 1, 2
+     - context 2's FMAW writebacks send context 1's moves into bank 0 to the write buffer, context 0's moves into bank 0 keep them there, and context 1 reads each at once with a store and a move; then, over 48 offsets, an illegal op behind such a move flushes context 1 after the move has committed, and the handler reads the moved register. The run fails unless a read finds its result in a write buffer and a flush meets a committed result there.
+     -
    * - ``convert_bypass_flood``
      - 1
      - six moves of context 1 within bank 1, alone and beside a full-rate chained FMAW.VF/CVT.N stream of context 0 that never uses bank 1, so that they meet only in the convert select, where a group in the last cycle of its bypass window goes first. All six moves must retire, and their worst write-to-retire latency beside the stream may exceed the latency alone by at most 8 cycles.
@@ -252,7 +256,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      -
    * - ``cov_store_pair``
      - 1
-     - back-to-back stores whose older store waits to commit behind a younger convert result in a write buffer
+     - back-to-back stores beside moves of their context whose results can wait in a write buffer
      -
    * - ``cov_error_clear``
      - 1
@@ -578,7 +582,7 @@ A toggle exclusion in ``dv/cov/toggle_exclusions.txt`` names a module and a sign
 Cover points
 ------------
 
-The points are ``cover property`` statements in ``dv/checkers/jv_cov_points.sv``, bound to ``jv_top``. They sample the ports and the observation points of the unit interfaces, and where those cannot show an event, the inter-unit wires named in the unit interface document (write and read requests of the memory path, the FMA and convert operands, the issue counters). Opcode, rounding mode and register count of a committed op come from a mirror of the dispatch bus indexed by reorder entry, read at the head in the commit cycle because rename may reuse the entry in that cycle. The free-register count is 32 less the registers held by dispatched, unretired ops, which a flush clears, and the issue-queue fill counts accepted writes less pops. Two assertions keep these mirrors within 32 registers and eight entries. Every point must be hit and must have the number of instances given here.
+The points are ``cover property`` statements in ``dv/checkers/jv_cov_points.sv``, bound to ``jv_top``. They sample the ports and the observation points of the unit interfaces, and where those cannot show an event, the inter-unit wires named in the unit interface document (write and read requests of the memory path, the FMA and convert operands, the issue counters) and, for ``cp_convert_pending``, the scheduler's write-buffer entries. Opcode, rounding mode and register count of a committed op come from a mirror of the dispatch bus indexed by reorder entry, read at the head in the commit cycle because rename may reuse the entry in that cycle. The free-register count is 32 less the registers held by dispatched, unretired ops, which a flush clears, and the issue-queue fill counts accepted writes less pops. Two assertions keep these mirrors within 32 registers and eight entries. Every point must be hit and must have the number of instances given here.
 
 .. list-table::
    :header-rows: 1

@@ -68,19 +68,21 @@ Four ports report element groups done to the reorder buffers: ``fma_done`` and `
 - ``ld_done`` is high in the cycle the beat is written to the register file.
 - ``st_done`` is high in the cycle the second half of the store has been read (both beats are then in the output buffer), or the cycle after the store's check arrived at the head of its context with a fault bit. Rename treats an ST as done on any event. A fault report has the exception bit set, and its group bit and lane give the lowest faulting 16-bit slot (slot = 16 x group + lane). A flush of the store's context withdraws a fault report in the flush cycle.
 
-``cvt_pending[c]`` is high in every cycle in which a convert result of context c is in a write buffer and is not drained in that cycle. It is worked out in the cycle before, and leaves out an entry whose drain is booked for the cycle. Rename does not commit context c, and the memory path starts no index packet of context c, while it is high.
-
 Reorder state and rollback
 --------------------------
 
 ``rob_head[c]`` and ``rob_head_valid[c]`` give the reorder index of the oldest entry of context c. ``rob_empty[c]`` is high when the buffer holds no entry. ``rob_wait[c]`` and ``rob_wait_valid[c]`` give, from a register, the oldest entry of context c that is not yet done, so every entry older than it is done. ``retire_store[c]`` is high with ``retire_valid[c]`` when the committed op is a store.
 
-A trap of context c is decided in cycle T. ``flush[c]`` pulses in cycle T+1. In T+1 every unit suppresses every register write, ready-bit set, done report, store read and landing-RAM write of context c, and at the end of T+1 it drops every queue entry, pipeline stage and buffer entry of context c. Rename itself rolls back at the end of T and ignores done events for entries it no longer holds. The trap record is on the trap port from T+1.
+A trap of context c is decided in cycle T. ``flush[c]`` pulses in cycle T+1. In T+1 every unit suppresses every register write, ready-bit set, done report, store read and landing-RAM write of context c, and at the end of T+1 it drops every queue entry, pipeline stage and buffer entry of context c. The write buffers are the exception: an entry of an op that has committed stays, and its drain is made in T+1 as in any other cycle, while an entry of an uncommitted op is dropped in T+1 without its drain, through ``free_return`` below. Rename itself rolls back at the end of T and ignores done events for entries it no longer holds. The trap record is on the trap port from T+1.
+
+``free_return[p]`` is high, combinationally, in the cycle in which rename returns physical register p to the free list: the commit cycle of the op that replaces p in its context's map, or the trap cycle T for every register that the context holds pending. Rename can take p again from the next cycle. The scheduler registers the vector and, in the next cycle, drops a write-buffer entry of p, and a drain booked for that cycle is not made. Every reader of p has read it by then, because its op is older than the commit or is squashed by the rollback.
 
 Register file ports
 -------------------
 
-Port p = 2 x bank + half of ``jv_vrf`` has ``rd_en``, ``rd_row``, ``wr_en``, ``wr_row`` and ``wr_data``, driven by the scheduler, and ``rd_data``, valid the cycle after ``rd_en``. A port is never read and written at the same row in one cycle.
+Port p = 2 x bank + half of ``jv_vrf`` has ``rd_en``, ``rd_row``, ``wr_en``, ``wr_row`` and ``wr_data``, driven by the scheduler, and ``rd_data``, valid the cycle after ``rd_en``. A port is read and written at the same row in one cycle only when the write is a write-buffer drain. ``jv_vrf`` then does not read its macros, ``rd_data`` is undefined in the next cycle, and the scheduler takes the read's data from the buffer entry.
+
+Every read of a bank half that the scheduler presents in cycle X (``rd_en``, ``rd_row``, including a store or index read granted in X) is compared with the valid entries of that half's write buffer in X. On a match, which includes an entry drained in X, the scheduler registers the entry's data and a hit flag in X, and in X+1 every reader of the port (FMA operands, convert source, ``st_rd_data``) gets the entry's data instead of ``rd_data``. An entry dropped in X is not matched.
 
 FMA and convert pipelines
 -------------------------
@@ -106,4 +108,4 @@ Counter events
 Observation points
 ------------------
 
-The testbench monitors bind to ``jv_top`` and read only these wires: ``disp_valid`` and ``disp_bus`` (rename), ``fma_in_valid`` and ``fma_in_tag`` (an FMA group enters the lanes), ``fma_out_valid`` and ``fma_out_tag`` (FMA writeback), ``cvt_in_valid`` and ``cvt_in_tag`` (a convert group enters, two cycles after its select), ``fma_mark`` (the group that entered in the cycle before is marked), the four completion ports, ``cvt_pending``, ``rob_head``, ``rob_head_valid``, ``flush`` and the register-file ports. The one exception is the select-hold check, which is bound inside ``jv_sched_fma`` and reads the select hold of the issue stage, because no port shows it.
+The testbench monitors bind to ``jv_top`` and read only these wires: ``disp_valid`` and ``disp_bus`` (rename), ``fma_in_valid`` and ``fma_in_tag`` (an FMA group enters the lanes), ``fma_out_valid`` and ``fma_out_tag`` (FMA writeback), ``cvt_in_valid`` and ``cvt_in_tag`` (a convert group enters, two cycles after its select), ``fma_mark`` (the group that entered in the cycle before is marked), ``cvt_out_valid``, ``cvt_out_tag``, ``cvt_out_kind`` and ``cvt_out_result`` (a convert group leaves the unit, and its result is the value of its register half from that cycle, written directly or buffered), the four completion ports, ``rob_head``, ``rob_head_valid``, ``flush`` and the register-file ports. The exceptions read state that no port shows: the select-hold check, which is bound inside ``jv_sched_fma`` and reads the select hold of the issue stage, and the write-buffer checks and cover point, which read the scheduler's buffer entries and rename's commit.
