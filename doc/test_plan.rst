@@ -6,7 +6,7 @@ Joinville-VPU is verified at the top level by one Verilator testbench. A C++ har
 The convert-latency monitor follows the groups that enter the convert unit (``cvt_in_valid``), and it checks every group whose source was written back by the FMA no earlier than the convert's dispatch. It also takes every convert select from the scheduler's group count event, which is high the cycle after the select. Each select must be followed by its group entering the unit one cycle after that event, unless a flush of its context comes first, so no group is lost and no squashed select is checked. A late group is excused only for the cycles in which it waited behind an older convert of its context, the unit selected another group (squashed ones included), a write buffer it needs could be full, or its source's read port was busy after the bypass window. The lane-utilization tests allow none of these. Every load-write request of the memory path (``ld_wr_req`` and ``ld_wr_pd``) must name the destination of a renamed LD that is still live, except in the flush cycle of its context.
 
 Register placement is checked in every test by a model in the harness. It follows each context's renames (``pd0`` and ``pd1`` of the dispatch bus), commits (one cycle before each retire pulse) and rollbacks (one cycle before ``flush``) with its own free list, committed maps and per-bank occupancy. It takes the active set from the ops accepted and not yet retired or squashed and from the trap port, with a context that trapped kept active until its handler's first op is queued or TURN_LIMIT cycles after the flush, and the weights from the CTRL writes. For every register taken it works out the bank that the bank rule gives (bank r mod 4 while it has a free register, else the lowest bank with one) and the bank that the per-bank allowance rule gives: the first bank in the rule's order with room and a free register, the first bank with a free register when no bank with room has one (the fallback), and no rename at all when no bank has room. The specification does not fix the cycle in which rename sees a commit, a rollback or a change of the active set or weights, so each is taken with a lag of 0 to 2 cycles, and a register passes when some combination of lags gives its bank. With a lag the renaming context can still be idle in the active set that rename sees, and its allowance is then worked out as rename's own test gives it (the weighted test with that active set, which always passes when no context counts as active). Each run prints the registers taken, those outside each rule's banks, the fallbacks, the takes on which the lags disagree, and the lags that explain every take. The option ``+placement_rule=bank`` or ``+placement_rule=allowance`` (``TB_PLACEMENT_RULE`` of ``dv/tb/run_tests.sh``) selects the rule whose misses fail the run, and the bank rule is the default because the RTL places by it. Under the allowance rule a run also fails when, in a cycle in which every active context is within its allowances and neither the active set nor a weight has changed for two cycles, an active context has room in a bank that has no free register.
-A convert result can reach the register file after its op commits, or never, when its register is freed first. A committed destination half whose result still waits in its write buffer is compared with the model at its drain, and the run fails if it is never written while mapped. A drain in or after the commit of the op that replaces its register, a write to a mapped register other than such a drain, a second write of a half since its allocation, and a read and write of one row on one port in one cycle other than by a drain also fail the run. The monitor passes every granted store and index read (``st_rd_req``, ``st_rd_gnt``, ``st_rd_pd`` and ``st_rd_half``), which drives its read port in the grant cycle.
+A convert result can reach the register file after its op commits, or never, when its register is freed first. A committed destination half whose result still waits in its write buffer is compared with the model at its drain, and the run fails if it is never written while mapped. A drain after the commit cycle of the op that replaces its register, a write to a mapped register other than such a drain, a second write of a half since its allocation, and a read and write of one row on one port in one cycle other than by a drain also fail the run. The monitor also passes the convert unit's output (``cvt_out_valid``, ``cvt_out_tag``, ``cvt_out_kind`` and ``cvt_out_result``). The harness keeps the output of a half that misses its direct write only as the data that reads of the register get from the write buffer, for the predicted select hold and early overflow mark, and never as an expected value. The monitor passes every granted store and index read (``st_rd_req``, ``st_rd_gnt``, ``st_rd_pd`` and ``st_rd_half``), which drives its read port in the grant cycle.
 
 The select hold is checked against the harness's own copy of the register data, which holds every word written since each register was allocated. At every FMA grant, ``a_select_hold_predicted`` (``dv/checkers/jv_sched_predict_chk.sv``) takes from the harness the op's prediction, recomputed from that copy by the rule of the architecture document (Exponent summary) with a half not yet written counted as set. The scheduler must start a select hold in the next cycle when the op's captured trap enable is set and the prediction holds, and must not start one otherwise.
 
@@ -217,6 +217,10 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      - 1
      - a move of context 1 into bank 0 that an FMA.VV writeback of context 2 can send to the write buffer, written at eleven offsets from the FMA.VV, alone and while context 0 floods moves from bank 3 into bank 0. The move's write-to-retire latency under the flood may exceed the latency alone by at most 8 cycles (the flooding bound).
      - 30, 33
+   * - ``wbuf_read_through``
+     - 1, 2
+     - context 2's FMAW writebacks send context 1's moves into bank 0 to the write buffer, context 0's moves into bank 0 keep them there, and context 1 reads each at once with a store and a move; then, over 48 offsets, an illegal op behind such a move flushes context 1 after the move has committed, and the handler reads the moved register. The run fails unless a read finds its result in a write buffer and a flush meets a committed result there.
+     -
    * - ``convert_bypass_flood``
      - 1
      - six moves of context 1 within bank 1, alone and beside a full-rate chained FMAW.VF/CVT.N stream of context 0 that never uses bank 1, so that they meet only in the convert select, where a group in the last cycle of its bypass window goes first. All six moves must retire, and their worst write-to-retire latency beside the stream may exceed the latency alone by at most 8 cycles.
@@ -263,7 +267,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      -
    * - ``cov_store_pair``
      - 1
-     - back-to-back stores whose older store waits to commit behind a younger convert result in a write buffer
+     - back-to-back stores beside moves of their context whose results can wait in a write buffer
      -
    * - ``cov_error_clear``
      - 1
@@ -327,7 +331,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      -
    * - ``wbuf_read_commit_timing``
      - 1
-     - the same rig: A commits in the cycle after its group 1 left the unit, and an FMAW.VF on A is selected in that cycle and commits nine cycles later, whatever the drain cycle (specification, Pipeline and budgets). Listed as a known failure.
+     - the same rig: A commits in the cycle after its group 1 left the unit, and an FMAW.VF on A is selected in that cycle and commits nine cycles later, whatever the drain cycle (specification, Pipeline and budgets).
      -
 
 Invariants and corner cases
@@ -605,7 +609,7 @@ A toggle exclusion in ``dv/cov/toggle_exclusions.txt`` names a module and a sign
 Cover points
 ------------
 
-The points are ``cover property`` statements in ``dv/checkers/jv_cov_points.sv``, bound to ``jv_top``. They sample the ports and the observation points of the unit interfaces, and where those cannot show an event, the inter-unit wires named in the unit interface document (write and read requests of the memory path, the FMA and convert operands, the issue counters). Opcode, rounding mode and register count of a committed op come from a mirror of the dispatch bus indexed by reorder entry, read at the head in the commit cycle because rename may reuse the entry in that cycle. The free-register count is 32 less the registers held by dispatched, unretired ops, which a flush clears, and the issue-queue fill counts accepted writes less pops. Two assertions keep these mirrors within 32 registers and eight entries. Every point must be hit and must have the number of instances given here.
+The points are ``cover property`` statements in ``dv/checkers/jv_cov_points.sv``, bound to ``jv_top``. They sample the ports and the observation points of the unit interfaces, and where those cannot show an event, the inter-unit wires named in the unit interface document (write and read requests of the memory path, the FMA and convert operands, the issue counters) and, for ``cp_convert_pending``, the scheduler's write-buffer entries. Opcode, rounding mode and register count of a committed op come from a mirror of the dispatch bus indexed by reorder entry, read at the head in the commit cycle because rename may reuse the entry in that cycle. The free-register count is 32 less the registers held by dispatched, unretired ops, which a flush clears, and the issue-queue fill counts accepted writes less pops. Two assertions keep these mirrors within 32 registers and eight entries. Every point must be hit and must have the number of instances given here.
 
 .. list-table::
    :header-rows: 1

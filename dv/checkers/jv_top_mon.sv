@@ -32,6 +32,10 @@ module jv_top_mon (
     input wire [           `JV_XTAG_W-1:0] fma_out_tag,
     input wire                             cvt_in_valid,
     input wire [           `JV_XTAG_W-1:0] cvt_in_tag,
+    input wire                             cvt_out_valid,
+    input wire [           `JV_XTAG_W-1:0] cvt_out_tag,
+    input wire [           `JV_CVTK_W-1:0] cvt_out_kind,
+    input wire [             `JV_VLEN-1:0] cvt_out_result,
     input wire                             fma_done_valid,
     input wire [           `JV_DONE_W-1:0] fma_done,
     input wire                             cvt_done_valid,
@@ -40,7 +44,6 @@ module jv_top_mon (
     input wire [           `JV_DONE_W-1:0] ld_done,
     input wire                             st_done_valid,
     input wire [           `JV_DONE_W-1:0] st_done,
-    input wire [            `JV_CTX_N-1:0] cvt_pending,
     input wire [  `JV_CTX_N*`JV_ROB_W-1:0] rob_head,
     input wire [            `JV_CTX_N-1:0] rob_head_valid,
     input wire [            `JV_CTX_N-1:0] flush,
@@ -102,6 +105,12 @@ module jv_top_mon (
     input int row,
     input bit [`JV_HALF_W-1:0] data
   );
+  import "DPI-C" function void jv_mon_cvt_out(
+    input int pd,
+    input int group_id,
+    input int kind,
+    input bit [`JV_VLEN-1:0] data
+  );
   import "DPI-C" function void jv_mon_vrf_read(
     input int port,
     input int row
@@ -110,7 +119,6 @@ module jv_top_mon (
     input int head,
     input int head_valid,
     input int flush_mask,
-    input int pending_mask,
     input int accept_mask,
     input int select_mask
   );
@@ -163,6 +171,10 @@ module jv_top_mon (
         jv_mon_xtag(2, int'(cvt_in_tag[`JV_XTAG_CTX]), int'(cvt_in_tag[`JV_XTAG_ROB]),
                     int'(cvt_in_tag[`JV_XTAG_GRP]), int'(cvt_in_tag[`JV_XTAG_PD]));
       end
+      if (cvt_out_valid && !flush[cvt_out_tag[`JV_XTAG_CTX]]) begin
+        jv_mon_cvt_out(int'(cvt_out_tag[`JV_XTAG_PD]), int'(cvt_out_tag[`JV_XTAG_GRP]),
+                       int'(cvt_out_kind), cvt_out_result);
+      end
       for (int i = 0; i < DONE_PORT_N; i++) begin
         if (done_valid[i]) begin
           jv_mon_done(i, int'(done_event[i][`JV_DONE_CTX]), int'(done_event[i][`JV_DONE_ROB]),
@@ -185,8 +197,8 @@ module jv_top_mon (
       if (st_rd_req && st_rd_gnt) begin
         jv_mon_st_rd(int'(st_rd_pd), int'(st_rd_half));
       end
-      jv_mon_state(int'(rob_head), int'(rob_head_valid), int'(flush), int'(cvt_pending),
-                   int'(ev_accept), int'(ev_cvt_group));
+      jv_mon_state(int'(rob_head), int'(rob_head_valid), int'(flush), int'(ev_accept),
+                   int'(ev_cvt_group));
       jv_mon_mark(int'(fma_mark));
     end
   end
@@ -347,6 +359,10 @@ bind jv_top jv_top_mon u_top_mon (
     .fma_out_tag        (fma_out_tag),
     .cvt_in_valid       (cvt_in_valid),
     .cvt_in_tag         (cvt_in_tag),
+    .cvt_out_valid      (cvt_out_valid),
+    .cvt_out_tag        (cvt_out_tag),
+    .cvt_out_kind       (cvt_out_kind),
+    .cvt_out_result     (cvt_out_result),
     .fma_done_valid     (fma_done_valid),
     .fma_done           (fma_done),
     .cvt_done_valid     (cvt_done_valid),
@@ -355,7 +371,6 @@ bind jv_top jv_top_mon u_top_mon (
     .ld_done            (ld_done),
     .st_done_valid      (st_done_valid),
     .st_done            (st_done),
-    .cvt_pending        (cvt_pending),
     .rob_head           (rob_head),
     .rob_head_valid     (rob_head_valid),
     .flush              (flush),

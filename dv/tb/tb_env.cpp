@@ -162,7 +162,6 @@ void Env::init_mirror() {
   }
   invariant_fails_seen_ = 0;
   owed_halves_.clear();
-  for (auto& half : late_drain_cycle_) half[0] = half[1] = -1;
   for (auto& seq : retired_seq_) seq = 0;
 }
 
@@ -254,6 +253,7 @@ void Env::reset_agents() {
   mem_reads.clear();
   late_drains = dropped_results = drain_reads = 0;
   cvt_selected = cvt_squashed = load_requests = committed_words = 0;
+  buffer_reads = buffer_kept = 0;
   load_valid_ = false;
   check_valid_ = false;
   store_beat0_valid_ = -1;
@@ -642,6 +642,7 @@ void Env::process() {
     dones_.clear();
     vrf_writes_.clear();
     vrf_reads_.clear();
+    cvt_outs_.clear();
     disps_.clear();
     ld_wr_.clear();
     prev_trap_valid_ = 0;
@@ -703,7 +704,6 @@ void Env::process() {
         error("register-file write to p%d (port %d row %d) which is mapped", pd, w.port, w.row);
       } else {
         late_drains++;
-        late_drain_cycle_[pd][half] = cycle;
         for (int i = 0; i < 8; i++) {
           if (!((owed->known >> i) & 1)) continue;
           committed_words++;
@@ -730,10 +730,15 @@ void Env::process() {
 
   // a read may meet a write of its row only when the write is a drain, and then takes the buffered data
   for (const auto& r : vrf_reads_) {
+    bool drained = std::find(drains.begin(), drains.end(), r) != drains.end();
+    bool waiting = false;
+    for (const auto& w : cvt_writes_[r.first])
+      waiting = waiting || (w.row == r.second && w.written < 0 && w.select + 4 < cycle);
+    if (waiting || drained) buffer_reads++;
     bool written = false;
     for (const auto& w : vrf_writes_) written = written || (w.port == r.first && w.row == r.second);
     if (!written) continue;
-    if (std::find(drains.begin(), drains.end(), r) != drains.end())
+    if (drained)
       drain_reads++;
     else
       error("register-file port %d read and written at row %d in one cycle, and the write is not a drain", r.first,
@@ -741,6 +746,7 @@ void Env::process() {
   }
   vrf_reads_.clear();
 
+  handle_cvt_outs();
   for (auto& d : disps_) handle_disp(d);
   disps_.clear();
   handle_load_requests();
@@ -989,6 +995,7 @@ void Env::handle_flush(int c) {
   flush_cycles[c].push_back(cycle);
   free_at_flush.push_back(free_count());
   if (!ports_only_) placement.rollback(cycle - 1, c);
+  for (const auto& o : owed_halves_) buffer_kept += o.ctx == c;
   for (int index : rob_order_[c]) {
     RobEntry& e = rob_[c][index];
     for (int k = 0; k < 2; k++) {
@@ -1024,15 +1031,13 @@ bool Env::convert_half_waiting(int pd, int half) const {
   return false;
 }
 
-// the commit that replaces a register drops its buffered result, and no drain of it is made from the commit
-// cycle on
+// the commit that replaces a register returns it to the free list, and its buffered result is dropped in the
+// next cycle, the retire cycle, so a drain may still come in the commit cycle but never later
 void Env::release_buffered(int pd) {
   for (int half = 0; half < 2; half++) {
-    if (late_drain_cycle_[pd][half] == cycle - 1)
-      error("p%d half %d drained in the commit cycle of the op that replaced it", pd, half);
     for (auto& w : cvt_writes_[2 * (pd & 3) + half]) {
       if (w.row != pd / 4 || w.written >= 0) continue;
-      w.written = cycle - 1;
+      w.written = cycle;
       if (w.result >= 0 && w.result < int(cvt_results.size())) cvt_results[size_t(w.result)].dropped = true;
     }
   }
@@ -1344,6 +1349,50 @@ void Env::handle_load_requests() {
   ld_wr_.clear();
 }
 
+// A convert half that misses its direct write keeps the convert unit's output with its write-buffer entry. It is
+// used only as the operand data that readers get through the buffer, for the select-hold and early-mark
+// predictions and the urgent-convert count. Committed data is compared with the model at commit or at the drain.
+void Env::handle_cvt_outs() {
+  const int kind_narrow = 0;
+  for (const auto& out : cvt_outs_) {
+    int p = out.pd;
+    if (p < 0 || p >= kPhysRegs) continue;
+    for (int half = 0; half < 2; half++) {
+      if (out.kind == kind_narrow && half != out.group) continue;
+      int port = 2 * (p & 3) + half, row = p / 4;
+      bool direct = false;
+      for (const auto& w : vrf_writes_) direct = direct || (w.port == port && w.row == row);
+      if (direct) continue;
+      CvtWrite* entry = nullptr;
+      for (auto& w : cvt_writes_[port])
+        if (w.row == row && w.written < 0 && !w.buffered && w.select + 4 == cycle) entry = &w;
+      if (!entry) {
+        error("convert result for p%d half %d left the unit in %lld with no group of it due then", p, half,
+              (long long)cycle);
+        continue;
+      }
+      entry->buffered = true;
+      std::memcpy(entry->data, out.kind == kind_narrow ? out.data : out.data + 8 * half, sizeof entry->data);
+    }
+  }
+  cvt_outs_.clear();
+}
+
+// a register word as a read sees it, from the register file or from a write-buffer entry
+bool Env::read_word(int pd, int word, uint32_t* value) const {
+  if ((phys_written_[pd] >> word) & 1) {
+    *value = phys_data_[pd][word];
+    return true;
+  }
+  int half = word / 8;
+  for (const auto& w : cvt_writes_[2 * (pd & 3) + half])
+    if (w.row == pd / 4 && w.written < 0 && w.buffered) {
+      *value = w.data[word % 8];
+      return true;
+    }
+  return false;
+}
+
 // the scheduler's group count event follows each convert select by one cycle, and the group enters the unit
 // one cycle after that unless a flush of its context comes first. A select in the flush cycle is dropped too.
 void Env::handle_cvt_selects() {
@@ -1534,8 +1583,10 @@ void Env::count_urgent_meet(const RobEntry& e, int c, int rob, int group, int64_
   for (int k = 0; k < 2 && !predicted; k++) {
     int p = e.src[k];
     if (p < 0 || p >= kPhysRegs) continue;
-    for (int i = 0; i < 16 && !predicted; i++)
-      predicted = !((phys_written_[p] >> i) & 1) || ((phys_data_[p][i] >> 23) & 0xff) >= 254;
+    for (int i = 0; i < 16 && !predicted; i++) {
+      uint32_t v = 0;
+      predicted = !read_word(p, i, &v) || ((v >> 23) & 0xff) >= 254;
+    }
   }
   if (!predicted) return;
   urgent_cvt_groups++;
@@ -1570,17 +1621,16 @@ int Env::expected_mark(const RobEntry& e, int group) const {
     int exp_a = -1, exp_b = -1, exp_c = -1;
     int word = widening ? 8 * group + l / 2 : l;
     int shift = widening ? 16 * (l % 2) : 0;
-    if (valid(pa) && ((phys_written_[pa] >> word) & 1)) {
-      uint32_t v = phys_data_[pa][word];
+    uint32_t v = 0;
+    if (valid(pa) && read_word(pa, word, &v)) {
       exp_a = widening ? int((v >> (shift + 7)) & 0xff) : int((v >> 23) & 0xff);
     }
     if (opc == OPC_FMAW_VF) {
       exp_b = int((e.op.scalar >> 7) & 0xff);
-    } else if (valid(pb) && ((phys_written_[pb] >> word) & 1)) {
-      uint32_t v = phys_data_[pb][word];
+    } else if (valid(pb) && read_word(pb, word, &v)) {
       exp_b = widening ? int((v >> (shift + 7)) & 0xff) : int((v >> 23) & 0xff);
     }
-    if (valid(pc) && ((phys_written_[pc] >> l) & 1)) exp_c = int((phys_data_[pc][l] >> 23) & 0xff);
+    if (valid(pc) && read_word(pc, l, &v)) exp_c = int((v >> 23) & 0xff);
 
     // a field of zero counts as one
     if (exp_a == 0) exp_a = 1;
@@ -1602,8 +1652,8 @@ bool Env::predicted_overflow(const RobEntry& e) const {
   auto reaches = [&](int p, unsigned limit, bool even_slots) {
     if (p < 0 || p >= kPhysRegs) return false;
     for (int word = 0; word < 16; word++) {
-      if (!((phys_written_[p] >> word) & 1)) return true;
-      uint32_t v = phys_data_[p][word];
+      uint32_t v = 0;
+      if (!read_word(p, word, &v)) return true;
       if (((v >> 23) & 0xff) >= limit || (even_slots && ((v >> 7) & 0xff) >= limit)) return true;
     }
     return false;
@@ -2147,9 +2197,11 @@ void Env::final_checks() {
     for (const auto& text : placement.allowance_texts) measure("placement, allowance rule not held: %s", text.c_str());
     if (pc.invariant_fails) measure("placement, room invariant failed: %s", placement.invariant_text.c_str());
   }
-  measure("write buffers: %lld committed convert halves drained after their commit, %lld freed before their "
-          "drain, %lld reads in the drain cycle of their row",
-          (long long)late_drains, (long long)dropped_results, (long long)drain_reads);
+  measure("write buffers: %lld reads of a buffered convert result, %lld of them in the drain cycle of their row; "
+          "%lld committed convert halves drained after their commit, %lld freed before their drain, %lld committed "
+          "halves waiting at a flush",
+          (long long)buffer_reads, (long long)drain_reads, (long long)late_drains, (long long)dropped_results,
+          (long long)buffer_kept);
   for (const auto& o : owed_halves_)
     error("ctx %d: tag %02x committed v%d (p%d) half %d, which was never written", o.ctx, o.tag, o.arch, o.pd, o.half);
   for (int c = 0; c < kCtx; c++) {
@@ -2181,6 +2233,15 @@ void Env::on_vrf_write(int port, int row, const uint32_t* data) {
   vrf_writes_.push_back(w);
 }
 
+void Env::on_cvt_out(int pd, int group, int kind, const uint32_t* data) {
+  CvtOut out;
+  out.pd = pd;
+  out.group = group;
+  out.kind = kind;
+  std::memcpy(out.data, data, sizeof out.data);
+  cvt_outs_.push_back(out);
+}
+
 void Env::on_vrf_read(int port, int row) {
   vrf_reads_.push_back({port, row});
   if (read_busy_cycle_[cycle & 63] != cycle) {
@@ -2190,8 +2251,7 @@ void Env::on_vrf_read(int port, int row) {
   read_busy_[cycle & 63] |= 1u << port;
 }
 
-void Env::on_state(int head, int head_valid, int flush, int pending, int accept, int select) {
-  (void)pending;
+void Env::on_state(int head, int head_valid, int flush, int accept, int select) {
   select_mask_ = unsigned(select);
   head_ = unsigned(head);
   head_valid_ = unsigned(head_valid);
@@ -2238,12 +2298,16 @@ void jv_mon_vrf_write(int port, int row, const svBitVecVal* data) {
   if (tb::g_env) tb::g_env->on_vrf_write(port, row, data);
 }
 
+void jv_mon_cvt_out(int pd, int group_id, int kind, const svBitVecVal* data) {
+  if (tb::g_env) tb::g_env->on_cvt_out(pd, group_id, kind, data);
+}
+
 void jv_mon_vrf_read(int port, int row) {
   if (tb::g_env) tb::g_env->on_vrf_read(port, row);
 }
 
-void jv_mon_state(int head, int head_valid, int flush_mask, int pending_mask, int accept_mask, int select_mask) {
-  if (tb::g_env) tb::g_env->on_state(head, head_valid, flush_mask, pending_mask, accept_mask, select_mask);
+void jv_mon_state(int head, int head_valid, int flush_mask, int accept_mask, int select_mask) {
+  if (tb::g_env) tb::g_env->on_state(head, head_valid, flush_mask, accept_mask, select_mask);
 }
 
 void jv_mon_mark(int mark) {

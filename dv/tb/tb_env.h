@@ -263,6 +263,8 @@ class Env {
   int64_t hold_checked = 0;      // FMA grants whose select hold was compared with the register data
   int64_t hold_expected = 0;     // of those, trap-enabled ops predicted to overflow
   int64_t committed_words = 0;   // destination words of committed ops compared with the model
+  int64_t buffer_reads = 0;      // register-file reads of a half whose convert result waits in a write buffer
+  int64_t buffer_kept = 0;       // halves of committed results waiting in a write buffer at their context's flush
   // convert groups of an urgent CVT.N (oldest entry, trap enabled, O254 in a source word), and of those the ones
   // selected while another context's oldest FMA op, not yet issued, had been oldest for eight cycles and reads the
   // bank of the group's source
@@ -341,8 +343,9 @@ class Env {
   void on_xtag(int unit, int ctx, int rob, int group, int pd);
   void on_done(int port, int ctx, int rob, int group, int flags, int exc, int lane);
   void on_vrf_write(int port, int row, const uint32_t* data);
+  void on_cvt_out(int pd, int group, int kind, const uint32_t* data);
   void on_vrf_read(int port, int row);
-  void on_state(int head, int head_valid, int flush, int pending, int accept, int select);
+  void on_state(int head, int head_valid, int flush, int accept, int select);
   void on_ld_wr(int pd, int half, int gnt);
   void on_st_rd(int pd, int half);
   void on_mark(int mark);
@@ -474,6 +477,11 @@ class Env {
     uint32_t data[8];
   };
   std::vector<VrfWrite> vrf_writes_;
+  struct CvtOut {
+    int pd, group, kind;
+    uint32_t data[16];
+  };
+  std::vector<CvtOut> cvt_outs_;
   std::vector<Disp> disps_;
   unsigned flush_mask_ = 0;
   unsigned accept_mask_ = 0;
@@ -570,6 +578,7 @@ class Env {
   void handle_load_requests();
   std::deque<int64_t> cvt_selects_[kCtx];  // selected, not yet entered or squashed
   void handle_cvt_selects();
+  void handle_cvt_outs();
   void retire_cvt_selects();
   struct CvtWrite {
     int ctx;
@@ -578,7 +587,12 @@ class Env {
     int64_t written;
     uint64_t seq;
     int result;  // index in cvt_results, or -1
+    // the convert unit's output for a half that missed its direct write, which the register's readers get from
+    // the write buffer until the drain
+    bool buffered = false;
+    uint32_t data[8] = {};
   };
+  bool read_word(int pd, int word, uint32_t* value) const;
   // a committed convert half not yet written, with the model's words for it
   struct OwedHalf {
     int pd, half, ctx;
@@ -588,7 +602,6 @@ class Env {
     uint32_t word[8];
   };
   std::vector<OwedHalf> owed_halves_;
-  int64_t late_drain_cycle_[kPhysRegs][2];
   uint64_t retired_seq_[kCtx] = {};
   std::vector<std::pair<int, int>> vrf_reads_;  // port, row
   std::deque<CvtWrite> cvt_writes_[8];
