@@ -79,7 +79,7 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | kept turns after a flush under TURN_LIMIT, all four backlogged at 1:1:1:1, 64-cycle acknowledge | more commits of contexts 1 to 3 in the 88 cycles after the flush when the turns end early, none when the limit exceeds h + 3 | +6 with 0, +6 with 256 rewritten to 4 during the turns, +3 with 32, +0 with 1023, each against the reset value 256 (`turn_limit`) |
 | trap isolation, context 1's dependent FMAW.VV/CVT.N chain beside context 0's FMAW.VV stream, two contexts active, acknowledge after 0, 16, 64 and 140 cycles | at most 4 cycles | -3 to +2 and -2 to +2 at 1:1:1:1, -3 to +3 and -3 to 0 at 4:2:1:1 with 0 and 16 cycles; -6 to 0 and -8 to 0 at 1:1:1:1, -10 to 0 and -13 to 0 at 4:2:1:1 with 64 and 140 cycles: missed (`trap_isolation_*_chain_*`, commit d1d2225) |
 | trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
-| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 19 with bank conflicts, 19 at 4:2:1:1, 20 and 19 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 19 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 8 to 9 for a CVT.N overflow on a register-file source behind three streaming contexts (`corner_convert_trap_latency`); 15 and 10 with an urgent convert beside an urgent FMAW or a second urgent convert (`trap_latency_urgent_convert_bank`, `trap_latency_two_urgent_converts`); 19 in `corner_trap_ack` and 20 in `random_mix/197`; 19 with conflicts in every context at 4:2:1:1 (`target_trap_latency/16`); 20, 18, 19 and 20 for bank-conflicting ops in `random_mix/581`, `corner_multi_trap/3` and `/12` and `corner_chain_memory/10`; 24 in a chained random mix at 4:2:1:1: missed (`random_mix/254`); 22 with traps in several contexts: missed (`corner_multi_trap/14`) |
+| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 19 with bank conflicts, 19 at 4:2:1:1, 20 and 19 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 19 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 8 to 9 for a CVT.N overflow on a register-file source behind three streaming contexts (`corner_convert_trap_latency`); 15 and 10 with an urgent convert beside an urgent FMAW or a second urgent convert (`trap_latency_urgent_convert_bank`, `trap_latency_two_urgent_converts`); 19 in `corner_trap_ack` and 20 in `random_mix/197`; 19 with conflicts in every context at 4:2:1:1 (`target_trap_latency/16`); 20, 18, 19 and 20 for bank-conflicting ops in `random_mix/581`, `corner_multi_trap/3` and `/12` and `corner_chain_memory/10`; 24 in a chained random mix at 4:2:1:1: missed (`random_mix/254`); 22 and 21 with traps in several contexts: missed (`corner_multi_trap/14`, `corner_multi_trap/1`) |
 | select of an FMA op with k read cycles after it becomes its context's oldest entry, under the conditions of the specification (Trap latency) | at most 12 - k cycles | proved for k = 2 to 6 by the arbiter's oldest-entry proofs (`make formal`), and asserted by the scheduler's wait checker in every top-level test, no failure, including `random_mix/572`, `/704` and `/885`, `corner_load_fault_mix/60`, `corner_chain_memory/239`, `stress_backpressure/194` and `/218`, `stress_apb/24`, `stress_contract/31` and `stress_reset_random/35`, where an op dispatched into an empty queue raises the overrun in the cycle the wait runs out |
 | flooding bound (specification, Arbitration and isolation) | at most 8 cycles added | worst +7 (`flooding`); +7 for contexts 0 to 2 while context 3 floods early-beat loads and traps (`share_early_beats`); under a move flood on shared banks 17 cycles write to retire against 12 alone (`cov_convert_flood`); a move parked in its write buffer while another context floods moves into its bank half +7 (`convert_buffer_flood`), and a paced convert stream beside an unpaced one into the same bank +1 (`convert_one_bank_two_contexts`) |
 | load beats of one context while another traps with load writes queued | no change against the trap-free run | no change in 26 run pairs per seed (`trap_load_latency`) |
@@ -172,6 +172,7 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 - The trap-latency bound of 20 cycles cannot be guaranteed for bank-conflicting ops of a weight-1 context at 4:2:1:1, the case the specification exempts. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). No test fails on it: with one conflict per op the worst is 19 cycles (`trap_latency_weight1`).
 - The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 by three traps, of 21, 24 and 21 cycles (context 3 tags a9 and 7f, context 1 tag bb). Tag a9 waits behind urgent ops of context 2 and ops granted by lead, a case that the specification leaves out (Trap latency). The other two have not been traced.
 - `corner_multi_trap/14` misses the trap-latency bound by two cycles (22, bound 20). It passed in release 1.0 and with the scheduler changes alone, and fails since they were merged with the memory ops of the load-store unit. Context 2's conflict-free op (tag 5e) becomes oldest in 5204 with a lead and an urgent lead of 1,024, its step, because its previous op was granted while contexts 0, 1 and 3 had no ready op, so it is a whole step ahead and is not urgent, a case the specification leaves out (Trap latency). A notice of context 3 withholds it in 5204, context 3's op with four read cycles holds the slot from 5205 to 5208, a notice of context 1 withholds it in 5209, context 1's op with four read cycles holds the slot from 5210 to 5213 and context 0's urgent op from 5214 to 5215. Each of them is granted at lead 0, which leaves context 2's urgent lead at its step, so the op is selected in 5216 (w = 12 = 1 + 4 + 1 + 4 + 2) and recorded at 5216 + 2 + 8 = 5226. Letting a context exactly one step ahead take urgent grants passes this run but moves `target_trap_isolation_4211` past its bound and `trap_latency_weight1/1` and `trap_latency_4211_conflict_w2/3` to 21 cycles.
+- `corner_multi_trap/1` misses the trap-latency bound by one cycle (21, bound 20) since commits no longer wait for buffered convert results, which changes its schedule. Context 3's FMA.VV (tag a3) becomes oldest in 994 with its urgent lead a whole step ahead, so it never turns urgent, and context 1's urgent CVT.N takes its banks in 997 and 998 while contexts 2, 1 and 0 trap. The op enters the lanes in 1008 and is recorded in 1015. Both waits are cases that the specification leaves out (Trap latency).
 - The trap-latency bound of 20 cycles is not met in two cases that the specification leaves out (Trap latency and Convert ops), both found by working the read-port rule through by hand. An urgent convert op of another context whose banks meet an FMA op's banks holds that op until it is urgent, and its groups may then take the op's first ports in two cycles, in each of which another op may take the free slot for up to six read cycles, so the op is selected by a wait of 24 - k for k read cycles and recorded up to 32 cycles after it became oldest. A CVT.N that traps is recorded by O + 13 + 6u + 2v, where u counts urgent FMA ops of other contexts on its source ports and v other urgent convert ops, which passes 20 when 6u + 2v is more than 7. No directed test reaches the FMA case.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. Such waits reach 61 cycles in the random mixes (`random_mix/11`) and 755 in the stress tests (`stress_backpressure/12`).
 - The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks.
