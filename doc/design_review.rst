@@ -447,5 +447,20 @@ The convert result that keeps its ready time when its write waits one cycle was 
    * - 52
      - Context 0 has convert result X parked on bank 2 half 1 behind its FMA writebacks in D-1 and D. Context 1's result Y misses its write in D, X drains in D+1 and Y in D+2, so Y is ready a cycle later than with no meeting. After a trap of context 0, X and its writebacks are gone and Y is written directly in D. A result that meets FMA writebacks in consecutive cycles likewise drains after the next cycle.
      - low
-     - Only a result that enters its buffer as the older entry with its drain booked for the next cycle keeps its ready time. The other cases are stated as left out (architecture document, Arbitration and isolation).
+     - Only a result that enters its buffer as the older entry with its drain booked for the next cycle kept its ready time. Row 53 replaces this fix: every buffered result now keeps it.
      - No directed test reaches this case. In the chain tests context 0 writes only FMAW.VV, so it parks no convert result. With this change ``trap_isolation_equal_chain_ack0``, ``trap_isolation_equal_chain_ack16``, ``trap_isolation_4211_chain_ack0`` and ``trap_isolation_4211_chain_ack16`` pass, while ``trap_isolation_equal_chain_ack64``, ``trap_isolation_equal_chain_ack140``, ``trap_isolation_4211_chain_ack64`` and ``trap_isolation_4211_chain_ack140`` still fail on register placement and stay on the known-failures list.
+   * - 53
+     - Context 0 writes FMA.VV/FMAW.VV pairs into banks 0 and 2, seven cycles apart, beside context 1's FMAW.VV/CVT.N chain. Every 72 cycles a group of context 1's CVT.N v20 (bank 0 half 1) leaves the convert unit in the cycle of the FMA.VV writeback, enters its buffer, cannot book its drain for the next cycle because of the FMAW.VV writeback, and turns ready two cycles after its missed write. While context 0's handler is away these results are written directly, so the chain gains two cycles at each such meeting: -8 to 0 with an acknowledge of 200 cycles.
+     - target miss
+     - Every buffered convert result sets its ready bits, notice and summaries when it misses its direct write. The read port of its bank half returns the entry's data to every reader, the drain writes only the RAM, commit no longer waits for buffered results (``cvt_pending`` is gone), and an entry is dropped in the cycle after its register returns to the free list (architecture document, Pipeline and budgets).
+     - ``trap_isolation_equal_pairs_ack200``, ``_ack240`` and ``trap_isolation_4211_pairs_ack200``, ``_ack240`` move by 0 cycles. ``wbuf_read_commit_timing``, the ``wbuf_read_*`` data tests and ``wbuf_read_through``, with the scheduler checker's read-hit, drain and drop assertions in every top-level test.
+   * - 54
+     - A committed convert result waits in its buffer when its context traps, and its drain is booked for the flush cycle. If the flush suppressed every write of the context, the drain would be lost while the register stays mapped and ready, and the handler would read stale data.
+     - high
+     - A flush drops only the entries of uncommitted ops, whose registers return to the free list. A committed result's entry stays, and its drain is made in the flush cycle like any other.
+     - ``wbuf_read_trap`` and ``wbuf_read_trap_other``, and the top-level checker's assertions that a committed entry survives a flush and an uncommitted one is dropped without a drain.
+   * - 55
+     - With read-through, a drain writes a row that a read of the same port may address in the same cycle, a committed result can reach the RAM after its commit or never, and ``cvt_pending`` disappears. The register-file rule against a read and a write of one row, two scheduler checker rules, the observation points and the testbench's committed values taken from register-file writes then contradict the design.
+     - low
+     - A read that meets a drain of its row takes the entry's data, and the register file does not read its macros at that row. The checker rules, the observation points and the testbench follow the buffers.
+     - The testbench fails a read and a write of one row in a cycle other than a drain, and compares every committed half that drains after its commit with the reference model, in every top-level test.
