@@ -153,7 +153,7 @@ A convert group is selected without regard to its write slot. Its result is writ
 
 A convert result sets its ready bits, its readiness notice (see Arbitration and isolation) and its exponent summaries in the cycle t in which it leaves the convert unit, whether it is written directly in t or enters its buffer because an FMA writeback, another direct convert write or an aged load write holds its bank half. Its drain writes only the register file. One convert group leaves the unit per cycle, so there is at most one such set per cycle besides the FMA and load writes, and like every ready-bit set it is suppressed in the flush cycle of its context. Every reader comes at least a cycle after t, because a group selected in t+1 reads the register file in t+2, so it finds the result in the buffer or in the register file.
 
-Each bank half's read port returns the data of an entry of that half's write buffer when the register it reads is held there. A read presented in cycle X whose register matches a valid entry in X, including an entry drained in X, takes the entry's data in X+1 instead of the register file's. The entry's data and a hit flag are registered in X, so X+1 adds only a 2:1 select to the read data. Every reader uses the port (FMA read cycles, convert groups that miss the bypass, store reads and index reads), so all of them see the result from t+1. A read and a drain of the same row in one cycle are the one case in which a port is read and written at the same row, and the register file does not read its macros then.
+Each bank half's read port returns the data of an entry of that half's write buffer when the register it reads is held there. A read presented in cycle X whose register matches a valid entry in X, including an entry drained in X, takes the entry's data in X+1 instead of the register file's. The entry's data and a hit flag are registered in X, so X+1 adds only a 2:1 select to the read data. Every reader uses the port (FMA read cycles, convert groups that miss the bypass, store reads and index reads), so all of them see the result from t+1. When a read meets a drain of the same row in one cycle, the scheduler does not enable the register file's read, because the macros' data would be undefined, and the entry serves the read.
 
 A buffered result stays in its buffer until it is drained, also after its op commits and across a flush of its context once its op has committed. It is dropped, and a drain booked for it is not made, in the cycle after its register returns to the free list: the flush cycle for the result of an op that the rollback squashes, or the cycle after the commit of the later op of its context that replaces its register. Rename can take the register again in that cycle at the earliest, and its next owner writes it several cycles later, so the drop comes before any new write or read of the register, and every reader of the old value has read it before the replacing op commits.
 

@@ -80,7 +80,7 @@ A trap of context c is decided in cycle T. ``flush[c]`` pulses in cycle T+1. In 
 Register file ports
 -------------------
 
-Port p = 2 x bank + half of ``jv_vrf`` has ``rd_en``, ``rd_row``, ``wr_en``, ``wr_row`` and ``wr_data``, driven by the scheduler, and ``rd_data``, valid the cycle after ``rd_en``. A port is read and written at the same row in one cycle only when the write is a write-buffer drain. ``jv_vrf`` then does not read its macros, ``rd_data`` is undefined in the next cycle, and the scheduler takes the read's data from the buffer entry.
+Port p = 2 x bank + half of ``jv_vrf`` has ``rd_en``, ``rd_row``, ``wr_en``, ``wr_row`` and ``wr_data``, driven by the scheduler, and ``rd_data``, valid the cycle after ``rd_en``. A port is never read and written at the same row in one cycle. When a read of the scheduler meets a write-buffer drain of its row, the scheduler leaves ``rd_en`` low and takes the read's data from the buffer entry.
 
 Every read of a bank half that the scheduler presents in cycle X (``rd_en``, ``rd_row``, including a store or index read granted in X) is compared with the valid entries of that half's write buffer in X. On a match, which includes an entry drained in X, the scheduler registers the entry's data and a hit flag in X, and in X+1 every reader of the port (FMA operands, convert source, ``st_rd_data``) gets the entry's data instead of ``rd_data``. An entry dropped in X is not matched.
 

@@ -151,6 +151,8 @@ module jv_sched (
   // a drain
   reg [PORT_N-1:0] cvt_write;
   wire [PORT_N-1:0] drain;
+  wire [PORT_N-1:0] port_read;
+  wire [PORT_N-1:0] drain_meets_read;
   reg [PORT_N-1:0] load_write;
 
   // halves of the arriving convert result that enter a write buffer. they turn ready, give
@@ -339,7 +341,7 @@ module jv_sched (
       .direct_next(direct_next),
       .block_port(ld_block_port),
       .free_return(free_return),
-      .read_en(vrf_rd_en),
+      .read_en(port_read),
       .read_row(vrf_rd_row),
       .read_hit(buffer_hit),
       .read_data(buffer_data),
@@ -426,8 +428,19 @@ module jv_sched (
 
   assign st_rd_gnt  = st_rd_req & ~rd_en_reg[st_port];
   assign st_read    = st_rd_gnt ? ({{(PORT_N - 1) {1'b0}}, 1'b1} << st_port) : {PORT_N{1'b0}};
-  assign vrf_rd_en  = rd_en_reg | st_read;
+  assign port_read  = rd_en_reg | st_read;
+  assign vrf_rd_en  = port_read & ~drain_meets_read;
   assign st_rd_data = port_data(read_data, st_port_reg);
+
+  // the macros are not read at a row that a drain writes in the same cycle, because their
+  // read data are then undefined. the buffer serves that read from the draining entry
+  genvar meet_port;
+  generate
+    for (meet_port = 0; meet_port < PORT_N; meet_port = meet_port + 1) begin : g_meet
+      assign drain_meets_read[meet_port] = drain[meet_port] &
+          (vrf_rd_row[meet_port*ROW_W+:ROW_W] == drain_row[meet_port*ROW_W+:ROW_W]);
+    end
+  endgenerate
 
   integer data_port;
 

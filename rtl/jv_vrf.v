@@ -17,17 +17,12 @@ module jv_vrf (
   genvar port;
   generate
     for (port = 0; port < `JV_PORT_N; port = port + 1) begin : g_port
-      // the macros are not read at the row written in the same cycle, and the read data are
-      // then undefined. only a write-buffer drain meets a read this way, and the scheduler
-      // takes that read's data from the buffer entry
-      wire same_row = wr_en[port] & (rd_row[port*ROW_W+:ROW_W] == wr_row[port*ROW_W+:ROW_W]);
-
       jv_ram_1r1w #(
           .DEPTH(1 << ROW_W),
           .WIDTH(HALF_W)
       ) u_ram (
           .clk    (clk),
-          .rd_en  (rd_en[port] & ~same_row),
+          .rd_en  (rd_en[port]),
           .rd_addr(rd_row[port*ROW_W+:ROW_W]),
           .rd_data(rd_data[port*HALF_W+:HALF_W]),
           .wr_en  (wr_en[port]),

@@ -384,7 +384,9 @@ bind jv_top jv_top_mon u_top_mon (
     .st_rd_pd           (st_rd_pd),
     .st_rd_half         (st_rd_half),
     .st_rd_gnt          (st_rd_gnt),
-    .vrf_rd_en          (vrf_rd_en),
+    // the scheduler's reads, including those that meet a drain of their row, which it serves from the
+    // buffer entry without enabling the register file
+    .vrf_rd_en          (u_sched.port_read),
     .vrf_rd_row         (vrf_rd_row),
     .vrf_wr_en          (vrf_wr_en),
     .vrf_wr_row         (vrf_wr_row),
