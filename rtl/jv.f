@@ -16,6 +16,7 @@ rtl/jv_sched_queue.v
 rtl/jv_sched_shared_queue.v
 rtl/jv_sched_fma_plan.v
 rtl/jv_sched_fma_head.v
+rtl/jv_sched_fma_notice.v
 rtl/jv_sched_fma_turn.v
 rtl/jv_sched_fma_arb.v
 rtl/jv_sched_fma_opnd.v

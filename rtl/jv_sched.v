@@ -127,6 +127,11 @@ module jv_sched (
   wire [PORT_N-1:0] cvt_rd_en_next;
   wire [CTX_N-1:0] cvt_grant;
   wire [CTX_N*PORT_N-1:0] cvt_claim_ports;
+  wire [3:0] cvt_pipe_valid;
+  wire [4*PREG_W-1:0] cvt_pipe_pd;
+  wire [7:0] cvt_pipe_halves;
+  wire [CTX_N*PREG_W-1:0] cvt_head_pd;
+  wire [CTX_N*2-1:0] cvt_head_halves;
   wire [PORT_N*ROW_W-1:0] fma_rd_row_next;
   wire [RESV_N-1:0] resv_valid;
   // the state below is read only by the bound checker
@@ -184,6 +189,11 @@ module jv_sched (
       .cvt_urgent_wr_bank(cvt_urgent_wr_bank),
       .claim_select      (cvt_grant),
       .claim_ports       (cvt_claim_ports),
+      .cvt_pipe_valid    (cvt_pipe_valid),
+      .cvt_pipe_pd       (cvt_pipe_pd),
+      .cvt_pipe_halves   (cvt_pipe_halves),
+      .cvt_head_pd       (cvt_head_pd),
+      .cvt_head_halves   (cvt_head_halves),
       .fma_mark          (fma_mark),
       .wb_overflow       (fma_out_valid & fma_out_ovf),
       .note              (cvt_write | drain | load_write),
@@ -237,7 +247,6 @@ module jv_sched (
   // the state below is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ CTX_N*CNT_W-1:0] cvt_queue_count;
-  wire [             3:0] cvt_pipe_valid;
   wire [     4*CTX_W-1:0] cvt_pipe_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -289,6 +298,10 @@ module jv_sched (
       .grant           (cvt_grant),
       .pipe_valid      (cvt_pipe_valid),
       .pipe_ctx        (cvt_pipe_ctx),
+      .pipe_pd         (cvt_pipe_pd),
+      .pipe_halves     (cvt_pipe_halves),
+      .head_pd         (cvt_head_pd),
+      .head_halves     (cvt_head_halves),
       .ev_cvt_group    (ev_cvt_group)
   );
 

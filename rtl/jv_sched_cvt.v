@@ -51,6 +51,10 @@ module jv_sched_cvt (
     output wire [                         `JV_CTX_N-1:0] grant,
     output wire [                                   3:0] pipe_valid,
     output wire [                       4*`JV_CTX_W-1:0] pipe_ctx,
+    output wire [                      4*`JV_PREG_W-1:0] pipe_pd,
+    output wire [                                   7:0] pipe_halves,
+    output wire [              `JV_CTX_N*`JV_PREG_W-1:0] head_pd,
+    output wire [                       `JV_CTX_N*2-1:0] head_halves,
     output wire [                         `JV_CTX_N-1:0] ev_cvt_group
 );
 
@@ -240,12 +244,14 @@ module jv_sched_cvt (
 
   reg                        lane_valid_reg;
   reg     [       CTX_W-1:0] lane_ctx_reg;
+  reg     [      PREG_W-1:0] lane_pd_reg;
   reg     [      BANK_W-1:0] lane_bank_reg;
   reg     [             1:0] lane_halves_reg;
   reg     [             1:0] lane_direct_reg;
 
   reg                        out_valid_reg;
   reg     [       CTX_W-1:0] out_ctx_reg;
+  reg     [      PREG_W-1:0] out_pd_reg;
   reg     [      BANK_W-1:0] out_bank_reg;
   reg     [             1:0] out_halves_reg;
   reg     [             1:0] out_direct_reg;
@@ -618,6 +624,8 @@ module jv_sched_cvt (
     data_shift_reg <= read_shift_reg;
     data_source_reg     <= read_shift_reg ? {fwd_pick[HALF_W+:HALF_W], fwd_pick[HALF_W+:HALF_W]} :
                                             fwd_pick;
+    lane_pd_reg <= data_pd_reg;
+    out_pd_reg <= lane_pd_reg;
   end
 
   // operand from the bypass or from the register file
@@ -641,6 +649,18 @@ module jv_sched_cvt (
   assign grant = select;
   assign pipe_valid = {out_valid_reg, lane_valid_reg, data_valid_reg, read_valid_reg};
   assign pipe_ctx = {out_ctx_reg, lane_ctx_reg, data_ctx_reg, read_ctx_reg};
+
+  // registers that the groups in flight and each head group will write, for the fma readiness
+  // notices; a half that misses its direct write turns ready only at its drain, so it is left out
+  assign pipe_pd = {out_pd_reg, lane_pd_reg, data_pd_reg, read_pd_reg};
+  assign pipe_halves = {
+    out_halves_reg & out_direct_reg,
+    lane_halves_reg & lane_direct_reg,
+    data_halves_reg & data_direct_reg,
+    read_halves_reg & read_direct_reg
+  };
+  assign head_pd = cand_pd;
+  assign head_halves = cand_halves & cand_direct;
   assign ev_cvt_group = read_valid_reg ? ({{(CTX_N - 1) {1'b0}}, 1'b1} << read_ctx_reg) :
                                          {CTX_N{1'b0}};
 

@@ -27,6 +27,11 @@ module jv_sched_fma (
     input  wire [                        `JV_BANK_N-1:0] cvt_urgent_wr_bank,
     input  wire [                         `JV_CTX_N-1:0] claim_select,
     input  wire [              `JV_CTX_N*`JV_PORT_N-1:0] claim_ports,
+    input  wire [                                   3:0] cvt_pipe_valid,
+    input  wire [                      4*`JV_PREG_W-1:0] cvt_pipe_pd,
+    input  wire [                                   7:0] cvt_pipe_halves,
+    input  wire [              `JV_CTX_N*`JV_PREG_W-1:0] cvt_head_pd,
+    input  wire [                       `JV_CTX_N*2-1:0] cvt_head_halves,
     input  wire                                          fma_mark,
     input  wire                                          wb_overflow,
     input  wire [                        `JV_PORT_N-1:0] note,
@@ -76,6 +81,7 @@ module jv_sched_fma (
   localparam SLOTS_W = `JV_SLOTS_W;
   localparam PHASE_W = `JV_PHASE_W;
   localparam BANK_W = `JV_BANK_W;
+  localparam AHEAD_N = `JV_AHEAD_N;
   localparam [KIND_W-1:0] KIND_FMA_VV = `JV_FQ_KIND_FMA_VV;
   localparam [CTX_N-1:0] CTX_ONE = 1;
 
@@ -160,6 +166,15 @@ module jv_sched_fma (
   wire [CTX_N-1:0] select_hold;
   reg [CTX_N-1:0] select_held;
   wire [2*PREG_W-1:0] resv_pd_near;
+  wire [(AHEAD_N+1)*PREG_W-1:0] resv_pd_ahead;
+  // read only by the notice checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CTX_N*AHEAD_N-1:0] ahead;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CTX_N-1:0] notice_soon;
+  wire [CTX_N*(AHEAD_N-1)-1:0] notice_ahead;
+
+  assign resv_pd_near = resv_pd_ahead[0+:2*PREG_W];
 
   generate
     for (gctx = 0; gctx < CTX_N; gctx = gctx + 1) begin : g_head
@@ -208,6 +223,28 @@ module jv_sched_fma (
           .first_rows        (first_rows[gctx*PORT_N*ROW_W+:PORT_N*ROW_W]),
           .first_claimed     (first_claimed[gctx]),
           .predict           (predict[gctx])
+      );
+
+      jv_sched_fma_notice u_notice (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .flush            (flush[gctx]),
+          .head_valid       (head_valid[gctx]),
+          .head_entry       (head_entry[gctx*ENTRY_W+:ENTRY_W]),
+          .ready            (ready),
+          .resv_valid       (resv_valid[AHEAD_N:0]),
+          .resv_pd          (resv_pd_ahead),
+          .cvt_valid        (cvt_pipe_valid),
+          .cvt_pd           (cvt_pipe_pd),
+          .cvt_halves       (cvt_pipe_halves),
+          .cvt_select       (claim_select[gctx]),
+          .cvt_select_pd    (cvt_head_pd[gctx*PREG_W+:PREG_W]),
+          .cvt_select_halves(cvt_head_halves[gctx*2+:2]),
+          .soon             (op_soon[gctx]),
+          .later            (op_later[gctx]),
+          .ahead            (ahead[gctx*AHEAD_N+:AHEAD_N]),
+          .notice_soon      (notice_soon[gctx]),
+          .notice_ahead     (notice_ahead[gctx*(AHEAD_N-1)+:AHEAD_N-1])
       );
     end
   endgenerate
@@ -340,8 +377,8 @@ module jv_sched_fma (
       .op_oldest      (op_oldest),
       .op_slots       (head_slots),
       .op_slots_next  (next_slots),
-      .op_soon        (op_soon),
-      .op_later       (op_later),
+      .op_soon        (notice_soon),
+      .op_ahead       (notice_ahead),
       .op_free        (op_eligible | empty_turn),
       .op_due         (first_turn),
       .empty_turn     (empty_turn),
@@ -391,7 +428,7 @@ module jv_sched_fma (
       .resv_valid    (resv_valid),
       .resv_bank     (resv_bank),
       .resv_ctx      (resv_ctx),
-      .resv_pd       (resv_pd_near),
+      .resv_pd       (resv_pd_ahead),
       .pipe_valid    (pipe_valid),
       .pipe_ctx      (pipe_ctx),
       .ev_fma_slot   (ev_fma_slot),

@@ -24,6 +24,9 @@
 `define JV_PHASE_W 2
 `define JV_SLOTS_W 3
 
+// cycles ahead that a head op's readiness is known, one less than the longest slot hold
+`define JV_AHEAD_N 5
+
 // operands read in one read cycle, and the group's last read cycle
 `define JV_PLAN_A 0
 `define JV_PLAN_B 1

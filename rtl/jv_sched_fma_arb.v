@@ -12,7 +12,7 @@ module jv_sched_fma_arb (
     input  wire [           3*`JV_CTX_N-1:0] op_slots,
     input  wire [           3*`JV_CTX_N-1:0] op_slots_next,
     input  wire [             `JV_CTX_N-1:0] op_soon,
-    input  wire [             `JV_CTX_N-1:0] op_later,
+    input  wire [           4*`JV_CTX_N-1:0] op_ahead,
     input  wire [             `JV_CTX_N-1:0] op_free,
     input  wire [             `JV_CTX_N-1:0] op_due,
     input  wire [             `JV_CTX_N-1:0] empty_turn,
@@ -102,21 +102,42 @@ module jv_sched_fma_arb (
     allow_floor = -(op_price <<< 2);
   end
 
+  // within its rate one to five cycles ahead if nothing is granted before, the allowance growing
+  // by the weight every cycle; the cap is above zero, so it never changes the test
+  localparam NOTICE_N = 5;
+  reg signed [       ALLOW_W-1:0] allow_ahead;
+  reg        [CTX_N*NOTICE_N-1:0] rate_ahead;
+  integer                         projected;
+  integer                         cycles;
+
+  always @* begin
+    for (projected = 0; projected < CTX_N; projected = projected + 1) begin
+      allow_ahead = allow_reg[projected];
+      for (cycles = 0; cycles < NOTICE_N; cycles = cycles + 1) begin
+        allow_ahead = allow_ahead + earned[projected];
+        rate_ahead[projected*NOTICE_N+cycles] = allow_ahead > 0;
+      end
+    end
+  end
+
   // order of the contexts with a ready op: a context keeps its place while its op stays ready,
   // a newly ready op goes behind the others, and ops that become ready together go in
   // round-robin order from the pointer
-  reg     [      CTX_N-1:0] waiting_reg;
-  reg     [CTX_N*CTX_N-1:0] ahead_reg;
-  reg     [CTX_N*CTX_N-1:0] ahead;
-  reg     [      CTX_W-1:0] rank_first;
-  reg     [      CTX_W-1:0] rank_second;
+  reg     [               CTX_N-1:0] waiting_reg;
+  reg     [         CTX_N*CTX_N-1:0] ahead_reg;
+  reg     [         CTX_N*CTX_N-1:0] ahead;
+  reg     [               CTX_W-1:0] rank_first;
+  reg     [               CTX_W-1:0] rank_second;
 
   // priority: a context within its rate first, then the one further behind in virtual time,
   // then the ready order
-  reg     [CTX_N*CTX_N-1:0] behind;
-  reg     [CTX_N*CTX_N-1:0] precedes;
-  integer                   first;
-  integer                   second;
+  reg     [         CTX_N*CTX_N-1:0] behind;
+  reg     [         CTX_N*CTX_N-1:0] precedes;
+  reg     [CTX_N*CTX_N*NOTICE_N-1:0] first_ahead;
+  reg     [            NOTICE_N-1:0] rate_first;
+  reg     [            NOTICE_N-1:0] rate_second;
+  integer                            first;
+  integer                            second;
 
   always @* begin
     for (first = 0; first < CTX_N; first = first + 1) begin
@@ -138,6 +159,12 @@ module jv_sched_fma_arb (
                                     ((in_rate[first] == in_rate[second]) &
                                      (lead_reg[first] == lead_reg[second]) &
                                      ahead[first*CTX_N+second]);
+
+        // the same order by rate and lead in each cycle in which a notice says first turns ready
+        rate_first = rate_ahead[first*NOTICE_N+:NOTICE_N];
+        rate_second = rate_ahead[second*NOTICE_N+:NOTICE_N];
+        first_ahead[(first*CTX_N+second)*NOTICE_N+:NOTICE_N] = (rate_first & ~rate_second) |
+            (~(rate_first ^ rate_second) & {NOTICE_N{lead_reg[first] < lead_reg[second]}});
       end
     end
   end
@@ -195,6 +222,7 @@ module jv_sched_fma_arb (
   reg     [      CTX_N-1:0] urgent_now;
   reg     [      CTX_N-1:0] urgent_free;
   reg     [      CTX_N-1:0] withheld;
+  reg     [   NOTICE_N-1:0] window;
   reg     [      CTX_N-1:0] candidate;
   reg     [      CTX_N-1:0] candidate_free;
   reg     [      CTX_N-1:0] lowest;
@@ -221,13 +249,23 @@ module jv_sched_fma_arb (
       end
     end
 
-    // a grant waits when an op that goes before it turns ready while it would hold the slot
+    // a grant waits when an op that will go before it turns ready while it would hold the slot;
+    // readiness one cycle ahead falls within every hold, two to five within three to six cycles.
+    // An oldest entry whose context is a whole step ahead never waits, because it cannot turn
+    // urgent, and a wait there would add to its trap latency.
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
+      window = {
+        op_slots[ctx*SLOTS_W+:SLOTS_W] > 3'd5,
+        op_slots[ctx*SLOTS_W+:SLOTS_W] > 3'd4,
+        op_slots[ctx*SLOTS_W+:SLOTS_W] > 3'd3,
+        op_slots[ctx*SLOTS_W+:SLOTS_W] > TURN_SLOTS,
+        1'b1
+      };
       withheld[ctx] = 1'b0;
       for (other = 0; other < CTX_N; other = other + 1) begin
-        if (other != ctx && behind[other*CTX_N+ctx] &&
-            (op_soon[other] || (op_later[other] && op_slots[ctx*SLOTS_W+:SLOTS_W] > TURN_SLOTS))) begin
-          withheld[ctx] = 1'b1;
+        if (other != ctx && |({op_ahead[other*4+:4], op_soon[other]} & window &
+                              first_ahead[(other*CTX_N+ctx)*NOTICE_N+:NOTICE_N])) begin
+          withheld[ctx] = ~(op_oldest[ctx] & step_ahead[ctx]);
         end
       end
     end

@@ -226,8 +226,8 @@ module jv_sched_fma_head (
       source_later[source] = source_soon[source] |
           (resv_valid[1] & (resv_pd[PREG_W+:PREG_W] == sources[source*PREG_W+:PREG_W]));
     end
-    op_soon = ~flush & ~hold & ((head_valid & ~op_ready & (&source_soon)) | (push & ~head_valid));
-    op_later = ~flush & ~hold & head_valid & ~op_ready & (&source_later);
+    op_soon = ~flush & ((head_valid & ~sources_ready & (&source_soon)) | (push & ~head_valid));
+    op_later = ~flush & head_valid & ~sources_ready & (&source_later) & ~(&source_soon);
 
     // an aged convert holds off new writes to its bank, and an urgent convert new reads and
     // writes of its banks, but neither holds an urgent oldest op

@@ -39,7 +39,7 @@ module jv_sched_fma_issue (
     output wire [                               6:0] resv_valid,
     output wire [                  7*`JV_BANK_W-1:0] resv_bank,
     output wire [                   7*`JV_CTX_W-1:0] resv_ctx,
-    output wire [                  2*`JV_PREG_W-1:0] resv_pd,
+    output wire [    (`JV_AHEAD_N+1)*`JV_PREG_W-1:0] resv_pd,
     output wire [                               1:0] pipe_valid,
     output wire [                   2*`JV_CTX_W-1:0] pipe_ctx,
     output wire [                     `JV_CTX_N-1:0] ev_fma_slot,
@@ -467,7 +467,7 @@ module jv_sched_fma_issue (
   assign resv_valid   = resv_valid_reg;
   assign resv_bank    = resv_bank_reg;
   assign resv_ctx     = resv_ctx_reg;
-  assign resv_pd      = resv_pd_reg[0+:2*PREG_W];
+  assign resv_pd      = resv_pd_reg[0+:(`JV_AHEAD_N+1)*PREG_W];
   assign trap_hold    = trap_hold_reg;
   assign select_hold  = select_hold_out;
   assign slot_busy    = slot_busy_reg;
