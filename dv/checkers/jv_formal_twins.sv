@@ -715,7 +715,7 @@ module jv_sched_fma_arb_twin (
     input wire        [           3*`JV_CTX_N-1:0] op_slots,
     input wire        [           3*`JV_CTX_N-1:0] op_slots_next,
     input wire        [             `JV_CTX_N-1:0] op_soon,
-    input wire        [             `JV_CTX_N-1:0] op_later,
+    input wire        [           4*`JV_CTX_N-1:0] op_ahead,
     input wire        [             `JV_CTX_N-1:0] op_free,
     input wire        [             `JV_CTX_N-1:0] op_due,
     input wire        [             `JV_CTX_N-1:0] op_near,
@@ -741,6 +741,13 @@ module jv_sched_fma_arb_twin (
   localparam STALL_LIMIT = 2;
   localparam WEIGHT_W = `JV_WEIGHT_W;
   localparam OLDEST_BOUND = 10;
+  localparam NOTICE_MOST = 6;
+
+  // a notice two to five cycles ahead
+  logic [CTX_N-1:0] noticing_ahead;
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) noticing_ahead[c] = op_ahead[c*4+:4] != '0;
+  end
 
   // the trap-latency bound is stated at equal and at 4:2:1:1 weights
   wire weights_equal = csr_weight == {CTX_N{csr_weight[WEIGHT_W-1:0]}};
@@ -763,8 +770,6 @@ module jv_sched_fma_arb_twin (
       (op_eligible & ~op_free) == '0 && (op_free & ~op_ready) == '0);
   a_env_due :
   assert property (disable iff (!rst_n) $onehot0(op_due) && (op_due == '0 || slot_free));
-  a_env_held_quiet :
-  assert property (disable iff (!rst_n) ((op_soon | op_later) & held) == '0);
   a_env_held_turn :
   assert property (disable iff (!rst_n) (grant & held & ~empty_turn) == '0);
 
@@ -911,38 +916,43 @@ module jv_sched_fma_arb_twin (
       wire op_taken = grant[g] && !empty_turn[g];
       logic push_token_reg;
       logic hold_token_reg;
-      logic hold_open_reg;
+      logic spent_reg;
+      logic soon_promised_reg;
+      logic [2:0] promise_reg;
       logic [1:0] blocked_reg;
       logic [SLOTS_W-1:0] slots_reg;
       logic kept_reg;
       logic soon_reg;
-      logic later_reg;
-      logic later_wait_reg;
 
+      // a notice by cycles ahead, bit d-1 for readiness in d cycles
+      wire [4:0] notice = {op_ahead[g*4+:4], op_soon[g]};
       wire soon_lost = soon_reg && !op_ready[g] && !flush[g];
-      wire noticing = op_soon[g] || op_later[g];
+      wire noticing = op_soon[g] || noticing_ahead[g];
       wire noticed_ready = noticing && op_ready[g];
-      wire later_lost = later_wait_reg && !op_ready[g] && !flush[g];
+      wire dispatch_open = push_token_reg && !soon_promised_reg;
 
       // a reset clears the head op, so a reset cycle leaves no kept op and no notice
       always_ff @(posedge clk) begin
         slots_reg      <= slots;
         kept_reg       <= rst_n && op_ready[g] && !grant[g] && !op_soon[g] && !flush[g];
         soon_reg       <= rst_n && op_soon[g] && !op_ready[g];
-        later_reg      <= rst_n && op_later[g];
-        later_wait_reg <= rst_n && later_reg && !op_ready[g] && !flush[g];
         if (!rst_n || flush[g] || op_taken) begin
-          push_token_reg <= 1'b1;
-          hold_token_reg <= 1'b1;
-          hold_open_reg  <= 1'b0;
-          blocked_reg    <= 2'd0;
+          push_token_reg    <= 1'b1;
+          hold_token_reg    <= 1'b1;
+          spent_reg         <= 1'b0;
+          promise_reg       <= 3'd0;
+          soon_promised_reg <= 1'b0;
+          blocked_reg       <= 2'd0;
         end else begin
-          // a hold withdraws every notice given before it, and then no notice comes
-          hold_open_reg <= held[g] && (hold_open_reg ||
-              ((soon_lost || later_lost) && !push_token_reg));
-          if ((soon_lost || later_lost) && held[g] && push_token_reg) push_token_reg <= 1'b0;
-          else if ((soon_lost || later_lost) && held[g]) hold_token_reg <= 1'b0;
-          else if (soon_lost || noticed_ready) push_token_reg <= 1'b0;
+          // the dispatch exception first, then a hold that takes the promised readiness
+          if (soon_lost && dispatch_open) push_token_reg <= 1'b0;
+          else if (soon_lost) hold_token_reg <= 1'b0;
+          else if (noticed_ready) push_token_reg <= 1'b0;
+          spent_reg <= spent_reg || (soon_reg && op_ready[g]) || (soon_lost && !dispatch_open);
+          // cycles to the readiness that a notice two to five cycles ahead promised
+          promise_reg <= op_ahead[g*4] ? 3'd1 : op_ahead[g*4+1] ? 3'd2 : op_ahead[g*4+2] ? 3'd3 :
+              op_ahead[g*4+3] ? 3'd4 : 3'd0;
+          soon_promised_reg <= promise_reg == 3'd1;
           if (free_grant[g] && op_free[g] && !op_eligible[g] && blocked_reg != 2'd2)
             blocked_reg <= blocked_reg + 2'd1;
         end
@@ -961,13 +971,20 @@ module jv_sched_fma_arb_twin (
           flush[g] || slots == $past(op_slots_next[g*SLOTS_W+:SLOTS_W]));
       a_env_slots_kept :
       assert property (disable iff (!rst_n) kept_reg && !flush[g] |-> slots == slots_reg);
+      // one distance per cycle, counting down to a notice one cycle ahead, then readiness unless
+      // a hold takes it or it was the dispatch exception, each once per op, and no notice once
+      // the op turned ready or lost its readiness to a hold
+      a_env_notice_one :
+      assert property (disable iff (!rst_n) $onehot0(notice));
+      a_env_countdown :
+      assert property (disable iff (!rst_n) promise_reg != 3'd0 && !flush[g] |->
+          notice == 5'd1 << (promise_reg - 3'd1));
       a_env_soon :
-      assert property (disable iff (!rst_n) soon_lost && !held[g] |-> push_token_reg);
-      a_env_later :
-      assert property (disable iff (!rst_n) !later_lost || held[g]);
+      assert property (disable iff (!rst_n) soon_lost && !held[g] |-> dispatch_open);
       a_env_withdrawn :
-      assert property (disable iff (!rst_n) (soon_lost || later_lost) && held[g] |->
-          push_token_reg || hold_token_reg || hold_open_reg);
+      assert property (disable iff (!rst_n) soon_lost && held[g] |-> dispatch_open || hold_token_reg);
+      a_env_spent :
+      assert property (disable iff (!rst_n) spent_reg || (soon_reg && !dispatch_open) |-> !noticing);
       a_env_due_blocked :
       assert property (disable iff (!rst_n) op_due[g] |->
           op_free[g] && !flush[g] && !held[g] && blocked_reg == 2'd2 && !empty_turn[g]);
@@ -1014,9 +1031,10 @@ module jv_sched_fma_arb_twin (
           op_taken_reg || flush_reg || flush[g] || held[g] || held_reg || keep_open_reg ||
           noticed_ready_reg);
 
-      // at most three notices between two grants of an op, flushes or hold starts
+      // at most six notices between two grants of an op, flushes or hold starts: a dispatch
+      // notice and one in each of the five cycles before the op turns ready
       a_notice_most :
-      assert property (disable iff (!rst_n) notices <= 3);
+      assert property (disable iff (!rst_n) notices <= NOTICE_MOST);
 
       // an op that is its context's oldest entry, with nothing holding it off, is granted
       // within the wait that the trap-latency bound leaves after its read cycles and the
@@ -1127,21 +1145,21 @@ module jv_sched_fma_arb_twin (
     end
   endgenerate
 
-  // a continuously eligible op is granted within the bound of its context, plus 12 cycles for
+  // a continuously eligible op is granted within the bound of its context, plus 24 cycles for
   // every cycle, with its context within its rate, in which the slot is free and a context
   // that goes first gives a notice that withholds it, plus 24 cycles for every grant that a
   // flush of another context reopens by clearing its urgent lead, and one more
   localparam GRANT_COST = 24;
   localparam ENTRY_COST = 63;
-  localparam WITHHELD_COST = 12;
+  localparam WITHHELD_COST = 24;
   wire weights_one = csr_weight == {CTX_N{4'd1}};
 
   // the same bound without credit for withheld cycles, with the notices of the others charged
-  // to their grants, plus 36 cycles for every flush or hold start of another context while
-  // the waiting context is within its rate, and the grants that a flush reopens at 60 cycles
-  localparam QUIET_GRANT_COST = 60;
-  localparam QUIET_ENTRY_COST = 171;
-  localparam RENEW_COST = 36;
+  // to their grants, plus 144 cycles for every flush or hold start of another context while
+  // the waiting context is within its rate, and the grants that a flush reopens at 168 cycles
+  localparam QUIET_GRANT_COST = 168;
+  localparam QUIET_ENTRY_COST = 495;
+  localparam RENEW_COST = 144;
   logic [CTX_N-1:0] held_prev_reg;
   always_ff @(posedge clk) held_prev_reg <= held;
 
@@ -1171,13 +1189,26 @@ module jv_sched_fma_arb_twin (
   generate
     for (g = 0; g < CTX_N; g = g + 1) begin : g_progress
       logic withheld;
+      // readiness two to five cycles ahead falls within an op of three to six read cycles
+      wire [3:0] window = {
+        op_slots[g*SLOTS_W+:SLOTS_W] > 3'd5,
+        op_slots[g*SLOTS_W+:SLOTS_W] > 3'd4,
+        op_slots[g*SLOTS_W+:SLOTS_W] > 3'd3,
+        op_slots[g*SLOTS_W+:SLOTS_W] > 3'd2
+      };
       always_comb begin
         withheld = 1'b0;
         for (int c = 0; c < CTX_N; c++) begin
-          if (c != g && ((rate_ref[c] && !rate_ref[g]) ||
-                         (rate_ref[c] == rate_ref[g] && lead_ref_reg[c] < lead_ref_reg[g])) &&
-              (op_soon[c] || (op_later[c] && op_slots[g*SLOTS_W+:SLOTS_W] > 3'd2)))
-            withheld = 1'b1;
+          for (int d = 1; d <= 5; d++) begin
+            logic rate_c;
+            logic rate_g;
+            rate_c = int'(allow_ref_reg[c]) + d * int'(csr_weight[c*WEIGHT_W+:WEIGHT_W]) > 0;
+            rate_g = int'(allow_ref_reg[g]) + d * int'(csr_weight[g*WEIGHT_W+:WEIGHT_W]) > 0;
+            if (c != g && ((rate_c && !rate_g) || (rate_c == rate_g && lead_ref_reg[c] < lead_ref_reg[g])) &&
+                (d == 1 ? op_soon[c] : op_ahead[c*4+d-2] && window[d-2]) &&
+                !(op_oldest[g] && urgent_lead_ref_reg[g] >= step_ref[g]))
+              withheld = 1'b1;
+          end
         end
       end
 
@@ -1356,7 +1387,7 @@ bind jv_sched_fma jv_sched_fma_arb_twin u_sched_fma_arb_twin (
     .op_slots      (u_arb.op_slots),
     .op_slots_next (u_arb.op_slots_next),
     .op_soon       (u_arb.op_soon),
-    .op_later      (u_arb.op_later),
+    .op_ahead      (u_arb.op_ahead),
     .op_free       (u_arb.op_free),
     .op_due        (u_arb.op_due),
     .op_near       (u_arb.op_near),

@@ -1,4 +1,5 @@
 `include "jv_defs.vh"
+`include "jv_sched_fma.vh"
 
 module jv_sched_chk (
     input wire                                          clk,
@@ -661,4 +662,146 @@ endmodule
 bind jv_sched_fma jv_sched_wait_chk u_jv_sched_wait_chk (
     .*,
     .step_ahead(u_arb.step_ahead)
+);
+
+// readiness notices ahead of the hold: a head op predicted to turn ready in d cycles does so exactly then unless its
+// context is flushed, and no grant other than a due or urgent one goes to a context while a context that goes before
+// it by rate or lead in the predicted cycle is predicted to turn ready within the grant's hold, except to an oldest entry
+// whose context is a whole step ahead by its urgent lead
+module jv_sched_notice_chk (
+    input wire                                           clk,
+    input wire                                           rst_n,
+    input wire        [                   `JV_CTX_N-1:0] flush,
+    input wire        [                   `JV_CTX_N-1:0] held,
+    input wire        [       `JV_CTX_N*`JV_WEIGHT_W-1:0] weight,
+    input wire        [                   `JV_CTX_N-1:0] head_valid,
+    input wire        [          `JV_CTX_N*`JV_FQ_W-1:0] head_entry,
+    input wire        [                2*`JV_PREG_N-1:0] ready,
+    input wire        [       `JV_CTX_N*`JV_AHEAD_N-1:0] ahead,
+    input wire        [                   `JV_CTX_N-1:0] op_soon,
+    input wire        [                   `JV_CTX_N-1:0] op_later,
+    input wire        [                 3*`JV_CTX_N-1:0] op_slots,
+    input wire        [                   `JV_CTX_N-1:0] op_oldest,
+    input wire        [                   `JV_CTX_N-1:0] grant,
+    input wire        [                   `JV_CTX_N-1:0] op_due,
+    input wire        [                   `JV_CTX_N-1:0] urgent_now,
+    input wire        [                            11:0] lead         [`JV_CTX_N],
+    input wire        [                            11:0] urgent_lead  [`JV_CTX_N],
+    input wire        [                            11:0] step         [`JV_CTX_N],
+    input wire signed [     `JV_WEIGHT_W+`JV_CTX_W+4:0] allow        [`JV_CTX_N]
+);
+
+  localparam CTX_N = `JV_CTX_N;
+  localparam AHEAD_N = `JV_AHEAD_N;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // sources of each head op ready, both halves of every register it reads
+  logic [CTX_N-1:0] sources_ready;
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      logic [`JV_FQ_W-1:0] entry;
+      logic [`JV_FQ_KIND_W-1:0] kind;
+      logic [3:0] used;
+      logic [4*`JV_PREG_W-1:0] regs;
+      entry = head_entry[c*`JV_FQ_W+:`JV_FQ_W];
+      kind = entry[`JV_FQ_KIND+:`JV_FQ_KIND_W];
+      used = {kind != `JV_FQ_KIND_FMA_VV, 1'b1, kind != `JV_FQ_KIND_FMAW_VF, 1'b1};
+      regs = {entry[`JV_FQ_PC1+:`JV_PREG_W], entry[`JV_FQ_PC0+:`JV_PREG_W],
+              entry[`JV_FQ_PB+:`JV_PREG_W], entry[`JV_FQ_PA0+:`JV_PREG_W]};
+      sources_ready[c] = head_valid[c];
+      for (int r = 0; r < 4; r++) begin
+        if (used[r]) sources_ready[c] &= ready[2*int'(regs[r*`JV_PREG_W+:`JV_PREG_W])+:2] == 2'b11;
+      end
+    end
+  end
+
+  // C1: outstanding predictions by cycles from now, bit 0 due in this cycle
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin : g_met
+      logic [AHEAD_N:0] expected_reg;
+      wire  [AHEAD_N:0] expected = expected_reg | {ahead[ctx*AHEAD_N+:AHEAD_N], 1'b0};
+      always_ff @(posedge clk) begin
+        if (!rst_n || flush[ctx]) expected_reg <= '0;
+        else expected_reg <= expected >> 1;
+      end
+
+      a_notice_met :
+      assert property (disable iff (!rst_n) expected[0] && !flush[ctx] |-> sources_ready[ctx])
+      else $error("ctx %0d: head op predicted ready in this cycle, sources not ready", ctx);
+      a_notice_exact :
+      assert property (disable iff (!rst_n) expected[AHEAD_N:1] != '0 && !flush[ctx] |-> !sources_ready[ctx])
+      else $error("ctx %0d: head op ready before its predicted cycle", ctx);
+      c_notice_far :
+      cover property (disable iff (!rst_n) ahead[ctx*AHEAD_N+AHEAD_N-1] && !held[ctx]);
+    end
+  endgenerate
+
+  // C2: each context's notices by cycles ahead, bit d-1 for readiness in d cycles, a held
+  // context's included, and whether it is within its rate then, its allowance grown by its
+  // weight in every cycle up to then
+  logic [AHEAD_N-1:0] notice[CTX_N];
+  logic [AHEAD_N:0] in_rate[CTX_N];
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      notice[c] = flush[c] ? '0 : ahead[c*AHEAD_N+:AHEAD_N];
+      notice[c][0] |= op_soon[c];
+      notice[c][1] |= op_later[c];
+      for (int d = 0; d <= AHEAD_N; d++)
+        in_rate[c][d] = int'(allow[c]) + d * int'(weight[c*`JV_WEIGHT_W+:`JV_WEIGHT_W]) > 0;
+    end
+  end
+
+  generate
+    for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin : g_withheld
+      int hold_cycles;
+      logic noticed_first;
+      always_comb begin
+        hold_cycles = int'(op_slots[3*ctx+:3]);
+        noticed_first = 1'b0;
+        for (int c = 0; c < CTX_N; c++) begin
+          for (int d = 1; d <= AHEAD_N; d++) begin
+            if (c != ctx && d < hold_cycles && notice[c][d-1] &&
+                ((in_rate[c][d] && !in_rate[ctx][d]) ||
+                 (in_rate[c][d] == in_rate[ctx][d] && lead[c] < lead[ctx])))
+              noticed_first = 1'b1;
+          end
+        end
+      end
+
+      a_notice_withheld :
+      assert property (disable iff (!rst_n) grant[ctx] && op_due == '0 && urgent_now == '0 &&
+          !(op_oldest[ctx] && urgent_lead[ctx] >= step[ctx]) |-> !noticed_first)
+      else $error("ctx %0d granted for %0d cycles while a context that goes first is predicted ready within them",
+                  ctx, hold_cycles);
+      c_notice_withheld :
+      cover property (disable iff (!rst_n) noticed_first && grant == '0 && op_due == '0);
+    end
+  endgenerate
+
+endmodule
+
+bind jv_sched_fma jv_sched_notice_chk u_jv_sched_notice_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .held         (held),
+    .weight       (csr_weight),
+    .head_valid   (head_valid),
+    .head_entry   (head_entry),
+    .ready        (ready),
+    .ahead        (ahead),
+    .op_soon      (op_soon),
+    .op_later     (op_later),
+    .op_slots     (head_slots),
+    .op_oldest    (op_oldest),
+    .grant        (u_arb.grant),
+    .op_due       (u_arb.op_due),
+    .urgent_now   (u_arb.urgent_now),
+    .lead         (u_arb.lead_reg),
+    .urgent_lead  (u_arb.urgent_lead_reg),
+    .step         (u_arb.step),
+    .allow        (u_arb.allow_reg)
 );
