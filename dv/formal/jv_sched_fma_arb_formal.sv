@@ -11,7 +11,7 @@ module jv_sched_fma_arb_formal (
     input wire [           3*`JV_CTX_N-1:0] op_slots,
     input wire [           3*`JV_CTX_N-1:0] op_slots_next,
     input wire [             `JV_CTX_N-1:0] op_soon,
-    input wire [             `JV_CTX_N-1:0] op_later,
+    input wire [           4*`JV_CTX_N-1:0] op_ahead,
     input wire [             `JV_CTX_N-1:0] op_free,
     input wire [             `JV_CTX_N-1:0] op_due,
     input wire [             `JV_CTX_N-1:0] held,
@@ -47,7 +47,7 @@ module jv_sched_fma_arb_formal (
       .op_slots   (op_slots),
       .op_slots_next(op_slots_next),
       .op_soon    (op_soon),
-      .op_later   (op_later),
+      .op_ahead   (op_ahead),
       .op_free    (op_free),
       .op_due     (op_due),
       .empty_turn ({CTX_N{turn_empty}} | held),
@@ -132,15 +132,16 @@ module jv_sched_fma_arb_formal (
   // the head ops as the scheduler presents them
   reg [        CTX_N-1:0] ready_reg;
   reg [        CTX_N-1:0] soon_reg;
-  reg [        CTX_N-1:0] later_reg;
-  reg [        CTX_N-1:0] later_prev_reg;
+  reg [        CTX_N-1:0] soon_promised_reg;
+  reg [        3*CTX_N-1:0] promise_reg;
+  reg [        CTX_N-1:0] spent_reg;
   reg [        CTX_N-1:0] grant_reg;
   reg [        CTX_N-1:0] flush_reg;
   reg [        CTX_N-1:0] push_token_reg;
   reg [        CTX_N-1:0] hold_token_reg;
-  reg [        CTX_N-1:0] hold_open_reg;
   reg [        CTX_N-1:0] soon_lost;
-  reg [        CTX_N-1:0] later_lost;
+  reg [        CTX_N-1:0] noticing;
+  reg [      5*CTX_N-1:0] notice;
   reg [SLOTS_W*CTX_N-1:0] slots_reg;
   reg [SLOTS_W*CTX_N-1:0] slots_next_reg;
   reg [      2*CTX_N-1:0] blocked_reg;
@@ -157,8 +158,6 @@ module jv_sched_fma_arb_formal (
     notice_reg     <= op_soon;
     ready_reg      <= op_ready;
     soon_reg       <= op_soon & ~op_ready;
-    later_reg      <= op_later;
-    later_prev_reg <= later_reg;
     grant_reg      <= grant;
     flush_reg      <= flush;
     slots_reg      <= op_slots;
@@ -201,15 +200,23 @@ module jv_sched_fma_arb_formal (
           !flush[ctx])
         assume (op_slots[ctx*SLOTS_W+:SLOTS_W] == slots_reg[ctx*SLOTS_W+:SLOTS_W]);
 
-      // notice of readiness: a writeback of the last source makes the op ready next cycle,
-      // one booked for next cycle within two, unless a hold starts; a dispatch into an empty
-      // queue gives notice with no promise of readiness. Each exception comes once per op.
-      // A held or flushed context gives no notice.
-      if (held[ctx] || flush[ctx]) assume (!op_soon[ctx] && !op_later[ctx]);
-      if (!init_reg && rst_n && soon_lost[ctx] && !held[ctx]) assume (push_token_reg[ctx]);
-      if (!init_reg && rst_n && later_lost[ctx]) assume (held[ctx]);
-      if (!init_reg && rst_n && (soon_lost[ctx] || later_lost[ctx]) && held[ctx])
-        assume (push_token_reg[ctx] || hold_token_reg[ctx] || hold_open_reg[ctx]);
+      // notice of readiness d cycles ahead, one to five: at most one distance per cycle, and a
+      // notice d cycles ahead is followed by one d - 1 cycles ahead, down to a notice one cycle
+      // ahead, after which the op is ready unless a hold starts; a dispatch into an empty queue
+      // gives notice one cycle ahead with no promise of readiness. Each exception comes once per
+      // op, and once the op turned ready or a hold took its readiness, no notice comes until its
+      // grant or flush. A flushed context gives no notice, a held one does.
+      assume ((notice[ctx*5+:5] & (notice[ctx*5+:5] - 1'b1)) == 5'd0);
+      if (flush[ctx]) assume (!noticing[ctx]);
+      if (!init_reg && rst_n && spent_reg[ctx]) assume (!noticing[ctx]);
+      if (!init_reg && rst_n && soon_reg[ctx] && !(push_token_reg[ctx] && !soon_promised_reg[ctx]))
+        assume (!noticing[ctx]);
+      if (!init_reg && rst_n && promise_reg[ctx*3+:3] != 3'd0 && !flush[ctx])
+        assume (notice[ctx*5+:5] == 5'd1 << (promise_reg[ctx*3+:3] - 3'd1));
+      if (!init_reg && rst_n && soon_lost[ctx] && !held[ctx])
+        assume (push_token_reg[ctx] && !soon_promised_reg[ctx]);
+      if (!init_reg && rst_n && soon_lost[ctx] && held[ctx])
+        assume ((push_token_reg[ctx] && !soon_promised_reg[ctx]) || hold_token_reg[ctx]);
 
       // a notice comes only while the op is not ready, and a ready op stays ready until its
       // grant, its flush or a hold. A turn kept from the flush cycle on stands for the op until
@@ -229,10 +236,10 @@ module jv_sched_fma_arb_formal (
   // due history and notice tokens, per context; an empty turn takes no op
   always @* begin
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
-      noticed_ready[ctx] = (op_soon[ctx] || op_later[ctx]) && op_ready[ctx];
+      notice[ctx*5+:5] = {op_ahead[ctx*4+:4], op_soon[ctx]};
+      noticing[ctx] = notice[ctx*5+:5] != 5'd0;
+      noticed_ready[ctx] = noticing[ctx] && op_ready[ctx];
       soon_lost[ctx] = soon_reg[ctx] && !op_ready[ctx] && !flush[ctx];
-      later_lost[ctx] = later_prev_reg[ctx] && !ready_reg[ctx] && !op_ready[ctx] &&
-          !flush[ctx] && !flush_reg[ctx];
     end
   end
 
@@ -249,20 +256,26 @@ module jv_sched_fma_arb_formal (
         keep_open_reg[ctx] <= 1'b0;
 
       if (!rst_n || flush[ctx] || (grant[ctx] && !held[ctx] && !turn_empty)) begin
-        blocked_reg[2*ctx+:2] <= 2'd0;
-        push_token_reg[ctx]   <= 1'b1;
-        hold_token_reg[ctx]   <= 1'b1;
-        hold_open_reg[ctx]    <= 1'b0;
+        blocked_reg[2*ctx+:2]  <= 2'd0;
+        push_token_reg[ctx]    <= 1'b1;
+        hold_token_reg[ctx]    <= 1'b1;
+        spent_reg[ctx]         <= 1'b0;
+        promise_reg[ctx*3+:3]  <= 3'd0;
+        soon_promised_reg[ctx] <= 1'b0;
       end else begin
-        // a hold withdraws every notice given before it, and then no notice comes
-        hold_open_reg[ctx] <= held[ctx] && (hold_open_reg[ctx] ||
-            ((soon_lost[ctx] || later_lost[ctx]) && !push_token_reg[ctx]));
         if (free_grant[ctx] && op_free[ctx] && !op_eligible[ctx] && blocked_reg[2*ctx+:2] != 2'd2)
           blocked_reg[2*ctx+:2] <= blocked_reg[2*ctx+:2] + 2'd1;
-        if ((soon_lost[ctx] || later_lost[ctx]) && held[ctx] && push_token_reg[ctx])
+        // the dispatch exception first, then a hold that takes the promised readiness
+        if (soon_lost[ctx] && push_token_reg[ctx] && !soon_promised_reg[ctx])
           push_token_reg[ctx] <= 1'b0;
-        else if ((soon_lost[ctx] || later_lost[ctx]) && held[ctx]) hold_token_reg[ctx] <= 1'b0;
-        else if (soon_lost[ctx] || noticed_ready[ctx]) push_token_reg[ctx] <= 1'b0;
+        else if (soon_lost[ctx]) hold_token_reg[ctx] <= 1'b0;
+        else if (noticed_ready[ctx]) push_token_reg[ctx] <= 1'b0;
+        spent_reg[ctx] <= spent_reg[ctx] || (soon_reg[ctx] && op_ready[ctx]) ||
+            (soon_lost[ctx] && !(push_token_reg[ctx] && !soon_promised_reg[ctx]));
+        // cycles to the readiness that a notice two to five cycles ahead promised
+        promise_reg[ctx*3+:3] <= op_ahead[ctx*4] ? 3'd1 : op_ahead[ctx*4+1] ? 3'd2 :
+            op_ahead[ctx*4+2] ? 3'd3 : op_ahead[ctx*4+3] ? 3'd4 : 3'd0;
+        soon_promised_reg[ctx] <= promise_reg[ctx*3+:3] == 3'd1;
       end
     end
   end
@@ -535,21 +548,38 @@ module jv_sched_fma_arb_formal (
     end
   end
 
-  // a notice from a context that goes first by rate or lead withholds the tracked op, and a
-  // notice two cycles ahead does so only when the op has more than two read cycles
+  // a notice d cycles ahead from a context that goes first by rate or lead in that cycle
+  // withholds the tracked op when d is less than the op's read cycles, unless it is its
+  // context's oldest entry and its context is a whole step ahead; the allowances are taken as
+  // they grow without a grant up to then, and the leads as they are
   wire [CTX_W-1:0] track = track_ctx_reg;
   wire [SLOTS_W-1:0] track_slots = op_slots[track*SLOTS_W+:SLOTS_W];
-  reg [CTX_N-1:0] goes_first;
   reg withheld_ref;
+  reg signed [ALLOW_W:0] allow_other;
+  reg signed [ALLOW_W:0] allow_track;
+  reg rate_other;
+  reg rate_track;
+  integer distance;
 
   always @* begin
     withheld_ref = 1'b0;
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
-      goes_first[ctx] = ctx[CTX_W-1:0] != track &&
-          ((rate_ref[ctx] && !rate_ref[track]) ||
-           (rate_ref[ctx] == rate_ref[track] && lead_ref_reg[ctx] < lead_ref_reg[track]));
-      if (goes_first[ctx] && (op_soon[ctx] || (op_later[ctx] && track_slots > SLOTS_MIN)))
-        withheld_ref = 1'b1;
+      allow_other = {allow_ref_reg[ctx][ALLOW_W-1], allow_ref_reg[ctx]};
+      allow_track = {allow_ref_reg[track][ALLOW_W-1], allow_ref_reg[track]};
+      for (distance = 1; distance <= 5; distance = distance + 1) begin
+        allow_other = allow_other + $signed({{(ALLOW_W + 1 - WEIGHT_W) {1'b0}},
+                                             csr_weight[ctx*WEIGHT_W+:WEIGHT_W]});
+        allow_track = allow_track + $signed({{(ALLOW_W + 1 - WEIGHT_W) {1'b0}},
+                                             csr_weight[track*WEIGHT_W+:WEIGHT_W]});
+        rate_other = allow_other > 0;
+        rate_track = allow_track > 0;
+        if (ctx[CTX_W-1:0] != track && notice[ctx*5+distance-1] &&
+            {1'b0, track_slots} > distance[SLOTS_W:0] &&
+            !(op_oldest[track] && urgent_lead_ref_reg[track] >= step_ref[track]) &&
+            ((rate_other && !rate_track) ||
+             (rate_other == rate_track && lead_ref_reg[ctx] < lead_ref_reg[track])))
+          withheld_ref = 1'b1;
+      end
     end
   end
 
@@ -561,8 +591,8 @@ module jv_sched_fma_arb_formal (
   localparam [BUDGET_W-1:0] GRANT_COST = 24;
   localparam [BUDGET_W-1:0] DUE_COST = 8;
   localparam [BUDGET_W-1:0] ENTRY_COST = 63;
-  localparam [BUDGET_W-1:0] WITHHELD_COST = 12;
-  localparam [BUDGET_W-1:0] QUIET_GRANT_COST = 60;
+  localparam [BUDGET_W-1:0] WITHHELD_COST = 24;
+  localparam [BUDGET_W-1:0] QUIET_GRANT_COST = 168;
   localparam [BUDGET_W-1:0] BUDGET_MAX = 16'h3fff;
 
   function automatic [BUDGET_W-1:0] grants_most;
@@ -759,28 +789,28 @@ module jv_sched_fma_arb_formal (
   end
 
   // notices since the context's last grant of an op, flush or hold start, the notice of such
-  // a cycle counted in the new run, at most three: a dispatch notice without readiness, then
-  // two more at most before the op is ready, and none while it stays ready
-  localparam [1:0] NOTICE_MOST = 2'd3;
-  localparam [BUDGET_W-1:0] NOTICE_COST = 12;
-  localparam [BUDGET_W-1:0] RENEW_COST = 36;
-  localparam [BUDGET_W-1:0] QUIET_ENTRY_COST = 171;
+  // a cycle counted in the new run, at most six: a dispatch notice without readiness, then one
+  // in each of the five cycles at most before the op is ready, and none after
+  localparam [2:0] NOTICE_MOST = 3'd6;
+  localparam [BUDGET_W-1:0] NOTICE_COST = 24;
+  localparam [BUDGET_W-1:0] RENEW_COST = 144;
+  localparam [BUDGET_W-1:0] QUIET_ENTRY_COST = 495;
 
-  reg [1:0] notices_reg[0:CTX_N-1];
-  reg [1:0] notices_open[0:CTX_N-1];
+  reg [2:0] notices_reg[0:CTX_N-1];
+  reg [2:0] notices_open[0:CTX_N-1];
   reg [CTX_N-1:0] renewed;
-  reg [CTX_N-1:0] noticing;
 
-  // the notices a context can still give before its next renewal, from what it did last cycle
+  // the notices a context can still give before its next renewal: none once its op turned
+  // ready or lost its readiness to a hold, the rest of a promise's countdown, five after a
+  // notice one cycle ahead that may still be the dispatch exception, and five more or, with
+  // the dispatch exception unused, six
   always @* begin
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
-      if (keep_open_reg[ctx] || held_reg[ctx] || flush_reg[ctx] || op_grant_reg[ctx])
-        notices_open[ctx] = 2'd3;
-      else if (noticed_ready_reg[ctx]) notices_open[ctx] = 2'd2;
-      else if (ready_reg[ctx] || later_prev_reg[ctx]) notices_open[ctx] = 2'd0;
-      else if (later_reg[ctx]) notices_open[ctx] = 2'd1;
-      else if (soon_reg[ctx]) notices_open[ctx] = push_token_reg[ctx] ? 2'd2 : 2'd0;
-      else notices_open[ctx] = push_token_reg[ctx] ? 2'd3 : 2'd2;
+      if (spent_reg[ctx]) notices_open[ctx] = 3'd0;
+      else if (promise_reg[ctx*3+:3] != 3'd0) notices_open[ctx] = promise_reg[ctx*3+:3];
+      else if (soon_reg[ctx])
+        notices_open[ctx] = (push_token_reg[ctx] && !soon_promised_reg[ctx]) ? 3'd5 : 3'd0;
+      else notices_open[ctx] = push_token_reg[ctx] ? 3'd6 : 3'd5;
     end
   end
 
@@ -788,22 +818,21 @@ module jv_sched_fma_arb_formal (
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
       renewed[ctx] = flush[ctx] || (grant[ctx] && !held[ctx] && !turn_empty) ||
           (held[ctx] && !held_reg[ctx]);
-      noticing[ctx] = op_soon[ctx] || op_later[ctx];
       if (!init_reg && rst_n && live_reg) begin
         assert ({1'b0, notices_reg[ctx]} + {1'b0, notices_open[ctx]} <= {1'b0, NOTICE_MOST});
-        if (keep_open_reg[ctx]) assert (ready_reg[ctx] && notices_reg[ctx] == 2'd0);
+        if (keep_open_reg[ctx]) assert (ready_reg[ctx] && notices_reg[ctx] == 3'd0);
       end
       if (!init_reg && rst_n)
-        assert ({1'b0, renewed[ctx] ? 2'd0 : notices_reg[ctx]} + {2'b00, noticing[ctx]} <=
+        assert ({1'b0, renewed[ctx] ? 3'd0 : notices_reg[ctx]} + {3'b000, noticing[ctx]} <=
                 {1'b0, NOTICE_MOST});
     end
   end
 
   always @(posedge clk) begin
     for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
-      if (!rst_n) notices_reg[ctx] <= 2'd0;
-      else if (renewed[ctx]) notices_reg[ctx] <= {1'b0, noticing[ctx]};
-      else notices_reg[ctx] <= notices_reg[ctx] + {1'b0, noticing[ctx]};
+      if (!rst_n) notices_reg[ctx] <= 3'd0;
+      else if (renewed[ctx]) notices_reg[ctx] <= {2'b00, noticing[ctx]};
+      else notices_reg[ctx] <= notices_reg[ctx] + {2'b00, noticing[ctx]};
     end
   end
 
@@ -825,7 +854,7 @@ module jv_sched_fma_arb_formal (
         quiet_bound = quiet_bound +
             (QUIET_GRANT_COST - GRANT_COST) * (2 * grants_most(step_ref[ctx]) + 1'b1);
         if (lead_ref_reg[ctx] < lead_ref_reg[track])
-          notices_left = notices_left + {{(BUDGET_W - 2) {1'b0}}, NOTICE_MOST - notices_reg[ctx]};
+          notices_left = notices_left + {{(BUDGET_W - 3) {1'b0}}, NOTICE_MOST - notices_reg[ctx]};
         if (flush[ctx] || (held[ctx] && !held_reg[ctx])) renew_credit = renew_credit + RENEW_COST;
       end
     end

@@ -24,7 +24,7 @@ A BMC task is reported as "BMC at depth N" and a prove task as proved. A task li
 | `jv_vmem_store/drain` | with the sink always ready and every read granted at once, a store reads its second half at most 9 cycles after it becomes eligible (oldest, or behind a store that has read both halves) and each beat leaves 2 cycles after its read; an eligible store is never squashed | k-induction at depth 2, unbounded | `a_store_drained`, `a_beat_drained` in `jv_vmem_store_twin` |
 | `jv_sched_fma_arb/reference` | the arbiter's leads, urgent leads, allowances and oldest-entry waits follow the documented rules recomputed from its ports, the urgent lead never exceeds the lead, the ready order of the waiting contexts is a strict total order, and the slot keeps within its read cycles, at any fixed weights | k-induction at depth 2, unbounded | `a_lead_rule`, `a_allow_rule`, `a_wait_rule` in `jv_sched_fma_arb_twin` |
 | `jv_sched_fma_arb/oldest_equal`, `oldest_4211` | an FMA op with k read cycles that is its context's oldest entry is granted at most 12 - k cycles after it becomes oldest (10 for a conflict-free op, 6 for six read cycles), at equal and at 4:2:1:1 weights, while its context's urgent lead is below its step and no other context has a due or urgent op | k-induction at depth 12, unbounded, with the relations of the `reference` task assumed | `a_oldest_wait` in `jv_sched_fma_arb_twin` |
-| `jv_sched_fma_arb/progress_one`, `progress_4211` | a continuously eligible FMA head op is granted within B cycles plus 12 for every withheld cycle once its context is within its rate and a term for every flush of another context, and within B' cycles plus the terms for the flushes and hold starts of the other contexts in that time (see FMA progress bound), at 1:1:1:1 and at 4:2:1:1; a context gives at most three notices between two grants of its ops, flushes or hold starts | k-induction at depth 2, unbounded | `a_progress`, `a_progress_quiet`, `a_notice_most` in `jv_sched_fma_arb_twin` |
+| `jv_sched_fma_arb/progress_one`, `progress_4211` | a continuously eligible FMA head op is granted within B cycles plus 24 for every withheld cycle once its context is within its rate and a term for every flush of another context, and within B' cycles plus the terms for the flushes and hold starts of the other contexts in that time (see FMA progress bound), at 1:1:1:1 and at 4:2:1:1; a context gives at most six notices between two grants of its ops, flushes or hold starts | k-induction at depth 2, unbounded | `a_progress`, `a_progress_quiet`, `a_notice_most` in `jv_sched_fma_arb_twin` |
 | `jv_lsu_req/queue` | per-context request queues at full size: the count stays within the depth and equals the writes stored less the pops, almost-full is high exactly from three free entries and full exactly at the depth, a write while full is not stored and leaves every entry as it was, and each request reaches the head in write order with its tag, base and stride, its live bit cleared by a kill | k-induction at depth 4, unbounded | `a_model_count`, `a_order` in `jv_lsu_req_chk` |
 | `jv_lsu_tlb/walks` | at two contexts and four entries: at most one walk per context and port outstanding, a fill writes the page that its own tag walked and never follows an invalidation of its context (and page) that met the walk from its request to its response or a walk with no mapping, no two valid entries hold one context and page, and a hit on a page returns its cached translation, the held answer of the lookup's own context and port, or that walk's response in the lookup cycle | k-induction at depth 3, unbounded | `a_walk_single`, `a_fill_page`, `a_fill_fresh`, `a_unique`, `a_hit_mapping` in `jv_lsu_tlb_chk` |
 | `jv_lsu_load/stream` | at two contexts, four rows per context and four lanes: the rows in use per context never exceed its reduced count and match `ld_room`, a read address leaves only while its context holds two rows, RREADY is high outside reset, and each context's beats leave half 0 then half 1, only for closed ops, each op's pair after those of the ops opened before it, a dead op's with zero data and no fault, and a faulty op's with its lowest fault slot flagged | BMC at depth 19 (the reset cycle and 18 more) | `a_rows_held`, `a_read_address_rows`, `a_rready`, `a_beat_order`, `a_beat_closed`, `a_beat_dead`, `a_beat_fault` in `jv_lsu_load_chk` |
@@ -45,7 +45,7 @@ The `reach` and `reach_contract` tasks are cover runs that show the assumptions 
 - Load-store request queue: every input is free, writes to a full queue, pops of an empty one and traps included.
 - Load-store TLB: the walker answers only a walk that it has taken, once, with a free translation, permissions and no-mapping flag, and may answer walks in any order. Lookups, kills and invalidations are free in every cycle. The page followed (a context and VPN) is picked by the solver and fixed after reset, so a pass covers every page. A held answer counts as legal until an invalidation of its context and page after its response, so the proof does not check that a kill or the next lookup drops it.
 - Load-store load unit: access generation opens an op only with `ld_room`, reads only with `rd_room` while its context has an op opened and not closed, and closes only an op that it has opened. The subordinate returns read data only for bursts that it has taken, of any length and in any order across contexts, and never with an error response. The read-address and load-stream ready signals are free. The op followed is picked by the solver at its open, and its close marks (dead, fault vector) label its beats.
-- FMA arbiter: the arbiter alone, with its inputs as the scheduler presents them, and a free hold per context. Weights are fixed after reset and never 0. A head op holds two to six read cycles, and keeps that figure while it waits, unless it is flushed or a dispatch into an empty queue was noticed the cycle before. The read cycles announced for the next cycle are the head op's, except while a dispatch into an empty queue gives notice or comes to a held context, and they are those of the head op in the next cycle, unless a grant or a flush changes the head. A grant of an op holds the slot for the op's read cycles after the grant cycle, each of which convert reads may delay by up to two cycles, except while the op is its context's oldest entry (which it stays once it is) or another context's oldest op is near urgent by the arbiter's own flag, and a flush of the owner frees it. A grant of a held context is an empty turn, and so may be any other grant. An empty turn holds the slot for exactly its read cycles, a grant in the owner's flush cycle for one, and a flush does not end it, but a turn kept for a hold ends in the cycle the hold ends without a flush. A context does not flush in two cycles running. Eligible is a subset of free, free of ready. A held context gives no notice of readiness. A notice is followed by readiness in the next cycle (two for a booked writeback) unless the context is flushed, except that a dispatch into an empty queue may give notice without it, and a hold may withdraw the notices given before it, each once per op (a grant that is not an empty turn, or a flush). A due op is one-hot, comes only with a free slot and an unheld context, and only after two cycles in which the context was the free pick and its first read cycle was claimed, counted since its op was granted or flushed. The oldest-entry tasks add the specification's conditions, with lead and urgency recomputed from the ports by the documented rules: from the cycle the tracked op becomes oldest until its grant it keeps its read cycles, two to six, and is eligible and not held, its context's urgent lead is below its step, and no other context has a due or urgent op. An op in the slot is older than the ops behind it in its queue, so while a grant that is not an empty turn holds the slot, its context's head op is not the oldest entry. A due op is never an empty turn. A notice comes only while the context's op is not ready and never in its flush cycle, and a ready op stays ready until a grant that is not an empty turn, a flush or a hold. The exception is a turn kept from the flush cycle on: while it stands for the op, a dispatch into the empty queue may give its notice once, as the dispatch exception of its op, and readiness may end with the turn. The progress tasks fix the weights at 1:1:1:1 or at 4:2:1:1, and in them a context whose op is or has waited as its oldest entry is not held and gets no empty turn, except in its flush cycle. A hold needs an older op of the context in flight or trapping, and a turn kept after the flush has no head op, so the scheduler never gives an oldest op an empty turn. The twin is bound to the scheduler's FMA side, so that it also checks the holds, the empty turns, the slot's convert waits, its op's oldest state and the head op behind it.
+- FMA arbiter: the arbiter alone, with its inputs as the scheduler presents them, and a free hold per context. Weights are fixed after reset and never 0. A head op holds two to six read cycles, and keeps that figure while it waits, unless it is flushed or a dispatch into an empty queue was noticed the cycle before. The read cycles announced for the next cycle are the head op's, except while a dispatch into an empty queue gives notice or comes to a held context, and they are those of the head op in the next cycle, unless a grant or a flush changes the head. A grant of an op holds the slot for the op's read cycles after the grant cycle, each of which convert reads may delay by up to two cycles, except while the op is its context's oldest entry (which it stays once it is) or another context's oldest op is near urgent by the arbiter's own flag, and a flush of the owner frees it. A grant of a held context is an empty turn, and so may be any other grant. An empty turn holds the slot for exactly its read cycles, a grant in the owner's flush cycle for one, and a flush does not end it, but a turn kept for a hold ends in the cycle the hold ends without a flush. A context does not flush in two cycles running. Eligible is a subset of free, free of ready. A notice says that the op turns ready in one to five cycles, with one distance per cycle, and a held context gives its notices like any other. A notice d cycles ahead is followed by one d - 1 cycles ahead, down to one cycle ahead, and then by readiness unless the context is flushed, except that a dispatch into an empty queue may give a notice one cycle ahead without it, and a hold may take the promised readiness, each once per op (a grant that is not an empty turn, or a flush). Once the op turned ready, or a hold took its readiness, no notice comes until the op's grant or flush. A due op is one-hot, comes only with a free slot and an unheld context, and only after two cycles in which the context was the free pick and its first read cycle was claimed, counted since its op was granted or flushed. The oldest-entry tasks add the specification's conditions, with lead and urgency recomputed from the ports by the documented rules: from the cycle the tracked op becomes oldest until its grant it keeps its read cycles, two to six, and is eligible and not held, its context's urgent lead is below its step, and no other context has a due or urgent op. An op in the slot is older than the ops behind it in its queue, so while a grant that is not an empty turn holds the slot, its context's head op is not the oldest entry. A due op is never an empty turn. A notice comes only while the context's op is not ready and never in its flush cycle, and a ready op stays ready until a grant that is not an empty turn, a flush or a hold. The exception is a turn kept from the flush cycle on: while it stands for the op, a dispatch into the empty queue may give its notice once, as the dispatch exception of its op, and readiness may end with the turn. The progress tasks fix the weights at 1:1:1:1 or at 4:2:1:1, and in them a context whose op is or has waited as its oldest entry is not held and gets no empty turn, except in its flush cycle. A hold needs an older op of the context in flight or trapping, and a turn kept after the flush has no head op, so the scheduler never gives an oldest op an empty turn. The twin is bound to the scheduler's FMA side, so that it also checks the holds, the empty turns, the slot's convert waits, its op's oldest state and the head op behind it.
 
 ## FMA progress bound
 
@@ -55,11 +55,11 @@ An FMA op is continuously eligible from the first cycle in which the arbiter see
 - While c is within its rate, j goes first only within its rate with a smaller lead, at an equal lead ahead of c in the ready order, as an urgent op or as a due op. Every grant to j, kept turns included, raises its lead over c's by s, from no less than -4095 with 12-bit leads, so j takes at most ceil((4095 + s)/s) grants before its lead is a whole step above c's, and one more at equal leads that both saturate.
 - An urgent op of j goes first only while j's urgent lead is below s. Every op that j issues raises its urgent lead over c's lead by s, from no less than -4095, so j takes at most ceil((4095 + s)/s) urgent grants before its urgent lead is a whole step above c's lead. A kept turn does not raise the urgent lead, but it is never urgent, because only an oldest entry is urgent and an oldest entry gets no empty turn. A flush of j clears its urgent lead, which allows up to ceil((4095 + s)/s) urgent grants again, and j may take a turn in its flush cycle.
 - A grant holds the slot for at most 16 cycles, six read cycles with two convert waits on each after the first. A pick of a blocked op in the same cycle can add one to that op's due count, and a due grant needs two, so every grant is charged 24 cycles, and a grant in flight with the due counts outstanding when c enters its rate 63.
-- Once c is within its rate, a cycle in which the slot is free and a notice of a context that goes first withholds c can hand the slot to a two-slot op of a context behind c and add a due count, so it is charged 12 cycles. Before that, the allowance term pays for every cycle.
+- Once c is within its rate, a cycle in which the slot is free and a notice of a context that goes first in the predicted cycle withholds c can hand the slot to an op of up to six read cycles of another context, which goes before c in that cycle but not now, and add a due count, so it is charged 3 × 5 + 8 = 23, rounded to 24 cycles. Before that, the allowance term pays for every cycle.
 
-The bound is B = 8W/w + 1 + 63 + 24 × (2 × ceil((4095 + s)/s) + 1) summed over the other contexts. That is 888 cycles at 1:1:1:1, and 1064, 1464, 1688 and 1688 cycles for contexts 0 to 3 at 4:2:1:1. Each flush of another context j in the wait adds 24 × (ceil((4095 + s)/s) + 1) cycles, which is 144 at a step of 1024, 240 at 512 and 432 at 256. The proof is a potential argument checked by induction. For each other context the harness counts the grants that the wait still pays for: grants by lead, grants by urgent lead and one for a place ahead in the ready order, each set to its term of B when the wait starts. Each count is tied to the leads by an asserted relation. With n grants left by lead, the context's lead plus n steps is at least one step above the lead of the waiting context, the same holds for the urgent lead, and a context ahead of the waiting op in the ready order still has its place counted. A grant of the context uses up each count whose relation still holds after it, and its flush renews the urgent count. The cycles that the counts, the slot, the allowance and the due counts still allow never exceed B less the cycles waited plus 12 per withheld cycle and the flush terms, and every waited cycle lowers them by at least one. The bound is larger than a count of lead grants alone, because it also covers urgent, due and saturated grants and the due counts.
+The bound is B = 8W/w + 1 + 63 + 24 × (2 × ceil((4095 + s)/s) + 1) summed over the other contexts. That is 888 cycles at 1:1:1:1, and 1064, 1464, 1688 and 1688 cycles for contexts 0 to 3 at 4:2:1:1. Each flush of another context j in the wait adds 24 × (ceil((4095 + s)/s) + 1) cycles, which is 144 at a step of 1024, 240 at 512 and 432 at 256. The proof is a potential argument checked by induction. For each other context the harness counts the grants that the wait still pays for: grants by lead, grants by urgent lead and one for a place ahead in the ready order, each set to its term of B when the wait starts. Each count is tied to the leads by an asserted relation. With n grants left by lead, the context's lead plus n steps is at least one step above the lead of the waiting context, the same holds for the urgent lead, and a context ahead of the waiting op in the ready order still has its place counted. A grant of the context uses up each count whose relation still holds after it, and its flush renews the urgent count. The cycles that the counts, the slot, the allowance and the due counts still allow never exceed B less the cycles waited plus 24 per withheld cycle and the flush terms, and every waited cycle lowers them by at least one. The bound is larger than a count of lead grants alone, because it also covers urgent, due and saturated grants and the due counts.
 
-Notices are bounded as well. Between two grants of its ops, its flushes or the starts of its holds, a context gives at most three notices: one for a dispatch that leaves the op not ready, then at most two before the op is ready, after which it stays ready. Charging three notices of 12 cycles to every grant, and to the entry term for each other context, gives the closed bound B' = 8W/w + 1 + 171 + 60 × (2 × ceil((4095 + s)/s) + 1) summed over the other contexts, with no credit for withheld cycles. A flush or hold start of another context renews its notices and adds 36 cycles, and a flush of j also adds 60 × (ceil((4095 + s)/s) + 1) cycles for the urgent grants it allows again. B' is 2184 cycles at 1:1:1:1, and 2648, 3624, 4136 and 4136 cycles for contexts 0 to 3 at 4:2:1:1, so the op is granted within B' cycles while no other context traps or is held.
+Notices are bounded as well. Between two grants of its ops, its flushes or the starts of its holds, a context gives at most six notices: one for a dispatch that leaves the op not ready, then one in each of the five cycles at most before the op is ready, after which no notice comes. Charging six notices of 24 cycles to every grant, and to the entry term for each other context, gives the closed bound B' = 8W/w + 1 + 495 + 168 × (2 × ceil((4095 + s)/s) + 1) summed over the other contexts, with no credit for withheld cycles. A flush or hold start of another context renews its notices and adds 144 cycles, and a flush of j also adds 168 × (ceil((4095 + s)/s) + 1) cycles for the urgent grants it allows again. B' is 6072 cycles at 1:1:1:1, and 7400, 10104, 11480 and 11480 cycles for contexts 0 to 3 at 4:2:1:1, so the op is granted within B' cycles while no other context traps or is held.
 
 ## Limits
 
