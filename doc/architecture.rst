@@ -224,7 +224,7 @@ The op's overflow trap enable, captured when the op is written on its issue port
 
 Every hold of a context ends at its flush, whatever trap caused it: the flush drops the reservations of the context and with them its marks.
 
-While held, the context's head FMA op is not selected by the arbitration, the urgent rule or the due rule, and it gives no readiness notice. It keeps a turn only in the cycles in which that op would compete without the hold (see Arbitration and isolation). A read cycle of the op already in the slot is never stopped, so the trapping op's own groups complete. The hold concerns FMA selects only, and converts, loads and stores of the held context go on and are squashed at the flush.
+While held, the context's head FMA op is not selected by the arbitration, the urgent rule or the due rule, but its readiness is still predicted (see Arbitration and isolation). It keeps a turn only in the cycles in which that op would compete without the hold (see Arbitration and isolation). A read cycle of the op already in the slot is never stopped, so the trapping op's own groups complete. The hold concerns FMA selects only, and converts, loads and stores of the held context go on and are squashed at the flush.
 
 The mark alone cannot stop every younger op, because the slot is free again in L1+1, the cycle after the trapping op's last read cycle L1, and the earliest mark arrives in L0+3 for group 0 and in L1+3 for the last group. The select hold below closes that gap from the register contents. Without it, one younger FMA op of the trapping context could be selected in L1+1 or L1+2 and execute all its read cycles, two to six, only to be squashed with the trap. That is still what happens when the context has the FMA to itself (see Select hold).
 
@@ -361,7 +361,18 @@ An FMA op is ready when the sources of both its groups are ready, so its groups 
 
 A round-based deficit order was not kept. Deficit round robin serves the contexts in turn, each spending a quantum of ops in proportion to its weight, which at 4:2:1:1 is four, two, one and one ops, or sixteen slots a round. A context that turns ready just after its turn then waits for the quanta of the other three, up to seven ops or fourteen cycles for a weight-1 context at 4:2:1:1, even when it is within its rate. That wait alone breaks the trap-latency bound of a conflict-free op (14 + 10 cycles), and a trap that changes one context's quantum shifts every later round of the others. Start-time fair queuing interleaves the contexts op by op, and the rate tier never lets a context above its rate pass one within its rate. A context within its rate can still wait for the op in the slot, for due and urgent ops, for contexts within their rates with smaller leads and for kept turns, but never for a whole round of the others. The allowance is the only deficit state.
 
-A grant is withheld for a cycle, and the slot stays empty, when a context that would go before it by rate or lead turns ready while the granted op would still hold the slot. A context is seen to turn ready in the next cycle when the last missing half of its head op's sources is written in this cycle, or when rename dispatches an FMA op into its empty queue. Every ready-bit set counts: an FMA writeback (its reservation for this cycle), a convert result as it leaves the convert unit, written directly or buffered (see Pipeline and budgets), and a load beat. A drain gives no notice. The convert and load sets of a cycle are known in that cycle from registered state, because a convert result's set is known from the scheduler's own out stage, and a load write is a registered request of the memory path that the scheduler grants against the FMA writeback, the direct convert write and the drain booked a cycle ahead. A context is seen to turn ready two cycles ahead when an FMA writeback of its last missing half is booked for the next cycle, and this is checked only against an op that holds the slot for more than two cycles. So a context within its rate is never held behind an op granted in the cycle before it turned ready. It can still wait behind an op granted two or more cycles earlier that holds the slot for three or more read cycles, when its last source came from a convert or a load.
+A grant is withheld, and the slot stays empty, when a context that goes before it turns ready while the granted op would still hold the slot. A context turns ready in the first cycle in which its head op can be selected, the cycle after the write of the last missing half of its sources. In every cycle the scheduler works out, for the head op of each context, whether it will turn ready in one to five cycles because every half that it still lacks has a write already scheduled: an FMA writeback booked in the reservation table (the consumer of a group whose last read cycle is L turns ready in L+8), or a convert group already selected (a group selected in s makes its consumer ready in s+5). The result is registered as one bit per cycle ahead for each context, so the grant reads those bits and compares no registers. The prediction is exact. A reservation is always written unless its context is flushed, nothing stalls a convert group after its select, and a convert result sets its ready bits in the cycle it leaves the unit, whether it is written directly or enters its write buffer (see Pipeline and budgets). Only a flush of the context cancels such a write, and the flush also removes the op. The head op that follows a granted one is predicted from the cycle after it becomes the head, which is early enough because the op granted holds the slot for at least two cycles. Readiness in the next cycle is also seen from the ready-bit sets of the cycle (an FMA writeback, a convert result as it leaves the unit and a load beat, but not a drain) and from a dispatch into an empty queue, and readiness in two cycles from an FMA writeback booked for the next cycle. The convert and load sets of a cycle are known in that cycle from registered state, because a convert result's set is known from the scheduler's own out stage, and a load write is a registered request of the memory path that the scheduler grants against the FMA writeback, the direct convert write and the drain booked a cycle ahead.
+
+A grant in cycle g that holds the slot for k cycles, an op with k read cycles or a kept turn as long as the op it stands for, is withheld when a context that goes before it by rate or lead is predicted to turn ready in one of the cycles g+1 to g+k-1. The order is taken as it will stand in the predicted cycle. Leads do not change without a grant, and each allowance is taken with its weight added for every cycle up to then, so a context that will be within its rate by then counts as within it. Due and urgent ops are never withheld. An op that is its context's oldest entry is withheld only for readiness in g+1 or g+2. An oldest op whose context is a whole step ahead by its urgent lead is not urgent (see Trap latency), and waits for five-cycle notices there took its trap record to 22 cycles from oldest in ``trap_isolation_equal_below_ack2`` with seed 4. A held context keeps its predictions, because its kept turn stands for its op once the op is ready, and its predictions end only at its flush. The scheduler checker fails a prediction that is not met in its cycle while the context is not flushed, or that is met earlier, and a grant other than a due or urgent one while a context that goes before it in the predicted cycle is predicted to turn ready within the grant's hold.
+
+So a context within its rate whose last source comes from an FMA writeback or a convert group does not wait behind an op or kept turn granted before it turned ready. It can still wait in these cases:
+
+- behind an op with six read cycles granted in the select cycle of the convert group, which is seen four cycles ahead and makes its consumer ready five cycles later;
+- behind an op granted two or more cycles before a load beat, or before a dispatch into an empty queue of an op whose sources are already ready, which are seen one cycle ahead;
+- behind another context's oldest entry granted three or more cycles before it turned ready;
+- behind due and urgent ops, and behind a context with an equal lead that has been ready longer;
+- behind an op whose read cycles after its first are held by convert reads (see Read-port meetings), because the prediction counts the nominal read cycles;
+- behind an op granted while it was withheld, because the order in the predicted cycle does not count grants made in between.
 
 A held context keeps its turns. In each cycle of a hold it competes with an empty turn when its head op would compete without the hold: the op's sources are ready, no aged request blocks it, convert reads do not hold its first ports, and another context has an eligible op. When the empty turn wins, the slot stays empty for that op's read cycles, and the turn ends early in the cycle the hold ends without a flush. From its flush until its next FMA op is captured, a context that had FMA work in its queue or in the slot at the flush competes with an empty two-cycle turn in every cycle, because its readiness is no longer known. A context with no FMA op queued keeps no turns during a hold, and one whose trapping op was its last FMA op keeps none after the flush either, so its next op is not delayed past the trap-latency bound. Kept turns that start at an overflow writeback end at the flush or 32 cycles after the writeback, whichever comes first. Kept turns after the flush end when the handler's first FMA op is captured or when the context's TURN_LIMIT register allows no more (see the interface document, section APB registers), 256 cycles after the flush from reset, and a limit of 0 keeps none after the flush. An empty turn is charged to the context's lead and allowance like an op. The other contexts then find the held context's turns where its ops would have competed, during the hold exactly and after the flush as far as a ready two-slot op stands for the ops it had.
 
@@ -377,7 +388,7 @@ The 8 cycles do not cover a load or store whose bank half another context's conv
 
 Isolation. The isolation target is measured with a handler of fixed behaviour in the trapping context's core. It sees the trap record in its first cycle and pulses ``trap_ack`` h cycles later (h is the acknowledge delay, a parameter of the test). From the cycle after the acknowledge it writes again, in order, every op that it had written after the trapping op, and it does not write the trapping op again. The trap-free run writes the same ops with trapping disabled.
 
-A trap moves no commit of a context that stays within its rate, except by an op granted two or more cycles before that context turned ready on a convert or load write, by a kept turn after the flush where the trapping context would not have competed, or by the changes of register placement and of register-write cycles described at the end of this section. A context above its rate sees the trapping context's kept turns where its ops would have competed during the hold, and as a ready two-slot op after the flush. The lane time that the trap wastes is what the trap run spends on the FMA slot beyond the trap-free run: the read cycles of younger FMA groups that executed, were squashed and are written again by the handler, plus the empty cycles of kept turns. The trapping op's own read cycles are spent in both runs, because the handler does not write it again, so they are not counted. A handler that wrote it again would add them. When the lanes are busy every cycle and the trapping context ends its stream first, the others' last commits move later by exactly the wasted time, because the same work then finishes that much later. No arbitration order changes this sum, so it comes down only by wasting less lane time. Handing the turns to the others instead does not move backlogged contexts earlier for long, because the trapping context's allowance grows while it is away, up to one op, and puts it ahead again when it returns, so it takes those slots back. A context above its rate that runs a chain is moved earlier instead, by up to 14 cycles in the below-share case at 4:2:1:1 with h = 0, which is why the turns are kept.
+A trap moves no commit of a context that stays within its rate, except by the waits behind an op granted before that context turned ready that the predictions leave (listed above), by a kept turn after the flush where the trapping context would not have competed, or by the changes of register placement and of register-write cycles described at the end of this section. A context above its rate sees the trapping context's kept turns where its ops would have competed during the hold, and as a ready two-slot op after the flush. The lane time that the trap wastes is what the trap run spends on the FMA slot beyond the trap-free run: the read cycles of younger FMA groups that executed, were squashed and are written again by the handler, plus the empty cycles of kept turns. The trapping op's own read cycles are spent in both runs, because the handler does not write it again, so they are not counted. A handler that wrote it again would add them. When the lanes are busy every cycle and the trapping context ends its stream first, the others' last commits move later by exactly the wasted time, because the same work then finishes that much later. No arbitration order changes this sum, so it comes down only by wasting less lane time. Handing the turns to the others instead does not move backlogged contexts earlier for long, because the trapping context's allowance grows while it is away, up to one op, and puts it ahead again when it returns, so it takes those slots back. A context above its rate that runs a chain is moved earlier instead, by up to 14 cycles in the below-share case at 4:2:1:1 with h = 0, which is why the turns are kept.
 
 Neither the mark nor the select hold shortens the wasted time, because the turns that they empty are still kept. The trapping context owns its share of the slot from the cycle after the trapping op's last read cycle, L1+1, until its handler's next FMA op is captured. With the trapping op the oldest entry at its writeback, the flush and the trap record come in L1+9, the acknowledge in L1+9+h, the first op written again in L1+10+h, renamed in L1+11+h and captured at its end, so the kept turns after the flush last h+3 cycles. With all four contexts backlogged the wasted time is the trapping context's share of the slot from L1+1 through L1+11+h, about (h + 11) x w0 / W cycles: 5.5, 6.5, 13.5 and 37.5 cycles for h = 0, 2, 16 and 64 at 4:2:1:1, where context 0 has half the slot, or 6, 8, 14 and 38 cycles rounded up to whole two-cycle turns. Before the select hold, a younger op that slipped past the mark spent part of the same turns on read cycles that were squashed, so the sum was the same.
 
@@ -391,7 +402,7 @@ The bound on the shifts follows from where the wasted time falls:
    * - case
      - shift of contexts 1 to 3, h + 3 within TURN_LIMIT
    * - contexts 1 to 3 below their share, either weight set
-     - none from the trap itself, because the lanes have idle cycles and the others find context 0's turns where its ops were. The grant effects named above remain: an op granted two or more cycles before a context turned ready, and a kept two-cycle turn after the flush where context 0 would not have competed or where its op had more read cycles. A context that holds its whole register share can also see its registers placed in other banks and its convert results written in other cycles, as described below.
+     - none from the trap itself, because the lanes have idle cycles and the others find context 0's turns where its ops were. The grant effects named above remain: the waits behind an op granted before a context turned ready that the predictions leave, and a kept two-cycle turn after the flush where context 0 would not have competed or where its op had more read cycles. A context that holds its whole register share can also see its registers placed in other banks and its convert results written in other cycles, as described below.
    * - all four backlogged, context 0's stream ends last
      - none from the arbitration, because the wasted time falls on context 0's own last ops.
    * - all four backlogged, context 0's stream ends first

@@ -639,16 +639,11 @@ module jv_sched_cvt (
   assign pipe_ctx = {out_ctx_reg, lane_ctx_reg, data_ctx_reg, read_ctx_reg};
 
   // registers that the groups in flight and each head group will write, for the fma readiness
-  // notices; a half that misses its direct write turns ready only at its drain, so it is left out
+  // predictions; every group sets its ready bits as it leaves the unit, direct or buffered
   assign pipe_pd = {out_pd_reg, lane_pd_reg, data_pd_reg, read_pd_reg};
-  assign pipe_halves = {
-    out_halves_reg & out_direct_reg,
-    lane_halves_reg & lane_direct_reg,
-    data_halves_reg & data_direct_reg,
-    read_halves_reg & read_direct_reg
-  };
+  assign pipe_halves = {out_halves_reg, lane_halves_reg, data_halves_reg, read_halves_reg};
   assign head_pd = cand_pd;
-  assign head_halves = cand_halves & cand_direct;
+  assign head_halves = cand_halves;
   assign ev_cvt_group = read_valid_reg ? ({{(CTX_N - 1) {1'b0}}, 1'b1} << read_ctx_reg) :
                                          {CTX_N{1'b0}};
 
