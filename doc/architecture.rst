@@ -363,13 +363,13 @@ A round-based deficit order was not kept. Deficit round robin serves the context
 
 A grant is withheld, and the slot stays empty, when a context that goes before it turns ready while the granted op would still hold the slot. A context turns ready in the first cycle in which its head op can be selected, the cycle after the write of the last missing half of its sources. In every cycle the scheduler works out, for the head op of each context, whether it will turn ready in one to five cycles because every half that it still lacks has a write already scheduled: an FMA writeback booked in the reservation table (the consumer of a group whose last read cycle is L turns ready in L+8), or a convert group already selected (a group selected in s makes its consumer ready in s+5). The result is registered as one bit per cycle ahead for each context, so the grant reads those bits and compares no registers. The prediction is exact. A reservation is always written unless its context is flushed, nothing stalls a convert group after its select, and a convert result sets its ready bits in the cycle it leaves the unit, whether it is written directly or enters its write buffer (see Pipeline and budgets). Only a flush of the context cancels such a write, and the flush also removes the op. The head op that follows a granted one is predicted from the cycle after it becomes the head, which is early enough because the op granted holds the slot for at least two cycles. Readiness in the next cycle is also seen from the ready-bit sets of the cycle (an FMA writeback, a convert result as it leaves the unit and a load beat, but not a drain) and from a dispatch into an empty queue, and readiness in two cycles from an FMA writeback booked for the next cycle. The convert and load sets of a cycle are known in that cycle from registered state, because a convert result's set is known from the scheduler's own out stage, and a load write is a registered request of the memory path that the scheduler grants against the FMA writeback, the direct convert write and the drain booked a cycle ahead.
 
-A grant in cycle g that holds the slot for k cycles, an op with k read cycles or a kept turn as long as the op it stands for, is withheld when a context that goes before it by rate or lead is predicted to turn ready in one of the cycles g+1 to g+k-1. The order is taken as it will stand in the predicted cycle. Leads do not change without a grant, and each allowance is taken with its weight added for every cycle up to then, so a context that will be within its rate by then counts as within it. Due and urgent ops are never withheld. An op that is its context's oldest entry is withheld only for readiness in g+1 or g+2. An oldest op whose context is a whole step ahead by its urgent lead is not urgent (see Trap latency), and waits for five-cycle notices there took its trap record to 22 cycles from oldest in ``trap_isolation_equal_below_ack2`` with seed 4. A held context keeps its predictions, because its kept turn stands for its op once the op is ready, and its predictions end only at its flush. The scheduler checker fails a prediction that is not met in its cycle while the context is not flushed, or that is met earlier, and a grant other than a due or urgent one while a context that goes before it in the predicted cycle is predicted to turn ready within the grant's hold.
+A grant in cycle g that holds the slot for k cycles, an op with k read cycles or a kept turn as long as the op it stands for, is withheld when a context that goes before it by rate or lead is predicted to turn ready in one of the cycles g+1 to g+k-1. The order is taken as it will stand in the predicted cycle. Leads do not change without a grant, and each allowance is taken with its weight added for every cycle up to then, so a context that will be within its rate by then counts as within it. Due and urgent ops are never withheld, and neither is an oldest entry whose context is a whole step ahead by its urgent lead. Such an op cannot turn urgent (see Trap latency), and when it waited for five-cycle predictions its trap record came 22 cycles after it became oldest in ``trap_isolation_equal_below_ack2`` with seed 4. Every other oldest entry turns urgent in time, and from then on it is not withheld. A held context keeps its predictions, because its kept turn stands for its op once the op is ready, and its predictions end only at its flush. The scheduler checker fails a prediction that is not met in its cycle while the context is not flushed, or that is met earlier, and a grant that is not exempt while a context that goes before it in the predicted cycle is predicted to turn ready within the grant's hold.
 
 So a context within its rate whose last source comes from an FMA writeback or a convert group does not wait behind an op or kept turn granted before it turned ready. It can still wait in these cases:
 
 - behind an op with six read cycles granted in the select cycle of the convert group, which is seen four cycles ahead and makes its consumer ready five cycles later;
 - behind an op granted two or more cycles before a load beat, or before a dispatch into an empty queue of an op whose sources are already ready, which are seen one cycle ahead;
-- behind another context's oldest entry granted three or more cycles before it turned ready;
+- behind another context's oldest entry whose context is a whole step ahead;
 - behind due and urgent ops, and behind a context with an equal lead that has been ready longer;
 - behind an op whose read cycles after its first are held by convert reads (see Read-port meetings), because the prediction counts the nominal read cycles;
 - behind an op granted while it was withheld, because the order in the predicted cycle does not count grants made in between.
@@ -414,7 +414,7 @@ A trap can also change the work of the other contexts. Rename places a result in
 
 With all four backlogged this changes the work by much more than the wasted time. In ``trap_isolation_equal_backlog_ack16`` and ``trap_isolation_equal_backlog_ack64`` with seed 2 (1:1:1:1), contexts 1 to 3 issued the same 300 FMAW.VV each in 2,286 read cycles in the trap-free run and in 2,178 after a trap with h = 16, and in 1,940 with h = 64, and their last commits moved up to 70 and 347 cycles earlier.
 
-It also moves a context below its FMA share. In the ``trap_isolation_*_chain_*`` tests only contexts 0 and 1 are active, each holds its register share (14 and 14 registers at 1:1:1:1, 18 and 10 at 4:2:1:1), and the four free registers are those kept for contexts 2 and 3. Context 1 runs the chain FMAW.VV v0:v1 = v18 x v19 + v0:v1, CVT.N v20 = v0:v1, FMAW.VV v2:v3 = v20 x v17 + v2:v3, CVT.N v18 = v2:v3, which places two of every six results in bank 0 and two in bank 2, while context 0's results fill all four banks alike. Banks 0 and 2 therefore run out. A spilled convert result always lands in a bank that its consumer reads in the same read cycle, and a spilled accumulator often does, which costs one more read cycle. At 1:1:1:1 with h = 0, context 1 placed 38 results outside their bank in the trap-free run and 22 after the trap, its FMA ops took 150 and 139 read cycles, and its commits moved by -7 to +3 cycles. At 4:2:1:1 with h = 64 the read cycles were 149 and 152, but they fell on other ops, and the commits moved by -9 to 0 cycles. No arbitration rule changes this.
+It also moves a context below its FMA share. In the ``trap_isolation_*_chain_*`` tests only contexts 0 and 1 are active, each holds its register share (14 and 14 registers at 1:1:1:1, 18 and 10 at 4:2:1:1), and the four free registers are those kept for contexts 2 and 3. Context 1 runs the chain FMAW.VV v0:v1 = v18 x v19 + v0:v1, CVT.N v20 = v0:v1, FMAW.VV v2:v3 = v20 x v17 + v2:v3, CVT.N v18 = v2:v3, which places two of every six results in bank 0 and two in bank 2, while context 0's results fill all four banks alike. Banks 0 and 2 therefore run out. A spilled convert result always lands in a bank that its consumer reads in the same read cycle, and a spilled accumulator often does, which costs one more read cycle. At 1:1:1:1 with h = 0, context 1 placed 38 results outside their bank in the trap-free run and 22 after the trap, its FMA ops took 150 and 139 read cycles, and its commits moved by -7 to +3 cycles. At 4:2:1:1 with h = 64 the read cycles were 149 and 152, but they fell on other ops, and the commits moved by -9 to 0 cycles. No arbitration rule changes this. The predictions remove the other cause in these tests. Without them, context 1's FMA ops waited in the trap-free run behind an op of context 0 with three or four read cycles, granted two or more cycles before they turned ready, 7 to 28 times per run in the chain tests and in the ``trap_isolation_*_stream_*`` tests, where the trap run often had a shorter op or none in that place. With them no such wait remains, and in all twenty chain, stream and pairs runs every change in the select cycle of one of context 1's FMA ops against the trap-free run equals the change in the read cycles of its previous FMA op, which comes from register placement.
 
 Two placement rules that keep each context's banks apart from the others' were measured and not kept. With no spill, where an op waits for a free register in bank r mod 4, the chain took 120 read cycles in both runs and moved by 0 to -2 cycles for h up to 64, but a context alone that writes every convert into bank 0 kept its lanes busy in only 70.7% of cycles, and the below-share isolation runs at 1:1:1:1 moved by up to +9 and -7 cycles. An op then waits while another context holds the spare registers of its bank. With each bank's spare registers divided among the active contexts by weight, where an op waits while its context's part of its bank is full, the chain also moved by 0 to -2 cycles, but a weight-1 context beside a weight-4 flooding context at 4:2:1:1 gets one register of each bank and took up to 29 cycles longer than alone, against the flooding bound of 8.
 

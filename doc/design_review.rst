@@ -449,3 +449,53 @@ The convert result that keeps its ready time when its write waits one cycle was 
      - low
      - Only a result that enters its buffer as the older entry with its drain booked for the next cycle keeps its ready time. The other cases are stated as left out (architecture document, Arbitration and isolation).
      - No directed test reaches this case. In the chain tests context 0 writes only FMAW.VV, so it parks no convert result. With this change ``trap_isolation_equal_chain_ack0``, ``trap_isolation_equal_chain_ack16``, ``trap_isolation_4211_chain_ack0`` and ``trap_isolation_4211_chain_ack16`` pass, while ``trap_isolation_equal_chain_ack64``, ``trap_isolation_equal_chain_ack140``, ``trap_isolation_4211_chain_ack64`` and ``trap_isolation_4211_chain_ack140`` still fail on register placement and stay on the known-failures list.
+
+Readiness predictions ahead of the hold
+---------------------------------------
+
+The prediction of each head op's readiness up to five cycles ahead, and the grants withheld for it, were reviewed against the whole architecture document and the requirements before their RTL. The change serves the trap-isolation target of the chain and stream tests, where an op of the trapping context granted before a chained op of another context turned ready held the slot in the trap-free run only. Rows 53 to 58 are the faults found by the review, and row 59 was found when the RTL ran the top-level list. Row 59 has not been reviewed. The review also asked whether a convert group can stall after its select. It cannot: the write-buffer stall is applied at the select, and every stage after it advances in every cycle, so a group selected in s always leaves the unit in s+4 unless its context is flushed.
+
+.. list-table:: Review of the readiness predictions
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 53
+     - Predictions of the write cycle: context 1's CVT.N group selected in s is written in s+4, so its FMAW can be selected in s+5, yet a two-cycle op asking in s+3 is withheld for readiness in s+4. An FMA writeback in g makes an op selectable in g+1, yet a three-cycle op asking in g is granted, because g is outside g+1 to g+2.
+     - medium
+     - A prediction names the first cycle in which the op can be selected (L+8 for a writeback booked in L, s+5 for a convert group selected in s), and a grant of hold k in g is withheld for readiness in g+1 to g+k-1 (architecture document, Arbitration and isolation).
+     - The scheduler checker fails a prediction that is not met in its cycle, or met earlier, while the context is not flushed, and a grant made while a context that goes first is predicted ready within its hold, in every top-level test.
+   * - 54
+     - At 1:1:1:1 a ready three-cycle op A (allowance -1, lead 0) is withheld in r-2 and r-1 for context B (within its rate, lead 512), which turns ready in r. In r, A's allowance is +1, A has the smaller lead and is granted, and B waits until r+3, with two empty slots.
+     - medium
+     - The order between the withheld context and the predicted one is taken as it will stand in the predicted cycle: each allowance with its weight added for every cycle up to then, the leads as they are.
+     - The same checker assertion takes the allowances grown to the predicted cycle. The arbiter twin and the formal progress tasks credit withheld cycles by the same order.
+   * - 55
+     - Context 0 is held after its trapping op's mark, and its next op can be selected in r0. Context 2, behind it by lead, has a three-cycle op ready from r0-2. Without the trap, context 2 is withheld in r0-2 and r0-1; with it, a held context gives no notice, so context 2 is granted in r0-2 and moves four cycles earlier.
+     - medium
+     - A held context keeps its predictions and its one- and two-cycle notices, and its kept turn stands for its op once the op is ready. Its predictions end only at its flush.
+     - The arbiter twin checks in every top-level test that notices, held or not, count down to readiness or to a hold that takes it. The formal arbiter tasks assume the same.
+   * - 56
+     - Context 2's two-cycle op granted in g has its second read cycle held by a convert read of context 0 that the trap squashes. Context 1, selectable in g+2, is not predicted inside the hold, waits until g+3 or g+4 in the trap-free run, and is granted in g+2 in the trap run.
+     - low
+     - Not built. The prediction counts the nominal read cycles, and the case is stated as a limit (architecture document, Arbitration and isolation).
+     - None. In the chain, stream and pairs tests context 1's converts read the bypass and context 0 has no converts, so the case does not arise there.
+   * - 57
+     - A prediction latched at the FMA booking misses an op that becomes the head after the booking: H2 becomes head in L+2 behind H1, its last source is booked in L for L+7, and a three-cycle op of another context granted in L+6 holds context B until L+9.
+     - low
+     - The prediction is worked out in every cycle from the current head op's sources against the reservation table and the convert groups in flight, and registered. The head behind a granted op is predicted from its second cycle as head, which is in time because the granted op holds the slot for at least two cycles.
+     - The scheduler checker (row 53).
+   * - 58
+     - The stated limits left out dispatches into an empty queue, due and urgent ops, equal leads and read cycles held by convert reads.
+     - low
+     - The specification lists every wait that the predictions leave (architecture document, Arbitration and isolation).
+     - Not applicable.
+   * - 59
+     - At 1:1:1:1 context 0's oldest op, with four read cycles and its context a whole step ahead by its urgent lead, is withheld for three cycles by a five-cycle prediction of context 3. It cannot turn urgent, context 3 is granted four read cycles, and context 0's record comes 22 cycles after its op became oldest, against the bound of 20.
+     - high
+     - An oldest entry whose context is a whole step ahead is never withheld. Any other oldest entry can still turn urgent, and an urgent op is never withheld.
+     - ``trap_isolation_equal_below_ack2``, ``trap_isolation_equal_below_ack16`` and ``trap_isolation_equal_below_ack64`` with seed 4, and the trap-latency monitor in every test. ``corner_multi_trap`` with seed 14, a case of the same kind before the change, now passes.

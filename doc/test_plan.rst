@@ -32,7 +32,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      -
    * - ``random_mix``
      - 1 to 17, 29, 54, 58, 142, 148, 197, 233, 254, 266, 572, 581, 704, 885, 913
-     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seed 254 fails the trap-latency bound (27 cycles) because the urgent grant of a weight-1 context is withheld while its urgent lead, built from rate-tier grants, is a whole step or more. Seeds 572, 704 and 885 keep the case of an op dispatched into an empty queue that raises the overrun of another context's oldest op in the cycle its urgent wait runs out, which the oldest-op wait of 12 - k cycles (``a_oldest_granted``) checks. Seed 913 keeps a CVT.N group 1 past its bypass window while two contexts have urgent ops, which the convert-latency check allows to wait for the first read cycle of one of them only. Only seed 254 is an expected failure.
+     - random op mixes (trap-heavy, general, chained, memory) in all contexts with random pacing, load gaps, store backpressure, faults, wrong TLAST, illegal ops and background APB traffic. Seed 254 fails the trap-latency bound (21 cycles) because an oldest op held off its banks by a convert claim or an aged memory request waits behind another context's op with six read cycles. Seeds 572, 704 and 885 keep the case of an op dispatched into an empty queue that raises the overrun of another context's oldest op in the cycle its urgent wait runs out, which the oldest-op wait of 12 - k cycles (``a_oldest_granted``) checks. Seed 913 keeps a CVT.N group 1 past its bypass window while two contexts have urgent ops, which the convert-latency check allows to wait for the first read cycle of one of them only. Only seed 254 is an expected failure.
      - 22
    * - ``corner_group1_overflow``
      - 1
@@ -168,11 +168,11 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      - 12, 25
    * - ``trap_isolation_<w>_chain_ack<d>``
      - 1
-     - the same comparison with two contexts active. Context 0 writes 400 FMAW.VV on eight accumulator pairs that follow the bank rule, and its op 100 reads bf16 0x7F00 in every element of va and vb and overflows. Context 1 writes 120 ops of a dependent chain as fast as the core contract allows: FMAW.VV v0:v1 = v18 x v19 + v0:v1, CVT.N v20 = v0:v1, FMAW.VV v2:v3 = v20 x v17 + v2:v3, CVT.N v18 = v2:v3. The registers are loaded one context at a time, and the run fails unless every architectural register r then sits in bank r mod 4. The weights are 1:1:1:1 or 4:2:1:1 (``equal``, ``4211``) and the acknowledge comes 0, 16, 64 or 140 cycles after the record. Each run prints the first commit of context 1 that moves, and context 1's FMA_SLOTS and its results placed outside bank r mod 4 in both runs. Six of the eight fail the 4-cycle bound and are expected failures: at 1:1:1:1 with every delay and at 4:2:1:1 with 64 and 140 cycles.
+     - the same comparison with two contexts active. Context 0 writes 400 FMAW.VV on eight accumulator pairs that follow the bank rule, and its op 100 reads bf16 0x7F00 in every element of va and vb and overflows. Context 1 writes 120 ops of a dependent chain as fast as the core contract allows: FMAW.VV v0:v1 = v18 x v19 + v0:v1, CVT.N v20 = v0:v1, FMAW.VV v2:v3 = v20 x v17 + v2:v3, CVT.N v18 = v2:v3. The registers are loaded one context at a time, and the run fails unless every architectural register r then sits in bank r mod 4. The weights are 1:1:1:1 or 4:2:1:1 (``equal``, ``4211``) and the acknowledge comes 0, 16, 64 or 140 cycles after the record. Each run prints the first commit of context 1 that moves, and context 1's FMA_SLOTS and its results placed outside bank r mod 4 in both runs. Five of the eight fail the 4-cycle bound on register placement: at 1:1:1:1 with 64 and 140 cycles and at 4:2:1:1 with 0, 16 and 140 cycles. The three with 64 and 140 cycles are expected failures. The two at 4:2:1:1 with 0 and 16 cycles passed before the readiness predictions and are not listed.
      - 25
    * - ``trap_isolation_<w>_stream_ack<d>``, ``trap_isolation_<w>_pairs_ack<d>``
      - 1
-     - the chain comparison above with the first ops of both contexts written in the same cycle, where the chain runs write context 0's first op five cycles ahead. In the ``stream`` runs context 0 writes the same 400 FMAW.VV and the acknowledge comes 0, 16, 64 or 140 cycles after the record. In the ``pairs`` runs it writes 120 pairs instead. Pair j is FMA.VV v(8+b+4a) = v9 x v11 + v(8+b+4a) and, in the next cycle, FMAW.VV v(4a+b) = va x vb + v(4a+b), with b = 0 for even j and 2 for odd j, a = (j / 2) mod 2, and va and vb v18 and v19 for b = 0 or v16 and v17 for b = 2. Each FMA.VV is written 7 cycles after the core's previous write, or later under almost-full, also when the handler writes it again. Op 101, the FMAW.VV of pair 50, reads v26 and v27 (bf16 0x7F00) and overflows, and the acknowledge comes 200 or 240 cycles after the record. Each run also prints context 0's FMA_SLOTS and placement, and how many of context 1's convert result halves were written one cycle and two or more cycles after their direct write cycle. All twelve fail the 4-cycle bound and are expected failures.
+     - the chain comparison above with the first ops of both contexts written in the same cycle, where the chain runs write context 0's first op five cycles ahead. In the ``stream`` runs context 0 writes the same 400 FMAW.VV and the acknowledge comes 0, 16, 64 or 140 cycles after the record. In the ``pairs`` runs it writes 120 pairs instead. Pair j is FMA.VV v(8+b+4a) = v9 x v11 + v(8+b+4a) and, in the next cycle, FMAW.VV v(4a+b) = va x vb + v(4a+b), with b = 0 for even j and 2 for odd j, a = (j / 2) mod 2, and va and vb v18 and v19 for b = 0 or v16 and v17 for b = 2. Each FMA.VV is written 7 cycles after the core's previous write, or later under almost-full, also when the handler writes it again. Op 101, the FMAW.VV of pair 50, reads v26 and v27 (bf16 0x7F00) and overflows, and the acknowledge comes 200 or 240 cycles after the record. Each run also prints context 0's FMA_SLOTS and placement, and how many of context 1's convert result halves were written one cycle and two or more cycles after their direct write cycle. The four ``stream`` runs at 4:2:1:1 fail the 4-cycle bound on register placement and are expected failures, and the other eight pass.
      - 25
    * - ``read_port_share``
      - 1 to 8
