@@ -77,9 +77,10 @@ Every figure below was measured by `make test`, in the top-level test named in b
 | trap isolation, all four backlogged, acknowledge at once | at most 4 cycles | 0 at 1:1:1:1 (`target_trap_isolation_backlog_equal`); 0 to +10 at 4:2:1:1: missed (`target_trap_isolation_backlog_4211`) |
 | trap isolation, all four backlogged, acknowledge after 2, 16 and 64 cycles, four seeds each | at most 4 cycles | 0 to +4 in 8 of 12 runs at 1:1:1:1; +6 with 16 cycles where context 0 ends first, and -70, -168 and -340 in three runs where register placement changes after the rollback: missed; at 4:2:1:1 -10 to +12 with 2 cycles, -21 to +22 with 16 and -37 to +55 with 64: missed (`trap_isolation_*_backlog_*`) |
 | kept turns after a flush under TURN_LIMIT, all four backlogged at 1:1:1:1, 64-cycle acknowledge | more commits of contexts 1 to 3 in the 88 cycles after the flush when the turns end early, none when the limit exceeds h + 3 | +6 with 0, +6 with 256 rewritten to 4 during the turns, +3 with 32, +0 with 1023, each against the reset value 256 (`turn_limit`) |
-| trap isolation, context 1's dependent FMAW.VV/CVT.N chain beside context 0's FMAW.VV stream, two contexts active, acknowledge after 0, 16, 64 and 140 cycles | at most 4 cycles | -3 to +2 and -2 to +2 at 1:1:1:1, -3 to +3 and -3 to 0 at 4:2:1:1 with 0 and 16 cycles; -6 to 0 and -8 to 0 at 1:1:1:1, -10 to 0 and -13 to 0 at 4:2:1:1 with 64 and 140 cycles: missed (`trap_isolation_*_chain_*`, commit d1d2225) |
+| trap isolation, context 1's dependent FMAW.VV/CVT.N chain beside context 0's FMAW.VV stream, two contexts active, acknowledge after 0, 16, 64 and 140 cycles | at most 4 cycles | -4 to +1, -4 to 0, -5 to 0 and -5 to 0 at 1:1:1:1; 0 to +9, -5 to +2, -3 to +4 and -12 to 0 at 4:2:1:1: missed in five runs, every move from register placement (`trap_isolation_*_chain_*`) |
+| the same chain started in the same cycle as context 0's stream, and beside context 0's FMA.VV/FMAW.VV pairs paced one every eight cycles | at most 4 cycles | started together: -2 to +3, -1 to 0, -2 to +3 and -4 to 0 at 1:1:1:1; -11 to 0, -6 to 0, -16 to 0 and -13 to 0 at 4:2:1:1: missed, every move from register placement (`trap_isolation_*_stream_*`); beside the pairs with 200 and 240 cycles: 0 to 0 at both weights (`trap_isolation_*_pairs_*`) |
 | trap isolation at 15:1:1:1 | reported | -25 to +12 (`isolation_15111`) |
-| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 19 with bank conflicts, 19 at 4:2:1:1, 20 and 19 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 19 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 8 to 9 for a CVT.N overflow on a register-file source behind three streaming contexts (`corner_convert_trap_latency`); 15 and 10 with an urgent convert beside an urgent FMAW or a second urgent convert (`trap_latency_urgent_convert_bank`, `trap_latency_two_urgent_converts`); 19 in `corner_trap_ack` and 20 in `random_mix/197`; 19 with conflicts in every context at 4:2:1:1 (`target_trap_latency/16`); 20, 18, 19 and 20 for bank-conflicting ops in `random_mix/581`, `corner_multi_trap/3` and `/12` and `corner_chain_memory/10`; 24 in a chained random mix at 4:2:1:1: missed (`random_mix/254`); 22 with traps in several contexts: missed (`corner_multi_trap/14`) |
+| trap record after the trapping entry becomes oldest | at most 20 cycles | worst over eight seeds each: 18 at 1:1:1:1, 19 with bank conflicts, 19 at 4:2:1:1, 20 and 19 with conflicts in the weight-4 or the weight-2 context (`trap_latency_*`); 19 for a weight-1 context with one conflict per op (`trap_latency_weight1`); 8 to 9 for a CVT.N overflow on a register-file source behind three streaming contexts (`corner_convert_trap_latency`); 15 and 10 with an urgent convert beside an urgent FMAW or a second urgent convert (`trap_latency_urgent_convert_bank`, `trap_latency_two_urgent_converts`); 19 in `corner_trap_ack` and 20 in `random_mix/197`; 19 with conflicts in every context at 4:2:1:1 (`target_trap_latency/16`); 20, 18, 19 and 20 for bank-conflicting ops in `random_mix/581`, `corner_multi_trap/3` and `/12` and `corner_chain_memory/10`; 21 in a chained random mix at 4:2:1:1: missed (`random_mix/254`); 19 with traps in several contexts (`corner_multi_trap`) |
 | select of an FMA op with k read cycles after it becomes its context's oldest entry, under the conditions of the specification (Trap latency) | at most 12 - k cycles | proved for k = 2 to 6 by the arbiter's oldest-entry proofs (`make formal`), and asserted by the scheduler's wait checker in every top-level test, no failure, including `random_mix/572`, `/704` and `/885`, `corner_load_fault_mix/60`, `corner_chain_memory/239`, `stress_backpressure/194` and `/218`, `stress_apb/24`, `stress_contract/31` and `stress_reset_random/35`, where an op dispatched into an empty queue raises the overrun in the cycle the wait runs out |
 | flooding bound (specification, Arbitration and isolation) | at most 8 cycles added | worst +7 (`flooding`); +7 for contexts 0 to 2 while context 3 floods early-beat loads and traps (`share_early_beats`); under a move flood on shared banks 17 cycles write to retire against 12 alone (`cov_convert_flood`); a move parked in its write buffer while another context floods moves into its bank half +7 (`convert_buffer_flood`), and a paced convert stream beside an unpaced one into the same bank +1 (`convert_one_bank_two_contexts`) |
 | load beats of one context while another traps with load writes queued | no change against the trap-free run | no change in 26 run pairs per seed (`trap_load_latency`) |
@@ -165,15 +166,14 @@ Coverage (`make coverage`, of the vector unit `jv_top` over its top-level tests,
 Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` with a pattern of their failing lines and their reason, so a listed run that fails on anything else still fails (test plan, Top-level tests). Failing proofs are listed in `dv/formal/known_failures.txt` with the verdicts that each may end with and its reason. The list below is the complete known-issues list.
 
 - Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: 0 to +10 cycles with h = 0, -10 to +12 with h = 2, -21 to +22 with h = 16, -37 to +55 with h = 64 (target 4, `target_trap_isolation_backlog_4211`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the trap run adds idle FMA slot cycles only in context 0's empty kept turns, so an op of another context moves by the kept-turn cycles before it, plus the change in read cycles of the ops granted ahead of it, plus the read cycles of ops that the trap moves ahead of it, less those of ops that it moves behind it. The kept turns come to about (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles and were measured at 6, 6 to 8, 13 to 16 and 37 to 40 empty cycles. They can exceed the formula because every turn kept during the hold lasts as many cycles as context 0's head op has read cycles, and with seed 3 two turns of four cycles stand for ops of four and two. Ops of the others moved ahead add 0 to 6 cycles, and every later move stays within (h + 11) x w0 / W plus one op period (16 cycles for a weight-1 context), that is 21.5, 22.5, 29.5 and 53.5 cycles, except +55 at h = 64, seed 1. In that run context 0's head op has three read cycles, so the hold leaves the slot empty for three cycles after the trapping op's last read cycle, and 17 two-cycle turns follow the flush, 37 cycles in all. After the rollback, rename places more results of contexts 1 to 3 outside bank r mod 4 (21, 9 and 18 against 13, 0 and 17), and their ops take 617, 609 and 619 read cycles against 609, 600 and 618. For example, context 2's FMAW.VV on v14:v15 renamed 1,595 cycles after the trap record finds bank 2 empty and gets p116 in bank 0, so the next op on v14:v15 reads that accumulator with v20 (p48) from bank 0 half 0 and needs an extra read cycle, which recurs every 16 ops, nine times. The last ops of contexts 2 and 3 are the last FMA ops of both runs, so they commit exactly 37 + 18 = 55 cycles later, with no op moved ahead of them. The 1.5 cycles above 37.5 + 16 are therefore the 18 read cycles of changed register placement, which that sum leaves out, while the kept turns stay 0.5 cycles below 37.5 and no op period is added. Moves earlier have the same causes with the other sign. Context 0's ops take about three read cycles each (905 to 945 for its 300 ops), and a turn kept after the flush stands for one of them with two cycles, so until context 0's stream ends the others gain about a cycle per kept turn. With h = 64 and seed 2, context 2's commit 72 moves by 38 - 58 - 2 - 15 = -37 cycles, that is 38 kept-turn cycles, less the read cycles of context 0's ops 270 to 288 and of one op of context 3, which are ahead of it only in the trap-free run, and less 15 read cycles that changed placement saves the ops ahead of it. No arbitration order changes the sum (specification, Arbitration and isolation). In release 1.0, whose kept turns after the flush ended after 32 cycles at most, the same runs at 4:2:1:1 moved by -19 to +20 cycles with h = 16 and by -76 to +28 with h = 64. With h = 64 the moves later are now larger and those earlier smaller, because context 0 keeps its turns for all h + 3 = 67 cycles until its handler's first FMA op is captured, within the 256 cycles of TURN_LIMIT's reset value. At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which a per-context spare quota per bank would fix and no arbitration rule can (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
-- Trap isolation of a dependent chain is missed with two contexts active and acknowledges of 64 and 140 cycles (`trap_isolation_*_chain_ack64`, `_ack140`): context 1's commits move by -6 to 0 and -8 to 0 at 1:1:1:1 and by -10 to 0 and -13 to 0 at 4:2:1:1 (target 4). With 0 and 16 cycles the runs pass, because a convert result that meets a writeback of context 0 and drains in the next cycle now keeps its ready time (specification, Pipeline and budgets). The remaining cause is register placement: both contexts hold their register share, banks 0 and 2 run out under the chain, rename spills context 1's results into the lowest bank with a free register, and after the rollback those spills fall on other ops (specification, Arbitration and isolation). A placement by each context's own per-bank counts was built and measured on a branch: with the convert change it moved every chain run by 0 cycles, but it made 25 runs of the top-level list fail that pass here (rollbacks with the free list full that time out, trap latencies of 21 cycles, the flooding bound in `share_early_beats/1`), so it is not in this tree.
+- Trap isolation of a dependent chain is missed with two contexts active in nine of the sixteen chain runs (`trap_isolation_*_chain_*`, `trap_isolation_*_stream_*`): context 1's commits move by up to -16 and +9 cycles (target 4). The cause is register placement. Both contexts hold their register share, banks 0 and 2 run out under the chain, rename spills context 1's results into the lowest bank with a free register, and after the rollback those spills fall on other ops, which then take more or fewer read cycles (specification, Arbitration and isolation). In all sixteen runs every change in the select cycle of one of context 1's FMA ops against the trap-free run equals the change in the read cycles of its previous FMA op. The waits behind an op of context 0 granted before context 1 turned ready, 7 to 28 per trap-free run before, no longer occur, because grants are withheld for readiness predicted up to five cycles ahead, and convert results no longer move with their drains (the pairs runs pass). `trap_isolation_4211_chain_ack0` and `trap_isolation_4211_chain_ack16` passed before those two changes and fail with them (0 to +9 and -5 to +2), by the same placement cause on a different schedule. A placement by each context's own per-bank allowance, built on a branch and not in this tree, moved all twenty chain, stream and pairs runs by 0 cycles when combined with both changes.
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
 - The trap-latency bound of 20 cycles cannot be guaranteed for bank-conflicting ops of a weight-1 context at 4:2:1:1, the case the specification exempts. In a stream the latency equals the gap between two selects, and the share target keeps that gap above 20 cycles on average for an op with three read cycles (specification, Trap latency). No test fails on it: with one conflict per op the worst is 19 cycles (`trap_latency_weight1`).
-- The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 by three traps, of 21, 24 and 21 cycles (context 3 tags a9 and 7f, context 1 tag bb). Tag a9 waits behind urgent ops of context 2 and ops granted by lead, a case that the specification leaves out (Trap latency). The other two have not been traced.
-- `corner_multi_trap/14` misses the trap-latency bound by two cycles (22, bound 20). It passed in release 1.0 and with the scheduler changes alone, and fails since they were merged with the memory ops of the load-store unit. Context 2's conflict-free op (tag 5e) becomes oldest in 5204 with a lead and an urgent lead of 1,024, its step, because its previous op was granted while contexts 0, 1 and 3 had no ready op, so it is a whole step ahead and is not urgent, a case the specification leaves out (Trap latency). A notice of context 3 withholds it in 5204, context 3's op with four read cycles holds the slot from 5205 to 5208, a notice of context 1 withholds it in 5209, context 1's op with four read cycles holds the slot from 5210 to 5213 and context 0's urgent op from 5214 to 5215. Each of them is granted at lead 0, which leaves context 2's urgent lead at its step, so the op is selected in 5216 (w = 12 = 1 + 4 + 1 + 4 + 2) and recorded at 5216 + 2 + 8 = 5226. Letting a context exactly one step ahead take urgent grants passes this run but moves `target_trap_isolation_4211` past its bound and `trap_latency_weight1/1` and `trap_latency_4211_conflict_w2/3` to 21 cycles.
+- The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 by one trap of 21 cycles (context 1, tag 65). Its op with five read cycles is its context's oldest entry but is held off its banks, by a convert claim or an aged memory request, in the two cycles in which context 0's op with six read cycles takes the slot, a case that the specification leaves out (Trap latency).
 - The trap-latency bound of 20 cycles is not met in two cases that the specification leaves out (Trap latency and Convert ops), both found by working the read-port rule through by hand. An urgent convert op of another context whose banks meet an FMA op's banks holds that op until it is urgent, and its groups may then take the op's first ports in two cycles, in each of which another op may take the free slot for up to six read cycles, so the op is selected by a wait of 24 - k for k read cycles and recorded up to 32 cycles after it became oldest. A CVT.N that traps is recorded by O + 13 + 6u + 2v, where u counts urgent FMA ops of other contexts on its source ports and v other urgent convert ops, which passes 20 when 6u + 2v is more than 7. No directed test reaches the FMA case.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. Such waits reach 61 cycles in the random mixes (`random_mix/11`) and 755 in the stress tests (`stress_backpressure/12`).
 - The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks.
-- The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 36 cycles with every trap or hold start of another context and by 360 to 1,080 more with every trap, depending on that context's weight.
+- The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 144 cycles with every trap or hold start of another context and by 1,008 to 3,024 more with every trap, depending on that context's weight.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
 - Four of the 30 mutants survive the tests: two are proved equivalent by SymbiYosys miters (`dv/mutants/equivalent.tsv`), and two, both reset values of registers that are only read behind a valid bit, are waived in `dv/mutants/waivers.tsv` with their reasons. Mutant 3, which sets the FMA unit's overflow lane of a cycle without a group to all ones, became equivalent when the unit's flags were made zero in such cycles, and its miter proves it at four lanes.
 - Two of the 25 load-store mutants drawn so far survive their unit tests, and both are proved equivalent by SymbiYosys miters with k-induction (`dv/mutants/equivalent.tsv`, `dv/mutants/equiv/run.sh 38` and `46`). Mutant 38 sets the default of the request decode to ones, which every field of the request then overwrites, and its miter closes at depth 4 at full size. Mutant 46 sets the reset value of the TLB's drop bits to ones, which are read only while a slot walks and are written when the walk starts. Its miter closes at depth 2 with all four contexts and eight walk slots but four TLB entries, because at 32 entries the induction step was still undecided when the script's 15-minute limit stopped it. The other 23 are killed (`dv/mutants/run.sh jv_lsu_req jv_lsu_tlb jv_lsu_load jv_lsu_csr`). The five rows of access generation and the store unit are not drawn yet.
