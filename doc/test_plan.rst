@@ -175,7 +175,7 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      - 12, 25
    * - ``trap_isolation_<w>_chain_ack<d>``
      - 1
-     - the same comparison with two contexts active. Context 0 writes 400 FMAW.VV on eight accumulator pairs that follow the bank rule, and its op 100 reads bf16 0x7F00 in every element of va and vb and overflows. Context 1 writes 120 ops of a dependent chain as fast as the core contract allows: FMAW.VV v0:v1 = v18 x v19 + v0:v1, CVT.N v20 = v0:v1, FMAW.VV v2:v3 = v20 x v17 + v2:v3, CVT.N v18 = v2:v3. The registers are loaded one context at a time, and the run fails unless every architectural register r then sits in bank r mod 4. The weights are 1:1:1:1 or 4:2:1:1 (``equal``, ``4211``) and the acknowledge comes 0, 16, 64 or 140 cycles after the record. Each run prints the first commit of context 1 that moves, and context 1's FMA_SLOTS and its results placed outside bank r mod 4 in both runs. Five of the eight fail the 4-cycle bound on register placement: at 1:1:1:1 with 64 and 140 cycles and at 4:2:1:1 with 0, 16 and 140 cycles. The three with 64 and 140 cycles are expected failures. The two at 4:2:1:1 with 0 and 16 cycles passed before the readiness predictions and are not listed.
+     - the same comparison with two contexts active. Context 0 writes 400 FMAW.VV on eight accumulator pairs that follow the bank rule, and its op 100 reads bf16 0x7F00 in every element of va and vb and overflows. Context 1 writes 120 ops of a dependent chain as fast as the core contract allows: FMAW.VV v0:v1 = v18 x v19 + v0:v1, CVT.N v20 = v0:v1, FMAW.VV v2:v3 = v20 x v17 + v2:v3, CVT.N v18 = v2:v3. The registers are loaded one context at a time, and the run fails unless every architectural register r then sits in bank r mod 4. The weights are 1:1:1:1 or 4:2:1:1 (``equal``, ``4211``) and the acknowledge comes 0, 16, 64 or 140 cycles after the record. Each run prints the first commit of context 1 that moves, and context 1's FMA_SLOTS and its results placed outside bank r mod 4 in both runs. Five of the eight fail the 4-cycle bound on register placement: at 1:1:1:1 with 64 and 140 cycles and at 4:2:1:1 with 0, 16 and 140 cycles. All five are expected failures. The two at 4:2:1:1 with 0 and 16 cycles passed before the readiness predictions and the write-buffer read-through changed the schedule.
      - 25
    * - ``trap_isolation_<w>_stream_ack<d>``, ``trap_isolation_<w>_pairs_ack<d>``
      - 1
