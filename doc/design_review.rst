@@ -468,7 +468,7 @@ The convert result that keeps its ready time when its write waits one cycle was 
 Readiness predictions ahead of the hold
 ---------------------------------------
 
-The prediction of each head op's readiness up to five cycles ahead, and the grants withheld for it, were reviewed against the whole architecture document and the requirements before their RTL. The change serves the trap-isolation target of the chain and stream tests, where an op of the trapping context granted before a chained op of another context turned ready held the slot in the trap-free run only. Rows 56 to 61 are the faults found by the review, and row 62 was found when the RTL ran the top-level list. Row 62 has not been reviewed. The review also asked whether a convert group can stall after its select. It cannot: the write-buffer stall is applied at the select, and every stage after it advances in every cycle, so a group selected in s always leaves the unit in s+4 unless its context is flushed.
+The prediction of each head op's readiness up to five cycles ahead, and the grants withheld for it, were reviewed against the whole architecture document and the requirements before their RTL. The change serves the trap-isolation target of the chain and stream tests, where an op of the trapping context granted before a chained op of another context turned ready held the slot in the trap-free run only. Rows 56 to 61 are the faults found by the review, and row 62 was found when the RTL ran the top-level list. Row 62 was reviewed after its RTL was built, and rows 63 and 64 are the faults found. The review also asked whether a convert group can stall after its select. It cannot: the write-buffer stall is applied at the select, and every stage after it advances in every cycle, so a group selected in s always leaves the unit in s+4 unless its context is flushed.
 
 .. list-table:: Review of the readiness predictions
    :header-rows: 1
@@ -514,3 +514,13 @@ The prediction of each head op's readiness up to five cycles ahead, and the gran
      - high
      - An oldest entry whose context is a whole step ahead is never withheld. Any other oldest entry can still turn urgent, and an urgent op is never withheld.
      - ``trap_isolation_equal_below_ack2``, ``trap_isolation_equal_below_ack16`` and ``trap_isolation_equal_below_ack64`` with seed 4, and the trap-latency monitor in every test. ``corner_multi_trap`` with seed 14, a case of the same kind before the change, now passes.
+   * - 63
+     - At 1:1:1:1 context 0 runs a dependent FMAW stream with four read cycles per op and is a whole step ahead, and context 1 runs its chain within its rate. Context 0's op X is ready in c and becomes its oldest entry in c+1, and context 1's FMAW Y is predicted ready in c+2. X is withheld in c, exempt and granted in c+1, and Y waits until c+5: three cycles, with the slot empty in c, against two without predictions.
+     - medium
+     - Not built. The review's fix withholds an exempt oldest entry while its wait as the oldest entry, the cycles to the predicted readiness and the read cycles of both ops sum to at most 12, so that its trap-latency bound still holds.
+     - None yet.
+   * - 64
+     - The case of row 63 with six read cycles, where X reads the result of context 0's trap-enabled op T that overflows. Without the trap X is withheld in c, exempt in c+1 and holds the slot until c+6, so Y is granted in c+7. With the trap X never becomes the oldest entry and context 0 has only empty turns, which are withheld, so Y is granted in c+2. Context 1's later commits move five cycles earlier with the trap.
+     - high
+     - Not built (row 63).
+     - The top-level run of the test plan's dependent-stream isolation entry, where it is written.
