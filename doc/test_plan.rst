@@ -181,6 +181,10 @@ The list and its seeds are in ``dv/tb/tests.txt``. A run that fails is listed in
      - 1
      - the chain comparison above with the first ops of both contexts written in the same cycle, where the chain runs write context 0's first op five cycles ahead. In the ``stream`` runs context 0 writes the same 400 FMAW.VV and the acknowledge comes 0, 16, 64 or 140 cycles after the record. In the ``pairs`` runs it writes 120 pairs instead. Pair j is FMA.VV v(8+b+4a) = v9 x v11 + v(8+b+4a) and, in the next cycle, FMAW.VV v(4a+b) = va x vb + v(4a+b), with b = 0 for even j and 2 for odd j, a = (j / 2) mod 2, and va and vb v18 and v19 for b = 0 or v16 and v17 for b = 2. Each FMA.VV is written 7 cycles after the core's previous write, or later under almost-full, also when the handler writes it again. Op 101, the FMAW.VV of pair 50, reads v26 and v27 (bf16 0x7F00) and overflows, and the acknowledge comes 200 or 240 cycles after the record. Each run also prints context 0's FMA_SLOTS and placement, and how many of context 1's convert result halves were written one cycle and two or more cycles after their direct write cycle. The four ``stream`` runs at 4:2:1:1 fail the 4-cycle bound on register placement and are expected failures, and the other eight pass.
      - 25
+   * - ``trap_isolation_<w>_dependent_ack16``
+     - 1
+     - the chain comparison above with context 0 running a dependent chain of 60 FMAW.VV v0:v1 = v4 x v8 + v0:v1, each written 14 cycles after the previous one. Group 0 reads three halves from one port of bank 0, so every op takes five read cycles, the most that an FMAW.VV can take with every register in bank r mod 4. Op 30 reads v24 and v28 (bf16 0x7F00) in bank 0 and overflows, and the acknowledge comes 16 cycles after the record. Both runs must place every result of both contexts in bank r mod 4. In these runs each op is dispatched in the cycle its predecessor retires, so it is its context's oldest entry from its dispatch on, and the case of an op that is ready a cycle before it becomes the oldest entry is not reached. Faster writes fill the queue and spill context 0's results.
+     - 25
    * - ``read_port_share``
      - 1 to 8
      - four contexts at 1:1:1:1 with the overflow trap enabled (CTRL 0x101), every register loaded with fp32 words of exponent field 100 to 150 and about one in ten of 254, so that most CVT.N sources are predicted to overflow. Each core writes 2,000 ops in 50 to 100% of cycles: one in eight an ST of a random register, the others CVT.N from a random even pair into a random register, FMA.VV or FMAW.VV on random registers, in random rounding modes, and it acknowledges each trap 0 to 5 cycles after its record. Every committed register, store, flag and trap record is checked against the model, and the trap-latency check is off, because nearly every op has bank conflicts.

@@ -651,6 +651,9 @@ struct IsolationCase {
   // context 0 writes FMA.VV/FMAW.VV pairs instead of the FMAW stream, each FMA.VV this many cycles after the
   // previous write, 0 for the stream
   int pair_gap = 0;
+  // context 0 writes a dependent FMAW chain on v0:v1 instead, with all sources of group 0 in bank 0, each op this
+  // many cycles after the previous write, 0 for the stream
+  int dependent_gap = 0;
 };
 
 // commit-cycle shift of contexts 1 to 3 between the runs without and with the trap in context 0

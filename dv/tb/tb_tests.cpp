@@ -1067,6 +1067,14 @@ ScriptOp isolation_pair_op(int i, bool overflow, int gap) {
   return fmaw_vv(4 * a + b, va, va + 1, 4 * a + b);
 }
 
+// context 0's dependent chain: FMAW.VV v0:v1 = va x vb + v0:v1 with va and vb in bank 0, so group 0 reads three
+// halves from one port and the op takes five read cycles; the overflowing op reads v24 and v28 instead of v4 and v8
+ScriptOp dependent_op(bool overflow, int gap) {
+  ScriptOp op = overflow ? fmaw_vv(0, 24, 28, 0) : fmaw_vv(0, 4, 8, 0);
+  op.gap = gap;
+  return op;
+}
+
 void isolation_run(Env& e, const IsolationCase& setup, bool trap, std::vector<int64_t>* ctx_cycles) {
   const unsigned* weight = setup.weight;
   bool backlogged = setup.backlogged;
@@ -1075,8 +1083,10 @@ void isolation_run(Env& e, const IsolationCase& setup, bool trap, std::vector<in
   e.load_random_order = false;
   e.set_weights(weight[0], weight[1], weight[2], weight[3]);
   bool chain = setup.chain_ops > 0;
-  for (int r = 0; r < kArchRegs; r++)
-    e.push(0, load(unsigned(r), splat_bf16(r == 26 || r == 27 ? setup.overflow_bf16 : 0x3f90)));
+  for (int r = 0; r < kArchRegs; r++) {
+    bool big = r == 26 || r == 27 || (setup.dependent_gap && (r == 24 || r == 28));
+    e.push(0, load(unsigned(r), splat_bf16(big ? setup.overflow_bf16 : 0x3f90)));
+  }
   if (chain) {
     // one context at a time, so that every load finds a free register in bank r mod 4
     e.drain();
@@ -1113,9 +1123,10 @@ void isolation_run(Env& e, const IsolationCase& setup, bool trap, std::vector<in
   for (int i = 0; i < setup.stream_ops; i++) {
     PairOps p = bank_rule_pair(i);
     bool overflow = i == setup.trap_op;
-    ScriptOp op = setup.pair_gap ? isolation_pair_op(i, overflow, setup.pair_gap)
-                  : overflow     ? fmaw_vv(p.acc, 26, 27, p.acc)
-                                 : fmaw_vv(p.acc, p.va, p.vb, p.acc);
+    ScriptOp op = setup.pair_gap        ? isolation_pair_op(i, overflow, setup.pair_gap)
+                  : setup.dependent_gap ? dependent_op(overflow, setup.dependent_gap)
+                  : overflow            ? fmaw_vv(p.acc, 26, 27, p.acc)
+                                        : fmaw_vv(p.acc, p.va, p.vb, p.acc);
     if (i == 0 && setup.together) op = at(op, start);
     e.push(0, op);
   }
@@ -1218,8 +1229,9 @@ namespace {
 void run_isolation(Env& e, const IsolationCase& setup) {
   const unsigned* w = setup.weight;
   IsolationShift shift = isolation_shift(e, setup);
-  const char* load = setup.pair_gap     ? "context 1's chain beside context 0's FMA.VV/FMAW.VV pairs"
-                     : setup.together  ? "context 1's chain started with context 0's FMAW stream"
+  const char* load = setup.pair_gap        ? "context 1's chain beside context 0's FMA.VV/FMAW.VV pairs"
+                     : setup.dependent_gap ? "context 1's chain beside context 0's dependent FMAW chain"
+                     : setup.together      ? "context 1's chain started with context 0's FMAW stream"
                      : setup.chain_ops ? "context 1's chain beside context 0"
                      : setup.backlogged ? "all backlogged"
                                         : "contexts 1 to 3 below their share";
@@ -1276,9 +1288,9 @@ void test_target_trap_isolation_backlog_equal(Env& e) { run_isolation(e, isolati
 
 void test_target_trap_isolation_backlog_4211(Env& e) { run_isolation(e, isolation_case(4, 2, 1, 1, true)); }
 
-// context 0's load beside context 1's chain: its FMAW stream five cycles ahead of the chain or started with it, or
-// paced FMA.VV/FMAW.VV pairs
-enum IsolationChain { kNoChain, kChainStreamAhead, kChainStreamTogether, kChainPairs };
+// context 0's load beside context 1's chain: its FMAW stream five cycles ahead of the chain or started with it,
+// paced FMA.VV/FMAW.VV pairs, or a paced dependent FMAW chain
+enum IsolationChain { kNoChain, kChainStreamAhead, kChainStreamTogether, kChainPairs, kChainDependent };
 
 // the name gives the weights, the load of contexts 1 to 3 and the acknowledge delay; the seed picks the trapping
 // op, the phase of contexts 1 to 3 and their data
@@ -1323,6 +1335,8 @@ const IsolationScenario kIsolationScenarios[] = {
     {"trap_isolation_equal_pairs_ack240", false, false, 240, kChainPairs},
     {"trap_isolation_4211_pairs_ack200", true, false, 200, kChainPairs},
     {"trap_isolation_4211_pairs_ack240", true, false, 240, kChainPairs},
+    {"trap_isolation_equal_dependent_ack16", false, false, 16, kChainDependent},
+    {"trap_isolation_4211_dependent_ack16", true, false, 16, kChainDependent},
 };
 
 void test_trap_isolation_scenario(Env& e) {
@@ -1341,6 +1355,13 @@ void test_trap_isolation_scenario(Env& e) {
         setup.stream_ops = 240;
         setup.trap_op = 101;
         setup.pair_gap = 7;
+      }
+      if (s.chain == kChainDependent) {
+        // a write every 14 cycles keeps pace with the chain, so no bank runs out; at 13 the queue grows and
+        // context 0's results spill
+        setup.stream_ops = 60;
+        setup.trap_op = 30;
+        setup.dependent_gap = 14;
       }
     } else {
       setup.trap_op = 60 + int(mix_hash(e.seed, 0x7a9) % 81);
