@@ -523,4 +523,4 @@ The prediction of each head op's readiness up to five cycles ahead, and the gran
      - The case of row 63 with six read cycles, where X reads the result of context 0's trap-enabled op T that overflows. Without the trap X is withheld in c, exempt in c+1 and holds the slot until c+6, so Y is granted in c+7. With the trap X never becomes the oldest entry and context 0 has only empty turns, which are withheld, so Y is granted in c+2. Context 1's later commits move five cycles earlier with the trap.
      - high
      - Not built (row 63).
-     - The top-level run of the test plan's dependent-stream isolation entry, where it is written.
+     - Not reached. ``trap_isolation_equal_dependent_ack16`` and ``trap_isolation_4211_dependent_ack16`` put a dependent FMAW stream of context 0 beside the chain with no spill, but with every register in its home bank an op has at most five read cycles, and at a pace with no spill the op after T is never queued before T commits. Both pass, with context 1 moved by 0 to +4 cycles, and the +4 has not been traced.
