@@ -167,6 +167,7 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 
 - Trap isolation with all four contexts backlogged is missed at 4:2:1:1 for every acknowledge delay h: 0 to +10 cycles with h = 0, -10 to +12 with h = 2, -21 to +22 with h = 16, -37 to +55 with h = 64 (target 4, `target_trap_isolation_backlog_4211`, `trap_isolation_4211_backlog_*`). Context 0 ends its stream first, and the trap run adds idle FMA slot cycles only in context 0's empty kept turns, so an op of another context moves by the kept-turn cycles before it, plus the change in read cycles of the ops granted ahead of it, plus the read cycles of ops that the trap moves ahead of it, less those of ops that it moves behind it. The kept turns come to about (h + 11) x w0 / W = 5.5, 6.5, 13.5 and 37.5 cycles and were measured at 6, 6 to 8, 13 to 16 and 37 to 40 empty cycles. They can exceed the formula because every turn kept during the hold lasts as many cycles as context 0's head op has read cycles, and with seed 3 two turns of four cycles stand for ops of four and two. Ops of the others moved ahead add 0 to 6 cycles, and every later move stays within (h + 11) x w0 / W plus one op period (16 cycles for a weight-1 context), that is 21.5, 22.5, 29.5 and 53.5 cycles, except +55 at h = 64, seed 1. In that run context 0's head op has three read cycles, so the hold leaves the slot empty for three cycles after the trapping op's last read cycle, and 17 two-cycle turns follow the flush, 37 cycles in all. After the rollback, rename places more results of contexts 1 to 3 outside bank r mod 4 (21, 9 and 18 against 13, 0 and 17), and their ops take 617, 609 and 619 read cycles against 609, 600 and 618. For example, context 2's FMAW.VV on v14:v15 renamed 1,595 cycles after the trap record finds bank 2 empty and gets p116 in bank 0, so the next op on v14:v15 reads that accumulator with v20 (p48) from bank 0 half 0 and needs an extra read cycle, which recurs every 16 ops, nine times. The last ops of contexts 2 and 3 are the last FMA ops of both runs, so they commit exactly 37 + 18 = 55 cycles later, with no op moved ahead of them. The 1.5 cycles above 37.5 + 16 are therefore the 18 read cycles of changed register placement, which that sum leaves out, while the kept turns stay 0.5 cycles below 37.5 and no op period is added. Moves earlier have the same causes with the other sign. Context 0's ops take about three read cycles each (905 to 945 for its 300 ops), and a turn kept after the flush stands for one of them with two cycles, so until context 0's stream ends the others gain about a cycle per kept turn. With h = 64 and seed 2, context 2's commit 72 moves by 38 - 58 - 2 - 15 = -37 cycles, that is 38 kept-turn cycles, less the read cycles of context 0's ops 270 to 288 and of one op of context 3, which are ahead of it only in the trap-free run, and less 15 read cycles that changed placement saves the ops ahead of it. No arbitration order changes the sum (specification, Arbitration and isolation). In release 1.0, whose kept turns after the flush ended after 32 cycles at most, the same runs at 4:2:1:1 moved by -19 to +20 cycles with h = 16 and by -76 to +28 with h = 64. With h = 64 the moves later are now larger and those earlier smaller, because context 0 keeps its turns for all h + 3 = 67 cycles until its handler's first FMA op is captured, within the 256 cycles of TURN_LIMIT's reset value. At 1:1:1:1 with all four backlogged, 8 of 12 runs are within 0 to +4; seed 1 with h = 16 moves +6, because context 0's ops have fewer read cycles and its stream ends first, so the wasted time (16 + 11) / 4 = 6.75 cycles falls on the others; seed 2 with h = 16 and seeds 1 and 2 with h = 64 move -70, -168 and -340 cycles, because after the rollback the rename spill rule places the others' results in other banks and their ops need fewer bank-conflict read cycles (2,286 read cycles against 1,940 at h = 64, seed 2), which a per-context spare quota per bank would fix and no arbitration rule can (`trap_isolation_equal_backlog_*`). With TURN_LIMIT at its reset value of 256 cycles, the below-share runs are all within -4 to +4 (they were +5 and +6 with the former fixed 32-cycle limit).
 - Trap isolation of a dependent chain is missed with two contexts active in nine of the sixteen chain runs (`trap_isolation_*_chain_*`, `trap_isolation_*_stream_*`): context 1's commits move by up to -16 and +9 cycles (target 4). The cause is register placement. Both contexts hold their register share, banks 0 and 2 run out under the chain, rename spills context 1's results into the lowest bank with a free register, and after the rollback those spills fall on other ops, which then take more or fewer read cycles (specification, Arbitration and isolation). In all sixteen runs every change in the select cycle of one of context 1's FMA ops against the trap-free run equals the change in the read cycles of its previous FMA op. The waits behind an op of context 0 granted before context 1 turned ready, 7 to 28 per trap-free run before, no longer occur, because grants are withheld for readiness predicted up to five cycles ahead, and convert results no longer move with their drains (the pairs runs pass). `trap_isolation_4211_chain_ack0` and `trap_isolation_4211_chain_ack16` passed before those two changes and fail with them (0 to +9 and -5 to +2), by the same placement cause on a different schedule. A placement by each context's own per-bank allowance, built on a branch and not in this tree, moved all twenty chain, stream and pairs runs by 0 cycles when combined with both changes.
+- The exemption from withheld grants of an oldest entry whose context is a whole step ahead (design review, row 62) was reviewed after its RTL was built, and two faults were found by working cases through it and are not fixed (rows 63 and 64): a dependent stream's op that is withheld in the cycle before it becomes its context's oldest entry is granted in the next cycle and can delay a predicted context by up to five cycles, one more than without predictions, and with a trap-enabled op ahead of it the same case moves another context's commits by five cycles against the trap-free run. No test reaches the second case, because with every register in its home bank an op has at most five read cycles (`trap_isolation_*_dependent_ack16` pass with 0 to +4).
 - Register placement by each context's own per-bank allowance was built and reviewed on a branch, the third placement rule measured: rename counts each context's registers per bank, mapped or pending, and places a result only in a bank where the context is below an allowance worked out from the bank's spare rows and the weights of the active contexts. Together with the write-buffer read-through and the readiness predictions it moved all twenty chain, stream and pairs isolation runs by 0 cycles. It is not in this tree, because 142 runs of the top-level list that pass here failed with it. The per-bank floors give a lone context 24 registers instead of 26 and leave the free list with registers at unequal weights, while the register-census and `corner_rollback_full` runs fill each context to the share rule's limit and time out. Mapped registers that stay in other banks from a time with fewer active contexts keep a context above its allowance, so the others fall back and `trap_isolation_equal_backlog_ack2` seeds 1 and 2 moved by +60 and +72 cycles. `share_early_beats/1` added 10 cycles against the flooding bound of 8, four runs exceeded the trap-latency bound with 21 to 27 cycles, and `utilization_convert_one_bank` fell from 100.0% to 91.6%.
 - Rename still places a result in bank r mod 4 while that bank has a free register, and otherwise in the lowest bank that has one, not by each context's own per-bank allowance, so `placement_own_banks/1` fails: context 0's bank-0 chain beside context 1 at 1:1:1:1 puts its fourth and fifth pending bank-0 results in bank 0 past their allowance of 11, where the allowance rule gives bank 2, and after context 1's rollback its take 60 lands in bank 1 instead of bank 0. The testbench's placement model holds every top-level run to the bank rule and prints the takes outside the allowance rule's banks, and `+placement_rule=allowance` (`TB_PLACEMENT_RULE=allowance`) makes those fail (test plan, Top-level tests).
 - At 15:1:1:1 a trap moves other contexts' commits by -25 to +12 cycles (`isolation_15111`). The specification measures the isolation target at equal and 4:2:1:1 weights only.
