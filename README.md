@@ -105,7 +105,7 @@ Measured by `make test` against the specification's targets (load-store document
 
 ## Synthesis, gate-level simulation and layout
 
-Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the RTL of commit 7642f76, before the write-buffer read-through changed `jv_sched`, `jv_rename`, `jv_vmem` and `jv_top`: 370,134 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +201.5 ps and worst hold slack +47.9 ps. The run takes about 47 minutes, so it is not part of CI.
+Synthesis (`make synth`, Yosys and OpenSTA at the ASAP7 slow corner, 2,500 ps, ideal clock, before placement) of the RTL of commit 7642f76, before the write-buffer read-through and the readiness predictions changed `jv_sched`, `jv_rename`, `jv_vmem` and `jv_top`: 370,134 cells and 41 `fakeregfile_64x64` macros (32 in the register file, 4 in the landing RAM, 4 holding the reorder payload and 1 holding the convert queues), worst setup slack +201.5 ps and worst hold slack +47.9 ps. The run takes about 47 minutes, so it is not part of CI.
 
 Cells per unit, each synthesized alone with `syn/run_synth.sh UNIT` from 919bb4c, except `jv_sched` from 7642f76: `jv_sched` 171,960 and 1 macro, `jv_rename` 41,396 and 4 macros, `jv_vmem` 35,570 and 4 macros, `jv_issue` 10,686, `jv_csr` 6,122, `jv_cvt` 3,445, `jv_vrf` 33 and 32 macros, one FMA lane 6,793 (`jv_fma` has sixteen). A unit alone sees the port delays of `syn/jv.sdc` on what are internal wires of the block, so its printed slack (`jv_rename` -347.3 ps, on the path from `iq_uop` to `disp_bus`) is not a timing figure of the block. The submodules below, of 919bb4c, come from `make synth TOP=jv_sched KEEP_HIERARCHY=1` and `make synth TOP=jv_rename KEEP_HIERARCHY=1` on the same RTL, which keep the hierarchy and so count 179,104 and 44,076 cells, a little more than the flattened units. Each figure is the module's own count, without its submodules.
 
@@ -132,7 +132,7 @@ Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast
 | unit | commit | attempt | cells | macros | utilization | routed | DRC | WC setup / hold (ps) | BC setup / hold (ps) | run time |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `jv_issue` | 417e221 | 1 | 11,498 | 0 | 53% | yes | 0 | +10.0 / +65.0 | +118.2 / +37.4 | 91 min |
-| `jv_rename`, layout build | 417e221 | 1 | 18,426 | 2 | 51% | yes | 0 | +6.3 / +64.4 | +86.7 / +3.6 | 245 min |
+| `jv_rename`, layout build | eb878a1 | 1 | 18,445 | 2 | 51% | yes | 0 | +3.0 / +49.8 | +84.2 / +21.8 | 69 min |
 | `jv_fma_lane` | 417e221 | 1 | 7,189 | 0 | 51% | yes | 0 | +215.7 / +13.3 | +475.3 / +17.5 | 40 min |
 | `jv_cvt` | 417e221 | 1 | 4,735 | 0 | 58% | yes | 0 | +45.8 / +10.2 | +126.6 / +16.8 | 28 min |
 | `jv_csr` | 417e221 | 1 | 6,546 | 0 | 53% | yes | 0 | +41.7 / +56.4 | +127.2 / +38.1 | 49 min |
@@ -140,7 +140,7 @@ Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast
 | `jv_vmem` | 445390b | 1 | 37,065 | 4 | 52% | yes | 0 | +15.9 / +53.1 | +89.7 / +14.6 | 57 min |
 | `jv_sched`, layout build | 7642f76 | 4 | 58,111 | 1 | 41% | yes | 0 | +25.7 / +32.5 | +118.9 / +15.5 | 71 min |
 
-The commit of each row is the commit that the layout ran on, and each is in the history of this branch. At that commit the unit's RTL, `syn/jv.sdc`, `syn/pnr/config.mk` and the unit's settings in `syn/pnr/pnr.mk` are those of the run, and `make pnr-UNIT` at that commit repeats it. Since 417e221, `rtl/` changed only in the scheduler and in the configuration checks of `jv_top`, which create no logic, `syn/jv.sdc` only in a comment, and `syn/pnr/pnr.mk` only in the scheduler's settings. Since 445390b and 7642f76 the write-buffer read-through (b593e8e) changed the RTL of `jv_sched`, `jv_rename`, `jv_vmem` and `jv_top` and their nets in `syn/jv.sdc`, so those three rows are of the earlier RTL until their layouts of the current RTL complete (see Known issues). Each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it. Run times are the sums of the flow's steps on two cores (three for `jv_vmem`, four for `jv_sched`) of a shared machine. The detailed route of `jv_vmem` was stopped once by the machine's out-of-memory killer and started again from the global route, and its run time counts the second run. `jv_vrf` ran with the placement and port references above, its third configuration. Its earlier two attempts placed the macros by the flow: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit. `jv_sched` had two attempts on earlier RTL at 52% utilization and a placement density of 0.60, which stalled in detailed route with 7,000 to 11,800 violations in the pin access of M2 and M3, and a third at 40% and 0.45 on the RTL of 3fd5e51, whose detailed route was stopped with 2,040 violations left. The fourth, on the current RTL at 40% and 0.45, routed with no violation in 52 minutes of detailed route at a peak of 18.0 GB with four threads. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
+The commit of each row is the commit that the layout ran on, and each is in the history of this branch. At that commit the unit's RTL, `syn/jv.sdc`, `syn/pnr/config.mk` and the unit's settings in `syn/pnr/pnr.mk` are those of the run, and `make pnr-UNIT` at that commit repeats it. Since 417e221, `rtl/` changed in the scheduler, in rename, in the memory path and in the wiring and configuration checks of `jv_top`, `syn/jv.sdc` in a comment and in the nets between the scheduler, rename and the memory path, and `syn/pnr/pnr.mk` only in the scheduler's settings, so the RTL and constraints of `jv_issue`, `jv_fma_lane`, `jv_cvt` and `jv_csr` are those of their rows. `jv_vrf` is unchanged since 445390b. The row of `jv_vmem` is of the RTL before the write-buffer read-through (b593e8e) removed its `cvt_pending` input. Its layout of the current RTL was stopped in detailed route after 80 minutes, with 4,708 violations left in its second iteration, to leave the machine's memory to `jv_sched` (see Known issues). The row of `jv_sched` is of 7642f76, before the write-buffer read-through and the readiness predictions. Its layout of the current RTL (8a0f908, four threads) had not finished when these figures were written: after 31 minutes of detailed route its first iteration stood at 70% with 9,710 violations, against 52 minutes in all and no violation for 7642f76. Each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it. Run times are the sums of the flow's steps on two cores (three for `jv_vmem`, four for `jv_sched` and `jv_rename`) of a shared machine. The detailed route of `jv_vmem` was stopped once by the machine's out-of-memory killer and started again from the global route, and its run time counts the second run. `jv_vrf` ran with the placement and port references above, its third configuration. Its earlier two attempts placed the macros by the flow: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit. `jv_sched` had two attempts on earlier RTL at 52% utilization and a placement density of 0.60, which stalled in detailed route with 7,000 to 11,800 violations in the pin access of M2 and M3, and a third at 40% and 0.45 on the RTL of 3fd5e51, whose detailed route was stopped with 2,040 violations left. The fourth, on the current RTL at 40% and 0.45, routed with no violation in 52 minutes of detailed route at a peak of 18.0 GB with four threads. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 
 ## Checks
 
@@ -159,7 +159,7 @@ The commit of each row is the commit that the layout ran on, and each is in the 
 | `make gates` | the synthesized netlist from X through reset in Icarus, and the `smoke` and `trap_rollback` tests in Verilator | no |
 | `make pnr` | layout of each unit, then `syn/pnr/report.sh` | no |
 
-Coverage (`make coverage`, of the vector unit `jv_top` over its top-level tests, on commit 005d3b6): lines 2,572 of 2,572 (100.0%), branches 855 of 855 (100.0%), all 47 cover points of the test plan in all 204 of their instances, and toggles 28,652 of 28,746 bits (99.6%) of the modules made of continuous assignments, with 151 bits excluded for the reasons given in `dv/cov/toggle_exclusions.txt`. `jv_lsu` and `jv_cluster` are not yet measured.
+Coverage (`make coverage`, of the vector unit `jv_top` over its top-level tests, on commit 8a0f908): lines 2,708 of 2,709 (99.9%), branches 894 of 895 (99.8%), all 47 cover points of the test plan in all 204 of their instances, and toggles 28,804 of 28,898 bits (99.6%) of the modules made of continuous assignments, with 151 bits excluded for the reasons given in `dv/cov/toggle_exclusions.txt`. The branch not reached is a write-buffer entry that has waited three cycles as the younger of two (`rtl/jv_sched_wbuf.v`, the aged case of the younger entry's wait count). `jv_lsu` and `jv_cluster` are not yet measured.
 
 ## Known issues
 
@@ -175,7 +175,7 @@ Failing tests stay in the suite and are listed in `dv/tb/known_failures.txt` wit
 - The trap-latency bound is missed in `random_mix/254` at 4:2:1:1 by one trap of 21 cycles (context 1, tag 65). Its op with five read cycles is its context's oldest entry but is held off its banks, by a convert claim or an aged memory request, in the two cycles in which context 0's op with six read cycles takes the slot, a case that the specification leaves out (Trap latency).
 - The trap-latency bound of 20 cycles is not met in two cases that the specification leaves out (Trap latency and Convert ops), both found by working the read-port rule through by hand. An urgent convert op of another context whose banks meet an FMA op's banks holds that op until it is urgent, and its groups may then take the op's first ports in two cycles, in each of which another op may take the free slot for up to six read cycles, so the op is selected by a wait of 24 - k for k read cycles and recorded up to 32 cycles after it became oldest. A CVT.N that traps is recorded by O + 13 + 6u + 2v, where u counts urgent FMA ops of other contexts on its source ports and v other urgent convert ops, which passes 20 when 6u + 2v is more than 7. No directed test reaches the FMA case.
 - The convert-latency bound of two cycles is checked strictly in the utilization runs. In the other tests a convert group that waits for an older convert of its context, for a busy unit or read port, or for a full write buffer is counted as late but not failed, because converts of one context issue in order. Such waits reach 61 cycles in the random mixes (`random_mix/11`) and 755 in the stress tests (`stress_backpressure/12`).
-- The synthesis, the gate-level run and the layouts of `jv_sched`, `jv_rename` and `jv_vmem` have not yet been run on the RTL of the write-buffer read-through, so their figures above are of the earlier RTL.
+- `make synth` and `make gates` have not been run on the current RTL, so the synthesis and gate-level figures above are of 7642f76, and the timing of the write-buffer read-through and of the readiness predictions is unmeasured except in the layout of `jv_rename`. The whole-block synthesis of the current RTL was started beside the layout of `jv_sched` and stopped when the machine ran short of memory. The layouts of `jv_sched` and `jv_vmem` on the current RTL did not complete (see Layout), so their rows are of earlier RTL.
 - The gate-level netlist runs only the `smoke` and `trap_rollback` tests, and only with the testbench's port-level checks.
 - The rename ownership proof is bounded at depth 7. The chain invariants that its induction would need are proved by BMC at depth 5 at the reduced size only, and no induction closed within 30 minutes. The load-beat proof is unbounded with three contexts active, and with all four its induction was undecided after 29 minutes. The progress bound of an FMA op that is not its context's oldest entry is proved unbounded at 1:1:1:1 and 4:2:1:1 only, with a closed bound that grows by 144 cycles with every trap or hold start of another context and by 1,008 to 3,024 more with every trap, depending on that context's weight.
 - Line and branch coverage has no points on continuous assignments, so the modules made of them (`jv_top`, `jv_vrf`, `jv_ram_1r1w`, `jv_fma_unpack`, `jv_vmem`) are measured by toggle coverage, which has no target. The unused upper bits of the reorder-payload and convert-queue macros' read data only fall once from their power-up value and are listed as untoggled. APB read-data bits 21, 23 and 29 are excluded from toggle coverage and covered by the unbounded counter proof `jv_csr/counters` instead. Expression coverage is not measured.
