@@ -140,7 +140,7 @@ Layout (`make pnr`, the stock OpenROAD flow at 2,500 ps, slow corner WC and fast
 | `jv_vmem` | 445390b | 1 | 37,065 | 4 | 52% | yes | 0 | +15.9 / +53.1 | +89.7 / +14.6 | 57 min |
 | `jv_sched`, layout build | 7642f76 | 4 | 58,111 | 1 | 41% | yes | 0 | +25.7 / +32.5 | +118.9 / +15.5 | 71 min |
 
-The commit of each row is the commit that the layout ran on, and each is in the history of this branch. At that commit the unit's RTL, `syn/jv.sdc`, `syn/pnr/config.mk` and the unit's settings in `syn/pnr/pnr.mk` are those of the run, and `make pnr-UNIT` at that commit repeats it. Since 417e221, `rtl/` changed in the scheduler, in rename, in the memory path and in the wiring and configuration checks of `jv_top`, `syn/jv.sdc` in a comment and in the nets between the scheduler, rename and the memory path, and `syn/pnr/pnr.mk` only in the scheduler's settings, so the RTL and constraints of `jv_issue`, `jv_fma_lane`, `jv_cvt` and `jv_csr` are those of their rows. `jv_vrf` is unchanged since 445390b. The row of `jv_vmem` is of the RTL before the write-buffer read-through (b593e8e) removed its `cvt_pending` input. Its layout of the current RTL was stopped in detailed route after 80 minutes, with 4,708 violations left in its second iteration, to leave the machine's memory to `jv_sched` (see Known issues). The row of `jv_sched` is of 7642f76, before the write-buffer read-through and the readiness predictions. Its layout of the current RTL (8a0f908, four threads) had not finished when these figures were written: after 31 minutes of detailed route its first iteration stood at 70% with 9,710 violations, against 52 minutes in all and no violation for 7642f76. Each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it. Run times are the sums of the flow's steps on two cores (three for `jv_vmem`, four for `jv_sched` and `jv_rename`) of a shared machine. The detailed route of `jv_vmem` was stopped once by the machine's out-of-memory killer and started again from the global route, and its run time counts the second run. `jv_vrf` ran with the placement and port references above, its third configuration. Its earlier two attempts placed the macros by the flow: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit. `jv_sched` had two attempts on earlier RTL at 52% utilization and a placement density of 0.60, which stalled in detailed route with 7,000 to 11,800 violations in the pin access of M2 and M3, and a third at 40% and 0.45 on the RTL of 3fd5e51, whose detailed route was stopped with 2,040 violations left. The fourth, on the current RTL at 40% and 0.45, routed with no violation in 52 minutes of detailed route at a peak of 18.0 GB with four threads. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
+The commit of each row is the commit that the layout ran on, and each is in the history of this branch. At that commit the unit's RTL, `syn/jv.sdc`, `syn/pnr/config.mk` and the unit's settings in `syn/pnr/pnr.mk` are those of the run, and `make pnr-UNIT` at that commit repeats it. Since 417e221, `rtl/` changed in the scheduler, in rename, in the memory path and in the wiring and configuration checks of `jv_top`, `syn/jv.sdc` in a comment and in the nets between the scheduler, rename and the memory path, and `syn/pnr/pnr.mk` only in the scheduler's settings, so the RTL and constraints of `jv_issue`, `jv_fma_lane`, `jv_cvt` and `jv_csr` are those of their rows. `jv_vrf` is unchanged since 445390b. The row of `jv_vmem` is of the RTL before the write-buffer read-through (b593e8e) removed its `cvt_pending` input. Its layout of the current RTL was stopped in detailed route after 80 minutes, with 4,708 violations left in its second iteration, to leave the machine's memory to `jv_sched` (see Known issues). The row of `jv_sched` is of 7642f76, before the write-buffer read-through and the readiness predictions. Its layout of the current RTL (8a0f908, four threads) did not finish: the first iteration of its detailed route ended after about 45 minutes with 22,620 violations, where 7642f76 routed with none in 52 minutes in all. Each unit's folder `build/pnr/UNIT` records the commit it ran on and whether `rtl/` differed from it. Run times are the sums of the flow's steps on two cores (three for `jv_vmem`, four for `jv_sched` and `jv_rename`) of a shared machine. The detailed route of `jv_vmem` was stopped once by the machine's out-of-memory killer and started again from the global route, and its run time counts the second run. `jv_vrf` ran with the placement and port references above, its third configuration. Its earlier two attempts placed the macros by the flow: at 25% utilization the global route did not clear the congestion beside the macro pins, and at 12% the hold repair after the clock tree stopped at the flow's buffer limit. `jv_sched` had two attempts on earlier RTL at 52% utilization and a placement density of 0.60, which stalled in detailed route with 7,000 to 11,800 violations in the pin access of M2 and M3, and a third at 40% and 0.45 on the RTL of 3fd5e51, whose detailed route was stopped with 2,040 violations left. The fourth, on the current RTL at 40% and 0.45, routed with no violation in 52 minutes of detailed route at a peak of 18.0 GB with four threads. The macro Liberty has one corner, so the layouts time the macros with it at both corners.
 
 ## Checks
 
